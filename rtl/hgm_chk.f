@@ -1,0 +1,3 @@
+rtl/chk/hgm_handshake_chk.sv
+rtl/chk/hgm_fifo_chk.sv
+rtl/chk/hgm_skid_chk.sv

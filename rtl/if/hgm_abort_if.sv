@@ -1,0 +1,27 @@
+// Abort, queue reset and drain handshake
+
+interface hgm_abort_if #(
+    parameter int NUM_QUEUES = hgm_pkg::MAX_QUEUES
+);
+  import hgm_pkg::*;
+
+  // Jobs being aborted, held until release
+  logic [JOB_SLOTS-1:0] jobs[NUM_QUEUES];
+
+  // Queue reset in progress, held until release
+  logic [NUM_QUEUES-1:0] flush;
+
+  // One-cycle pulse once every unit has drained the queue
+  logic [NUM_QUEUES-1:0] release_q;
+
+  // Queue state as software sees it
+  qstate_e state[NUM_QUEUES];
+
+  // Per unit, per queue: holds nothing of the aborted jobs. Each unit drives
+  // its own element with a continuous assignment
+  logic [NUM_QUEUES-1:0] drained[DRAIN_UNITS];
+
+  modport mgr(output jobs, flush, release_q, state, input drained);
+  modport unit(input jobs, flush, release_q, state, output drained);
+  modport watch(input jobs, flush, release_q, state);
+endinterface
