@@ -1,0 +1,1368 @@
+Hingham-SpMM Interface
+======================
+
+Hingham-SpMM is a sparse-times-dense gather and reduction engine with sixteen
+job queues. For every CSR row of a job it gathers the table rows named by the
+row's column indices, weights them by the row's values and reduces them into one
+output row. Every output element is a chain of binary32 operations in CSR order,
+so its bits depend only on the inputs and never on memory return order, on the
+traffic of other queues or on stalls.
+
+This document describes what you see at the ports and registers of ``hgm_top``.
+It is complete enough to write a testbench and a reference model from it.
+
+Clock, reset and parameters
+---------------------------
+
+The block has one clock domain. ``clk`` runs the engine, the register port and
+both AXI master ports at 480 MHz. Clock conversion to the network on chip is
+done outside the block.
+
+``rst_n`` is a synchronous, active-low reset for the whole block. It must be
+held low for at least one rising edge of ``clk``. Reset returns every register
+to its reset value, puts every queue in DISABLED with its doorbell, head and
+fetch indices at 0, clears every interrupt cause, counter, fault register and
+error flag, and frees every internal resource. RAM contents are not cleared,
+and no RAM word is used before it is written.
+
+While ``rst_n`` is low, the block accepts and starts no transfer. Every
+``valid`` and ``ready`` output of the three ports and ``irq`` are held low.
+An access presented in the first cycle after ``rst_n`` rises is accepted and
+completed normally, although the block may hold its ready signals low for some
+cycles first.
+
+Reset forgets every outstanding AXI transaction, so the memory system behind
+``m_gather`` and ``m_mem`` and the register master must be reset together with
+the block. A response to a transaction issued before reset would arrive with an
+ID that is not outstanding (see `Unexpected responses`_).
+
+The block is parameterized at elaboration. The full build is taped out. The
+reduced build runs the layout flow from the same sources and constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Parameter
+     - Full
+     - Reduced
+     - Meaning
+   * - ``NUM_QUEUES``
+     - 16
+     - 4
+     - Job queues, each with its own register page
+   * - ``RB_SLOTS``
+     - 512
+     - 64
+     - Return buffer slots of one 64-byte gather beat. This is the most gather
+       beats that can be outstanding
+   * - ``NUM_TAGS``
+     - 128
+     - 16
+     - Gather burst IDs. This is the most gather bursts that can be outstanding
+   * - ``ACC_VECTORS``
+     - 256
+     - 64
+     - Accumulator vectors of 32 binary32 elements (32 KB and 8 KB)
+   * - ``CSR_CHUNKS``
+     - 64
+     - 16
+     - CSR staging chunks of 8 nonzeros
+
+The following figures are fixed in both builds: 32 FMA lanes, four table
+windows per queue, two dispatched jobs per queue, four row streams per queue and
+8 accumulator vectors reserved per queue.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and strap
+   :header-rows: 1
+   :widths: 20 10 8 62
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 480 MHz clock for the whole block
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset
+   * - ``instance_id``
+     - in
+     - 3
+     - Static strap. It must not change while ``rst_n`` is high. It is read in
+       the ID register and written in every completion record
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, registered (see `Interrupts`_)
+
+Register port
+~~~~~~~~~~~~~
+
+``s_axil_*`` is an AXI4-Lite slave with a 16-bit address and 32-bit data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``s_axil_awvalid``
+     - in
+     - 1
+     - Write address valid
+   * - ``s_axil_awready``
+     - out
+     - 1
+     - Write address ready
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - Byte address. Bits 1:0 are ignored
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_wvalid``
+     - in
+     - 1
+     - Write data valid
+   * - ``s_axil_wready``
+     - out
+     - 1
+     - Write data ready
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Byte strobes
+   * - ``s_axil_bvalid``
+     - out
+     - 1
+     - Write response valid
+   * - ``s_axil_bready``
+     - in
+     - 1
+     - Write response ready
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - OKAY, or SLVERR for a refused RW* write
+   * - ``s_axil_arvalid``
+     - in
+     - 1
+     - Read address valid
+   * - ``s_axil_arready``
+     - out
+     - 1
+     - Read address ready
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - Byte address. Bits 1:0 are ignored
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_rvalid``
+     - out
+     - 1
+     - Read data valid
+   * - ``s_axil_rready``
+     - in
+     - 1
+     - Read data ready
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - Always OKAY
+
+AW and W are accepted in either order. Every write gets one B response and
+every read one R response. A byte lane whose ``wstrb`` bit is low is not
+written, and for W1C and W1S fields the bits of that lane have no effect.
+Unmapped addresses read 0. Writes to unmapped addresses and to RO registers are
+ignored and answered OKAY.
+
+Gather port
+~~~~~~~~~~~
+
+``m_gather_*`` is an AXI4 master with read channels only. It carries table row
+reads and nothing else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``m_gather_arvalid``
+     - out
+     - 1
+     - Read address valid
+   * - ``m_gather_arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``m_gather_arid``
+     - out
+     - 7
+     - Burst tag, below ``NUM_TAGS``. A tag is never reused while a burst with
+       that tag is outstanding, so every outstanding burst has its own ID
+   * - ``m_gather_araddr``
+     - out
+     - 64
+     - Start address of the burst, 4-byte aligned and not necessarily
+       64-byte aligned
+   * - ``m_gather_arlen``
+     - out
+     - 8
+     - Beats minus one. A burst has 1 to 17 beats
+   * - ``m_gather_arsize``
+     - out
+     - 3
+     - 6 (64 bytes)
+   * - ``m_gather_arburst``
+     - out
+     - 2
+     - INCR (``2'b01``)
+   * - ``m_gather_arlock``
+     - out
+     - 1
+     - 0
+   * - ``m_gather_arcache``
+     - out
+     - 4
+     - ``4'b0010``
+   * - ``m_gather_arprot``
+     - out
+     - 3
+     - ``3'b000``
+   * - ``m_gather_rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``m_gather_rready``
+     - out
+     - 1
+     - High whenever ``rst_n`` is high. The block never stalls the R channel
+       because it reserves return buffer space before it issues a burst
+   * - ``m_gather_rid``
+     - in
+     - 7
+     - Read ID
+   * - ``m_gather_rdata``
+     - in
+     - 512
+     - Read data. Byte lane i carries a byte whose address is i modulo 64
+   * - ``m_gather_rresp``
+     - in
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``m_gather_rlast``
+     - in
+     - 1
+     - Last beat of a burst. It must be correct
+
+The memory may return bursts of different IDs in any order and interleave
+their beats. Beats of one ID return in order, as AXI requires. A burst never
+crosses a 4 KB boundary. At most ``NUM_TAGS`` bursts and ``RB_SLOTS`` beats are
+outstanding. SLVERR and DECERR raise faults (see `Faults`_). EXOKAY must not be
+returned because the block never issues exclusive accesses.
+
+Memory port
+~~~~~~~~~~~
+
+``m_mem_*`` is a full AXI4 master with 256-bit data and 8-bit IDs. It carries
+descriptor reads, CSR array reads, output row writes and completion record
+writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``m_mem_awvalid``
+     - out
+     - 1
+     - Write address valid
+   * - ``m_mem_awready``
+     - in
+     - 1
+     - Write address ready
+   * - ``m_mem_awid``
+     - out
+     - 8
+     - Bit 7 is 0. Bits 6:0 are the output writer's tag. No ID is reused
+       while outstanding
+   * - ``m_mem_awaddr``
+     - out
+     - 64
+     - Start address, 4-byte aligned
+   * - ``m_mem_awlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``m_mem_awsize``
+     - out
+     - 3
+     - 5 (32 bytes)
+   * - ``m_mem_awburst``
+     - out
+     - 2
+     - INCR (``2'b01``)
+   * - ``m_mem_awlock``
+     - out
+     - 1
+     - 0
+   * - ``m_mem_awcache``
+     - out
+     - 4
+     - ``4'b0010``
+   * - ``m_mem_awprot``
+     - out
+     - 3
+     - ``3'b000``
+   * - ``m_mem_wvalid``
+     - out
+     - 1
+     - Write data valid
+   * - ``m_mem_wready``
+     - in
+     - 1
+     - Write data ready
+   * - ``m_mem_wdata``
+     - out
+     - 256
+     - Write data. Byte lane i carries a byte whose address is i modulo 32
+   * - ``m_mem_wstrb``
+     - out
+     - 32
+     - High exactly for the bytes of the output row slice or of the 16-byte
+       completion record that the beat carries
+   * - ``m_mem_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_mem_bvalid``
+     - in
+     - 1
+     - Write response valid
+   * - ``m_mem_bready``
+     - out
+     - 1
+     - High whenever ``rst_n`` is high
+   * - ``m_mem_bid``
+     - in
+     - 8
+     - Write response ID
+   * - ``m_mem_bresp``
+     - in
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``m_mem_arvalid``
+     - out
+     - 1
+     - Read address valid
+   * - ``m_mem_arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``m_mem_arid``
+     - out
+     - 8
+     - Bit 7 names the read client (0 descriptor fetch, 1 CSR streamer).
+       Bits 6:0 are the client's own tag. No ID is reused while outstanding
+   * - ``m_mem_araddr``
+     - out
+     - 64
+     - Start address, 4-byte aligned
+   * - ``m_mem_arlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``m_mem_arsize``
+     - out
+     - 3
+     - 5 (32 bytes)
+   * - ``m_mem_arburst``
+     - out
+     - 2
+     - INCR (``2'b01``)
+   * - ``m_mem_arlock``
+     - out
+     - 1
+     - 0
+   * - ``m_mem_arcache``
+     - out
+     - 4
+     - ``4'b0010``
+   * - ``m_mem_arprot``
+     - out
+     - 3
+     - ``3'b000``
+   * - ``m_mem_rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``m_mem_rready``
+     - out
+     - 1
+     - High whenever ``rst_n`` is high
+   * - ``m_mem_rid``
+     - in
+     - 8
+     - Read ID
+   * - ``m_mem_rdata``
+     - in
+     - 256
+     - Read data. Byte lane i carries a byte whose address is i modulo 32
+   * - ``m_mem_rresp``
+     - in
+     - 2
+     - OKAY, SLVERR or DECERR
+   * - ``m_mem_rlast``
+     - in
+     - 1
+     - Last beat of a burst. It must be correct
+
+No burst on the memory port crosses a 4 KB boundary. W beats follow the order
+of their AW handshakes, and a W beat may be presented before its AW is
+accepted. Every W beat of an accepted AW is sent, even after the job that owns
+it is aborted. R and B responses of different IDs may return in any order.
+
+A descriptor read is one 2-beat burst at a 64-byte aligned address. CSR reads
+fetch the row pointer, column and value arrays in bursts of any length that
+the CSR streamer chooses. A completion record write is one beat with 16 bytes
+enabled.
+
+Unexpected responses
+~~~~~~~~~~~~~~~~~~~~
+
+An R beat on ``m_gather`` whose ID has no outstanding beat is dropped and sets
+``ERR_STATUS.GATHER_ID``. An R beat or B response on ``m_mem`` whose ID is not
+outstanding is dropped and sets ``ERR_STATUS.MEM_ID``. Neither raises a fault
+or an interrupt.
+
+Registers
+---------
+
+Access types used below:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only. Writes are ignored and answered OKAY
+   * - RW
+     - Read and write at any time
+   * - RW*
+     - Queue configuration. A write is taken only while the queue is DISABLED
+       and idle (``Q_STATE.IDLE`` is 1). Otherwise the write is ignored and
+       answered SLVERR
+   * - W1C
+     - Read the flag. Writing 1 clears it and writing 0 has no effect. When an
+       event sets the flag in the cycle a write clears it, the flag stays set
+   * - W1S
+     - Writing 1 starts an action. The bit reads as 0
+
+Fields that are not listed read 0 and ignore writes.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - ``0x48470100``
+       plus strap
+     - 31:16 magic ``0x4847``. 15:8 version ``0x01``. 2:0 ``instance_id``
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - see below
+     - 4:0 ``NUM_QUEUES``. 11:8 log2 ``RB_SLOTS``. 15:12 log2 ``NUM_TAGS``.
+       19:16 log2 ``ACC_VECTORS``. 23:20 log2 ``CSR_CHUNKS``
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``QUIESCE``
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0x2
+     - 0 ``QUIESCED``: ``QUIESCE`` is set and every queue is idle.
+       1 ``IDLE``: every queue is idle
+   * - 0x0010
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - 0 ``GATHER_ID``. 1 ``MEM_ID``
+   * - 0x0014
+     - ``IRQ_SUMMARY``
+     - RO
+     - 0
+     - Bit q is set when queue q has an enabled cause pending, that is when
+       ``INT_STATUS & INT_ENABLE`` of queue q is not zero
+
+``BUILD`` reads ``0x00687910`` in the full build and ``0x00464604`` in the
+reduced build.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue q has a register page at ``0x1000 + q * 0x100``. The offsets below are
+within the page. Pages of queues at or above ``NUM_QUEUES`` are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 10 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``RING_BASE_LO``
+     - RW*
+     - 0
+     - 31:6 descriptor ring base address bits 31:6. Bits 5:0 read 0
+   * - 0x04
+     - ``RING_BASE_HI``
+     - RW*
+     - 0
+     - 31:0 ring base address bits 63:32
+   * - 0x08
+     - ``RING_SIZE``
+     - RW*
+     - 0
+     - 3:0 ``ring_log``, the ring holds ``2^ring_log`` descriptors (1 to
+       32,768)
+   * - 0x0C
+     - ``CPL_BASE_LO``
+     - RW*
+     - 0
+     - 31:4 completion ring base address bits 31:4. Bits 3:0 read 0
+   * - 0x10
+     - ``CPL_BASE_HI``
+     - RW*
+     - 0
+     - 31:0 completion ring base address bits 63:32
+   * - 0x14
+     - ``DOORBELL``
+     - RW
+     - 0
+     - 15:0 tail index, free running. Reads the last accepted tail
+   * - 0x18
+     - ``HEAD``
+     - RO
+     - 0
+     - 15:0 head index, free running. Index of the next completion record
+   * - 0x1C
+     - ``FETCH``
+     - RO
+     - 0
+     - 15:0 fetch index, free running. Index of the next descriptor to fetch
+   * - 0x20
+     - ``Q_CTRL``
+     - RW, W1S
+     - 0
+     - 0 ``ENABLE`` (RW). 1 ``RESUME`` (W1S). 2 ``RESET`` (W1S)
+   * - 0x24
+     - ``Q_STATE``
+     - RO
+     - 0x100
+     - 2:0 queue state (see `Queue states`_). 8 ``IDLE``: the queue has no
+       dispatched job and no descriptor read outstanding. 9 ``DB_DROPPED``:
+       copy of ``INT_STATUS.DOORBELL``
+   * - 0x28
+     - ``WEIGHT``
+     - RW
+     - 1
+     - 7:0 arbitration weight
+   * - 0x2C
+     - ``QUANTUM``
+     - RW
+     - 8
+     - 7:0 beats of credit per unit of weight in each round
+   * - 0x30
+     - ``CAP_BEATS``
+     - RW
+     - 0xFFFF
+     - 15:0 most gather beats outstanding (granted and not yet returned)
+   * - 0x34
+     - ``CAP_SLOTS``
+     - RW
+     - 0xFFFF
+     - 15:0 most return buffer slots held (granted and not yet released)
+   * - 0x38
+     - ``CAP_ACC``
+     - RW
+     - 0xFFFF
+     - 15:0 most accumulator vectors held (allocated and not yet freed)
+   * - 0x3C
+     - ``CAP_CHUNKS``
+     - RW
+     - 0xFFFF
+     - 15:0 most CSR staging chunks held
+   * - 0x40
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - 0 ``COMPLETE``. 1 ``FAULT``. 2 ``DOORBELL``. 3 ``RESET_DONE``
+   * - 0x44
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Enables, one per ``INT_STATUS`` bit
+   * - 0x48
+     - ``FAULT_CODE``
+     - RO
+     - 0
+     - 7:0 fault code of the last fault record. 31:16 its descriptor index
+   * - 0x4C
+     - ``FAULT_ROW``
+     - RO
+     - 0
+     - 31:0 ``fault_row`` of the last fault record
+   * - 0x50
+     - ``FAULT_NNZ``
+     - RO
+     - 0
+     - 31:0 ``fault_nnz`` of the last fault record
+   * - 0x54
+     - ``CNT_JOBS``
+     - RO
+     - 0
+     - 31:0 completion records written with fault code 0
+   * - 0x58
+     - ``CNT_BEATS``
+     - RO
+     - 0
+     - 31:0 gather R beats returned for the queue, including beats with error
+       responses and beats of aborted jobs
+   * - 0x5C
+     - ``CNT_FAULTS``
+     - RO
+     - 0
+     - 31:0 fault records written
+   * - 0x80 + 0x20 w
+     - window w
+     - RW*
+     - 0
+     - Table window w (0 to 3), see below
+
+The fault registers are loaded when a fault record's write completes and keep
+their value until the next fault record. A queue reset does not clear them.
+The three counters wrap at 2^32 and are cleared only by ``rst_n``.
+
+Each queue has four table windows. Window w of queue q is at
+``0x1000 + q * 0x100 + 0x80 + w * 0x20``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 8 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``W_BASE_LO``
+     - RW*
+     - 0
+     - 31:2 table base address bits 31:2. Bits 1:0 read 0
+   * - 0x04
+     - ``W_BASE_HI``
+     - RW*
+     - 0
+     - 31:0 table base address bits 63:32
+   * - 0x08
+     - ``W_ROWS``
+     - RW*
+     - 0
+     - 31:0 table row count. A column index must be below it
+   * - 0x0C
+     - ``W_STRIDE``
+     - RW*
+     - 0
+     - 23:2 row stride in bytes. Bits 1:0 read 0
+   * - 0x10
+     - ``W_FORMAT``
+     - RW*
+     - 0
+     - 10:0 dimension ``dim``. 17:16 element format (0 FP32, 1 BF16, 2 FP16,
+       3 INT8). 31 ``VALID``
+
+Because the window base and stride are multiples of 4, every table row starts
+on a 4-byte boundary. The stride is not checked against the row size, and rows
+may overlap because they are only read. The window registers are written by
+the privileged driver, so a job can only gather from tables that the driver
+granted to its queue.
+
+Memory layouts
+--------------
+
+All multi-byte fields are little endian.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 64 bytes. Descriptor index ``i`` of queue q is read from
+``ring_base + (i mod 2^ring_log) * 64``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Byte
+     - Field
+     - Contents
+   * - 0
+     - ``control``
+     - 1:0 mode (0 sum, 1 mean, 2 max). 2 weighted. 3 output format (0 FP32,
+       1 BF16). 5:4 table window. 15:6 reserved, zero. 31:16 job tag
+   * - 4
+     - ``rows``
+     - CSR row count of the job. Zero is allowed
+   * - 8
+     - ``rowptr_addr``
+     - Address of ``rows + 1`` unsigned 32-bit row offsets, 4-byte aligned
+   * - 16
+     - ``col_addr``
+     - Address of the unsigned 32-bit column indices, 4-byte aligned
+   * - 24
+     - ``val_addr``
+     - Address of the binary32 values, 4-byte aligned. It is not read when the
+       job is unweighted or its mode is max
+   * - 32
+     - ``out_addr``
+     - Address of output row 0, 4-byte aligned
+   * - 40
+     - ``out_stride``
+     - Bytes between output rows, a multiple of 4
+   * - 44
+     - ``reserved``
+     - Five words, zero
+
+Row r of the job has the nonzeros ``k = rowptr[r]`` to ``rowptr[r+1] - 1``.
+The column index of nonzero k is at ``col_addr + 4k`` and its value at
+``val_addr + 4k``. ``rowptr[0]`` need not be 0. The row's nonzero count is
+``n = rowptr[r+1] - rowptr[r]``.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+A completion record is 16 bytes. The record of descriptor index ``i`` is
+written at ``cpl_base + (i mod 2^ring_log) * 16``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Byte
+     - Field
+     - Contents
+   * - 0
+     - ``status``
+     - 15:0 job tag. 23:16 fault code, 0 on success. 26:24 ``instance_id``.
+       31 valid, always 1
+   * - 4
+     - ``desc_index``
+     - 15:0 descriptor index ``i`` (free running). 19:16 queue
+   * - 8
+     - ``fault_row``
+     - Row of the fault, 0 on success (see `Faults`_)
+   * - 12
+     - ``fault_nnz``
+     - Nonzero index of the fault, 0 on success (see `Faults`_)
+
+The job tag of a record is the one in the descriptor's control word. It is 0
+when the descriptor read itself failed. Because the valid bit is always 1, you
+can clear the completion ring and poll it.
+
+Table rows
+~~~~~~~~~~
+
+The table row of column c starts at ``A = base + c * stride`` of the job's
+window. Element e (0 to ``dim - 1``) is found as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Format
+     - Element e
+     - Row contents
+   * - FP32
+     - ``A + 4e``
+     - binary32 elements
+   * - BF16
+     - ``A + 2e``
+     - bfloat16 elements
+   * - FP16
+     - ``A + 2e``
+     - IEEE binary16 elements
+   * - INT8
+     - ``A + 8 + e``
+     - Binary32 scale at ``A``, binary32 bias at ``A + 4``, then signed
+       two's complement 8-bit elements
+
+The block reads whole 64-byte beats, so it can read bytes outside the row up to
+the 64-byte aligned boundaries around the bytes it needs. It never reads past
+the 4 KB page that holds those bytes.
+
+Row slices and gather requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row is reduced in slices of at most 256 elements. Slice s covers elements
+``256s`` to ``min(256s + 255, dim - 1)``, so a row has ``ceil(dim/256)``
+slices, and each slice holds ``elems`` elements. Every slice of every output
+row runs the row's whole nonzero list in CSR order. For each nonzero the block
+reads the slice's bytes of the table row as one request:
+
+* FP32, BF16 and FP16: one range ``[A + 256 s * esize, + elems * esize)``, with
+  ``esize`` the element size in bytes.
+* INT8 slice 0: one range ``[A, A + 8 + elems)`` with the header and the
+  elements.
+* INT8 slice s > 0: two ranges, the header ``[A, A + 8)`` first, then the
+  elements ``[A + 8 + 256 s, + elems)``.
+
+Every range is split at each 4 KB boundary into INCR bursts. A burst starts at
+its first byte and has ``ceil((start mod 64 + length) / 64)`` beats. A request
+has 1 to 4 bursts.
+
+The largest request of a window, ``max_beats``, bounds the beats of every
+request of the window at any 4-byte start offset. It is computed from the
+widest slice at a start offset of 60 mod 64, as follows.
+
+* FP32, BF16 and FP16: ``ceil((60 + min(dim, 256) * esize) / 64)``.
+* INT8 with ``dim`` up to 256: ``ceil((68 + dim) / 64)``.
+* INT8 with ``dim`` above 256: 7, that is five beats for 256 elements and two
+  for a separate header. Note that this is also the figure for ``dim`` 257 to
+  508, where no request needs more than 6.
+
+The accumulator block of a slice is ``2^acc_class`` vectors, the smallest power
+of two not below ``ceil(elems / 32)``. ``max_acc_class`` is that of the widest
+slice.
+
+.. list-table:: Largest request at full width
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Format, ``dim`` 256 or more
+     - ``max_beats``
+     - Block vectors
+     - Bursts per request
+   * - FP32
+     - 17
+     - 8
+     - 1 or 2
+   * - BF16, FP16
+     - 9
+     - 8
+     - 1 or 2
+   * - INT8, ``dim`` 256
+     - 6
+     - 8
+     - 1 or 2
+   * - INT8, ``dim`` above 256
+     - 7
+     - 8
+     - 2 to 4
+
+Output rows
+~~~~~~~~~~~
+
+Output row r starts at ``out_addr + r * out_stride``, and output element e of
+the row is at ``out_addr + r * out_stride + e * osize``, with ``osize`` 4 for
+FP32 and 2 for BF16 output. The row holds ``dim * osize`` bytes. Slice s of row
+r is written at ``out_addr + r * out_stride + 256 s * osize`` in one or two
+bursts, split at 4 KB. ``wstrb`` enables only the bytes of the slice, so bytes
+between output rows are never written. The output window of a job is the set
+of bytes of its ``rows`` output rows. The block never writes an enabled byte
+outside the output window of the job that owns the write.
+
+A slice needs ``write_beats = ceil((O mod 32 + elems * osize) / 32)`` beats of
+the memory port, with ``O`` the slice's start address. This count is also what
+an empty row slice is charged in arbitration.
+
+Numerics
+--------
+
+All arithmetic is IEEE 754 binary32 with round to nearest even, and
+subnormal inputs and results are kept (no flush to zero). ``w_k`` is the value
+of nonzero k and ``x_k`` the element of its table row after conversion. ``n``
+is the row's nonzero count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Result for every element of the row
+   * - Sum, weighted
+     - ``acc = fma(w_k, x_k, acc)`` for each nonzero in CSR order, starting
+       from ``acc = +0``. One rounding per step
+   * - Sum, unweighted
+     - The same chain with ``w_k = 1.0``. The value array is not read
+   * - Mean
+     - The sum chain (weighted or not), then one multiply by ``recip(n)``, the
+       correctly rounded binary32 value of ``1/n``
+   * - Max
+     - ``acc = x_0``, then ``acc = max(acc, x_k)`` in CSR order. Weights are
+       ignored and the value array is not read. ``+0`` is above ``-0``. A NaN
+       operand gives NaN
+   * - Empty row (``n = 0``)
+     - ``+0`` in every element, in every mode
+   * - FP32 element
+     - Taken as is
+   * - BF16, FP16 element
+     - Exact widening to binary32. FP16 subnormals become normal binary32
+       values
+   * - INT8 element
+     - ``x = fma(scale, q, bias)`` with ``q`` the signed element converted
+       exactly to binary32. One rounding
+   * - FP32 output
+     - The binary32 result
+   * - BF16 output
+     - The binary32 result rounded to bfloat16, nearest even. Values beyond the
+       bfloat16 range round to infinity. Subnormals are kept
+   * - NaN
+     - Every NaN the block writes is the canonical quiet NaN (``0x7FC00000``,
+       BF16 ``0x7FC0``), whatever the NaN inputs were
+
+Note that the first step of a sum is ``fma(w_0, x_0, +0)``, so a product of
+``-0`` gives a result of ``+0``. A NaN anywhere in a chain makes the result
+NaN in every mode, because NaN propagates through both ``fma`` and ``max``.
+
+Software model
+--------------
+
+Setting up a queue
+~~~~~~~~~~~~~~~~~~
+
+While the queue is DISABLED and idle, you write its ring base, ring size,
+completion ring base and the table windows that its jobs use. You may set its
+weight, quantum, caps and interrupt enables at any time. Then you set
+``Q_CTRL.ENABLE`` and the queue enters ACTIVE.
+
+Submitting jobs
+~~~~~~~~~~~~~~~
+
+Each queue owns a ring of ``2^ring_log`` descriptors and a completion ring with
+the same number of 16-byte records. Three 16-bit free-running indices walk the
+rings. Ring slots are taken modulo ``2^ring_log``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Index
+     - Advanced by
+     - Meaning
+   * - tail
+     - software (``DOORBELL``)
+     - One past the last descriptor written by software
+   * - fetch
+     - the block
+     - Next descriptor to be read
+   * - head
+     - the block
+     - Next completion record to be written
+
+To submit jobs you write descriptors into the ring slots from tail onwards,
+then write the new tail to ``DOORBELL``. A doorbell write is accepted when
+``(tail - head) mod 2^16`` is at most ``2^ring_log``. Otherwise it is dropped,
+``DOORBELL`` keeps its old value and ``INT_STATUS.DOORBELL`` is set. Writing the
+current tail again has no effect. The tail may pass 65,535 and wrap to 0, and
+ring slots wrap at ``2^ring_log``, so a doorbell can be rewritten across a wrap
+of either one. You must never move the tail backwards. The outcome of doing so
+is not defined.
+
+The block fetches descriptor ``fetch`` when the queue is ACTIVE, ``CTRL.QUIESCE``
+is clear, fetch differs from tail and one of the queue's two job slots is free.
+Each descriptor is validated when it arrives and dispatched into a job slot,
+and fetch advances by one. At most two jobs per queue are dispatched at a time.
+
+Completion
+~~~~~~~~~~
+
+A job is complete when every output row slice has been written and every B
+response of those writes has returned. The block then writes the completion
+record. After the record's own B response returns, head advances by one,
+``CNT_JOBS`` increments (``CNT_FAULTS`` for a fault record) and
+``INT_STATUS.COMPLETE`` is set (``FAULT`` for a fault record). Jobs of one
+queue complete in descriptor order. Jobs of different queues complete in any
+order.
+
+When you read a head value of ``h``, every record below ``h`` and every output
+row of those jobs is in memory. You may then reuse the ring slots below ``h``
+and the buffers of their jobs. You must not change a descriptor or the arrays
+of a job between the doorbell that submits it and its completion.
+
+A job with zero rows writes no output and completes as soon as it is its turn.
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high when any queue has a bit set in both ``INT_STATUS`` and
+``INT_ENABLE``. It follows the status one cycle later and stays high until
+software clears the cause or its enable. ``ERR_STATUS`` does not raise
+``irq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - ``COMPLETE``
+     - A completion record with fault code 0 has been written
+   * - 1
+     - ``FAULT``
+     - A fault record has been written and the queue has entered FAULTED
+   * - 2
+     - ``DOORBELL``
+     - A doorbell write was dropped
+   * - 3
+     - ``RESET_DONE``
+     - A queue reset has finished and the queue is DISABLED
+
+Faults
+------
+
+A fault belongs to one job. It aborts that job and the younger job of the same
+queue, if one has been dispatched. An older job of the queue runs on and
+completes first. When the aborted jobs hold nothing inside the block, the
+fault record is written for the faulting job and the queue enters FAULTED. The
+younger aborted job gets no record, because it will be fetched again when you
+resume.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 18 56
+
+   * - Code
+     - Name
+     - Raised by
+     - Condition and record fields
+   * - 0x01
+     - ``DESC_MODE``
+     - descriptor fetch
+     - Mode 3, or a reserved bit or word not zero
+   * - 0x02
+     - ``DESC_WINDOW``
+     - descriptor fetch
+     - The selected window is not valid, or its ``dim`` is outside 4 to 1,024
+   * - 0x03
+     - ``DESC_ALIGN``
+     - descriptor fetch
+     - ``rowptr_addr``, ``col_addr``, ``val_addr`` or ``out_addr`` is not
+       4-byte aligned, or ``out_stride`` is not a multiple of 4
+   * - 0x04
+     - ``DESC_RANGE``
+     - descriptor fetch
+     - ``out_stride`` is below ``dim * osize`` while ``rows`` is above 1, or
+       the row pointer array or the output window wraps past 2^64
+   * - 0x05
+     - ``DESC_CAP``
+     - descriptor fetch
+     - ``max_beats`` is above ``CAP_BEATS`` or ``CAP_SLOTS``,
+       ``2^max_acc_class`` is above ``CAP_ACC``, or ``CAP_CHUNKS`` is below 2
+   * - 0x10
+     - ``ROWPTR_ORDER``
+     - CSR streamer
+     - ``rowptr[r+1] < rowptr[r]``. ``fault_row`` is r
+   * - 0x11
+     - ``INDEX_RANGE``
+     - CSR streamer
+     - A column index is not below ``W_ROWS``. ``fault_row`` is its row and
+       ``fault_nnz`` its index k in the column array. The bad nonzero is never
+       gathered
+   * - 0x20
+     - ``DESC_READ``
+     - descriptor fetch
+     - SLVERR or DECERR on the descriptor read
+   * - 0x21
+     - ``CSR_READ``
+     - CSR streamer
+     - SLVERR or DECERR on a row pointer, column or value read
+   * - 0x22
+     - ``GATHER_SLVERR``
+     - return buffer
+     - SLVERR on a gather beat. ``fault_row`` is the row of the request
+   * - 0x23
+     - ``GATHER_DECERR``
+     - return buffer
+     - DECERR on a gather beat. ``fault_row`` is the row of the request
+   * - 0x24
+     - ``WRITE_RESP``
+     - output writer
+     - SLVERR or DECERR on the B response of an output row write
+   * - 0x30
+     - ``ADDR_CHECK``
+     - gather issuer
+     - Internal check. The full gather address disagrees with the low address
+       bits that the request was sized with. It must never be seen
+
+``fault_row`` and ``fault_nnz`` are 0 where the table gives no value for them,
+except for ``CSR_READ``, ``WRITE_RESP`` and ``ADDR_CHECK``, where their values are not
+defined. A descriptor that fails validation or cannot be read still takes a
+job slot, so its record keeps its place in descriptor order. No part of such a
+job runs. The response to a completion record write is not checked.
+
+Abort, resume, reset and quiesce
+--------------------------------
+
+Queue states
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 78
+
+   * - Value
+     - State
+     - Meaning
+   * - 0
+     - DISABLED
+     - No descriptor is fetched. Jobs already dispatched run to completion
+   * - 1
+     - ACTIVE
+     - Descriptors are fetched and jobs run
+   * - 2
+     - ABORTING
+     - A fault is draining the aborted jobs. No descriptor is fetched
+   * - 3
+     - FAULTED
+     - The fault record is written. No descriptor is fetched
+   * - 4
+     - RESETTING
+     - A queue reset is draining every job of the queue
+
+.. list-table:: State changes
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - From
+     - Event
+     - To
+   * - DISABLED
+     - ``ENABLE`` written 1
+     - ACTIVE
+   * - ACTIVE
+     - ``ENABLE`` written 0
+     - DISABLED
+   * - ACTIVE, DISABLED
+     - Fault of a dispatched job
+     - ABORTING
+   * - ABORTING
+     - Every unit drained and the fault record written
+     - FAULTED
+   * - FAULTED
+     - ``RESUME`` written 1
+     - ACTIVE, or DISABLED when ``ENABLE`` is 0
+   * - any but RESETTING
+     - ``RESET`` written 1
+     - RESETTING
+   * - RESETTING
+     - Every unit drained
+     - DISABLED
+
+``RESUME`` in any state other than FAULTED is ignored.
+
+Abort
+~~~~~
+
+On a fault the block stops starting work for the aborted jobs and drops their
+items in flight. Gather bursts already granted are still issued, and their
+beats are discarded as they return. Output bursts already accepted on AW send
+all their W beats. The abort ends when no unit holds anything of the aborted
+jobs and no AXI transaction of theirs is outstanding. The fault record is then
+written ahead of rows of other queues that wait for the output writer. The
+queue enters FAULTED and ``INT_STATUS.FAULT`` is set after the record's B
+response.
+
+The abort completes within 2,000 cycles of the last returned beat of the
+faulting job. Other queues continue throughout, and their outputs are not
+changed by the abort.
+
+Resume
+~~~~~~
+
+Writing ``Q_CTRL.RESUME`` in FAULTED sets fetch to head, which is one past the
+faulting descriptor, and the queue fetches again. The younger aborted job is
+therefore fetched and run again from the start. To skip a faulting job, you
+fix or replace the descriptors from head onwards before you resume.
+
+Queue reset
+~~~~~~~~~~~
+
+Writing ``Q_CTRL.RESET`` starts a queue reset in any state but RESETTING. It
+clears ``ENABLE``, aborts every job of the queue without a fault record and
+drains them as an abort does. When the drain ends, the doorbell, head and fetch
+indices are 0, the queue enters DISABLED and ``INT_STATUS.RESET_DONE`` is set.
+The queue's registers, windows, caps, weight, fault registers and counters keep
+their values. A reset in ABORTING takes over the abort, and the fault record
+may or may not be written.
+
+Global quiesce
+~~~~~~~~~~~~~~
+
+Setting ``CTRL.QUIESCE`` stops descriptor fetch on every queue. Jobs already
+dispatched run to completion, and faults during quiesce are handled as usual.
+``STATUS.QUIESCED`` is set once every queue is idle. Doorbells are still
+accepted. Clearing ``QUIESCE`` resumes fetch and clears ``QUIESCED``. Queue
+states do not change.
+
+Concurrent requests
+-------------------
+
+Where two requests meet on one register, address or resource, the outcome is
+as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requests
+     - Outcome
+   * - Doorbell write in the cycle that head advances
+     - The check uses either the old or the new head. The order is free
+   * - Register read and write of one register accepted in one cycle
+     - The read returns either the old or the new value. The order is free
+   * - W1C write in the cycle an event sets the same bit
+     - The bit stays set
+   * - RW* write while the queue is not DISABLED or not idle
+     - Ignored and answered SLVERR
+   * - Weight, quantum or cap written while jobs run
+     - Takes effect at the next arbitration of the queue. Work already
+       granted is not recalled
+   * - Cap lowered below the largest request of a dispatched job
+     - The effective cap of the running jobs is the larger of the register
+       and that request (and at least 2 chunks). The full cut applies from
+       the next dispatch, which fails with ``DESC_CAP`` if the job does not
+       fit
+   * - ``RESET`` and other ``Q_CTRL`` bits in one write
+     - The reset takes place and the queue ends DISABLED with ``ENABLE``
+       clear
+   * - Doorbell written while the queue is RESETTING
+     - May be lost. Write the doorbell after ``RESET_DONE``
+   * - Fault of the older job while the younger job is aborting
+     - The abort is extended to the older job and the record is written for
+       the older job. The younger job gets no record
+   * - Several faults in one job
+     - One of them is recorded. Which one is not defined
+   * - Outputs of a faulted, aborted or reset job
+     - Each row may or may not have been written. Every write stays inside
+       the job's output window
+   * - Output windows of two jobs overlapping (any queues)
+     - The order of their writes is free
+   * - Output window of a job overlapping an input array or table of a
+       running job
+     - The values read are not defined
+   * - Fault on one queue while others run
+     - The other queues' outputs and records are unchanged
+
+Resource sharing
+----------------
+
+Gather bandwidth is shared by deficit round robin in beats. Every queue has a
+deficit counter. In each round a queue with work gains ``WEIGHT * QUANTUM``
+beats of credit. A request is granted when the queue's credit covers it, and
+its gather beats are then subtracted. An empty row slice moves no gather beats
+and is charged its ``write_beats`` instead, so a job of empty rows is shared
+fairly too. A queue keeps its credit while it has work and loses it when it has
+none. Over time, queues with backlogged work receive gather beats in
+proportion to their weights. A queue with weight 0 or quantum 0 gains no credit
+and is not granted anything until you raise it. Its descriptors are still
+fetched, and a fault, resume or queue reset still completes.
+
+You should give every queue the same quantum and set it no higher than 32
+beats. The default of 8 beats per unit of weight keeps the shares within the
+figures of target 2.
+
+The caps limit what one queue can hold. A request is granted only if after the
+grant the queue's outstanding beats, held slots and held accumulator vectors
+stay within ``CAP_BEATS``, ``CAP_SLOTS`` and ``CAP_ACC``. ``CAP_CHUNKS`` limits
+the queue's CSR staging chunks and is at least 2 in effect. A job is dispatched
+only if its largest request fits the caps (otherwise ``DESC_CAP``), and while
+it runs its caps never act below that request. Eight accumulator vectors are
+reserved for each queue, so every queue can always hold one block of the
+largest size. The rest of the accumulator is shared.
+
+Descriptor and CSR reads on the memory port are not weighted. The two read
+clients share the port in round robin.
+
+Performance targets
+-------------------
+
+The targets are measured with a testbench memory whose latency is uniform
+between 400 and 800 ns (192 to 384 cycles at 480 MHz, mean 600 ns), and which
+reorders across IDs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 44
+
+   * - No.
+     - Workload
+     - Target
+   * - 1
+     - One queue, BF16, ``dim`` 128, aligned rows, 1 to 80 nonzeros per row
+     - At least 90% of gather-port cycles carry a beat
+   * - 2
+     - Sixteen queues at equal weight, one issuing ``dim`` 1,024 rows and
+       fifteen issuing ``dim`` 32 rows
+     - Every queue's beat share is within 5% (relative) of its weight share in
+       every 100,000-cycle window
+   * - 3
+     - One queue faulting repeatedly on bad indices among the traffic of
+       target 2
+     - The other queues' shares move by under 2% (relative) and their outputs
+       stay bit-identical. Each abort completes within 2,000 cycles of the
+       faulting job's last returned beat
+   * - 4
+     - An eight-nonzero job on an idle queue under full load from fifteen
+       other queues
+     - It finishes within four times its unloaded latency
+
+At 480 MHz the gather port moves 30.7 GB/s. FP32 and 16-bit rows run at full
+port rate. INT8 rows, at 64 elements per beat, run at half rate.
