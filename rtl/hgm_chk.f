@@ -1,3 +1,6 @@
 rtl/chk/hgm_handshake_chk.sv
 rtl/chk/hgm_fifo_chk.sv
 rtl/chk/hgm_skid_chk.sv
+rtl/chk/hgm_fma32_chk.sv
+rtl/chk/hgm_reduce_chk.sv
+rtl/chk/hgm_align_conv_chk.sv

@@ -1,0 +1,387 @@
+// Aligner and converter
+
+module hgm_align_conv
+  import hgm_pkg::*;
+  import hgm_dp_pkg::FMA_LATENCY;
+  import hgm_dp_pkg::FMA_ADDEND_STAGE;
+  import hgm_dp_pkg::FP32_NEG_ZERO;
+  import hgm_dp_pkg::widen_fp16;
+  import hgm_dp_pkg::int8_to_fp32;
+(
+    input logic             clk,
+    input logic             rst_n,
+          hgm_beat_if.dst   beat,
+          hgm_vec_if.src    vec,
+          hgm_abort_if.unit abort
+);
+
+  localparam int NUM_QUEUES = abort.NUM_QUEUES;
+  localparam int WORD_BITS = 32;
+  localparam int BEAT_WORDS = GATHER_DATA_W / WORD_BITS;
+  localparam int WINDOW_BEATS = 3;
+  localparam int WINDOW_BITS = WINDOW_BEATS * GATHER_DATA_W;
+  localparam int WORD_SHIFT_W = 6;
+  localparam int BYTE_POS_W = 12;
+  localparam int VEC_COUNT_W = VEC_IN_SLICE_W + 1;
+  localparam int LANE_COUNT_W = 6;
+  localparam int EXTRACT_STAGE = 1;
+  localparam int CONVERT_STAGE = 2;
+  localparam int LAST_STAGE = CONVERT_STAGE + FMA_LATENCY;
+  localparam int ADDEND_CTRL_STAGE = CONVERT_STAGE + FMA_ADDEND_STAGE;
+  localparam int HDR_SPLIT_OFF = 60;
+  localparam int HDR_LATE_OFF = 56;
+
+  typedef struct packed {
+    logic valid;
+    vec_info_t info;
+    logic [LANES-1:0] lane_mask;
+  } ctrl_t;
+
+  ctrl_t ctrl[1:LAST_STAGE];
+  logic [LAST_STAGE:1] stage_valid;
+  logic [31:0] bias_q[1:ADDEND_CTRL_STAGE];
+  logic [31:0] scale_x;
+  logic advance;
+
+  // Jobs under abort, as a packed table
+  logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] abort_jobs;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      abort_jobs[q] = abort.jobs[q];
+    end
+  end
+
+  function automatic logic job_aborted(logic [QUEUE_W-1:0] qid, logic [JSLOT_W-1:0] job);
+    logic hit;
+    hit = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (qid == QUEUE_W'(q)) begin
+        hit = abort_jobs[q][job];
+      end
+    end
+    return hit;
+  endfunction
+
+  // Vectors that end in this beat
+
+  meta_t meta;
+  logic [2:0] vec_bytes_log;
+  logic [1:0] elem_beat0;
+  logic header_beat;
+  logic last_beat;
+  logic [BEATS_W-1:0] elem_beat;
+  logic [BYTE_POS_W-1:0] beat_end;
+  logic [VEC_COUNT_W-1:0] vec_count;
+  logic [VEC_COUNT_W-1:0] next_vec_q;
+  logic [VEC_COUNT_W-1:0] next_vec;
+  logic holding_q;
+  logic [BYTE_POS_W-1:0] vec_end;
+  logic [BYTE_POS_W-1:0] vec_after_end;
+  logic due;
+  logic more_due;
+  logic beat_aborted;
+  logic emit;
+  logic consume;
+
+  assign meta = beat.info.meta;
+  assign last_beat = beat.info.index == meta.beats - BEATS_W'(1);
+
+  // Vector size in bytes is 128, 64 or 32
+  always_comb begin
+    unique case (meta.fmt)
+      ELEM_FP32: vec_bytes_log = 3'd7;
+      ELEM_BF16, ELEM_FP16: vec_bytes_log = 3'd6;
+      default: vec_bytes_log = 3'd5;
+    endcase
+  end
+
+  // INT8 elements follow the header, in the same beat or a later one
+  always_comb begin
+    elem_beat0 = 2'd0;
+    if (meta.fmt == ELEM_INT8) begin
+      if (meta.hdr_beats != 2'd0) begin
+        elem_beat0 = meta.hdr_beats;
+      end else if (meta.hdr_off >= 6'(HDR_LATE_OFF)) begin
+        elem_beat0 = 2'd1;
+      end
+    end
+  end
+
+  assign header_beat = beat.info.index < BEATS_W'(elem_beat0);
+  assign elem_beat = beat.info.index - BEATS_W'(elem_beat0);
+  assign beat_end = BYTE_POS_W'(elem_beat + BEATS_W'(1)) << 6;
+  assign vec_count = VEC_COUNT_W'((meta.elems + SLICE_ELEMS_W'(LANES - 1)) >> 5);
+
+  // A new request restarts the vector count even if an earlier one
+  // lost beats to a gather error
+  assign next_vec = (!holding_q && beat.info.index == '0) ? '0 : next_vec_q;
+
+  assign vec_end = BYTE_POS_W'(meta.elem_off) + (BYTE_POS_W'(next_vec + 1'b1) << vec_bytes_log);
+  assign vec_after_end = vec_end + (BYTE_POS_W'(1) << vec_bytes_log);
+  assign due = !header_beat && next_vec < vec_count && (last_beat || vec_end <= beat_end);
+  assign more_due = next_vec + 1'b1 < vec_count && (last_beat || vec_after_end <= beat_end);
+
+  assign beat_aborted = job_aborted(meta.qid, meta.job);
+  assign emit = beat.valid && !beat_aborted && due && advance;
+  assign consume = beat.valid && (beat_aborted || !due || (advance && !more_due));
+  assign beat.ready = rst_n && consume;
+
+  // Request progress
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_vec_q <= '0;
+      holding_q  <= 1'b0;
+    end else if (consume) begin
+      next_vec_q <= last_beat ? '0 : next_vec + VEC_COUNT_W'(emit);
+      holding_q  <= 1'b0;
+    end else if (emit) begin
+      next_vec_q <= next_vec + 1'b1;
+      holding_q  <= 1'b1;
+    end
+  end
+
+  // Realign over three beats
+
+  logic [GATHER_DATA_W-1:0] prev_beat_q;
+  logic [GATHER_DATA_W-1:0] older_beat_q;
+  logic [WINDOW_BITS-1:0] window;
+  logic [WORD_SHIFT_W-1:0] start_word;
+  logic [LANES*WORD_BITS-1:0] extracted;
+  logic [SLICE_ELEMS_W-1:0] lanes_left;
+  logic [LANE_COUNT_W-1:0] lane_count;
+
+  always_ff @(posedge clk) begin
+    if (consume) begin
+      prev_beat_q  <= beat.data;
+      older_beat_q <= prev_beat_q;
+    end
+  end
+
+  assign window = {beat.data, prev_beat_q, older_beat_q};
+
+  // The window starts two beats before this one
+  assign start_word = WORD_SHIFT_W'(meta.elem_off >> 2) +
+      (WORD_SHIFT_W'(next_vec) << (vec_bytes_log - 3'd2)) -
+      (WORD_SHIFT_W'(elem_beat) << 4) + WORD_SHIFT_W'(2 * BEAT_WORDS);
+  assign extracted = (LANES * WORD_BITS)'(window >> {start_word, 5'd0});
+
+  assign lanes_left = meta.elems - (SLICE_ELEMS_W'(next_vec) << 5);
+  assign lane_count = (lanes_left >= SLICE_ELEMS_W'(LANES)) ? LANE_COUNT_W'(LANES) :
+      LANE_COUNT_W'(lanes_left);
+
+  // INT8 header
+
+  logic [31:0] scale_q;
+  logic [31:0] bias_q_hdr;
+  logic [31:0] scale_now;
+  logic [31:0] bias_now;
+  logic [ 3:0] hdr_word;
+  logic [ 3:0] bias_word;
+
+  assign hdr_word  = meta.hdr_off[5:2];
+  assign bias_word = hdr_word + 4'd1;
+
+  always_comb begin
+    scale_now = scale_q;
+    bias_now  = bias_q_hdr;
+    if (beat.info.index == '0) begin
+      scale_now = beat.data[hdr_word*WORD_BITS+:WORD_BITS];
+      if (meta.hdr_off != 6'(HDR_SPLIT_OFF)) begin
+        bias_now = beat.data[bias_word*WORD_BITS+:WORD_BITS];
+      end
+    end else if (beat.info.index == BEATS_W'(1) && meta.hdr_off == 6'(HDR_SPLIT_OFF)) begin
+      bias_now = beat.data[WORD_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (consume) begin
+      scale_q <= scale_now;
+      bias_q_hdr <= bias_now;
+    end
+  end
+
+  // Extract stage
+
+  logic [LANES*WORD_BITS-1:0] raw_x;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl[EXTRACT_STAGE].valid <= 1'b0;
+    end else if (advance) begin
+      ctrl[EXTRACT_STAGE].valid <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      raw_x <= extracted;
+      ctrl[EXTRACT_STAGE].info.meta <= meta;
+      ctrl[EXTRACT_STAGE].info.vec_index <= VEC_IN_SLICE_W'(next_vec);
+      ctrl[EXTRACT_STAGE].info.last_vec <= next_vec + 1'b1 == vec_count;
+      ctrl[EXTRACT_STAGE].lane_mask <= (lane_count == LANE_COUNT_W'(LANES)) ? '1 :
+          (LANES'(1) << lane_count) - LANES'(1);
+      scale_x <= scale_now;
+      bias_q[EXTRACT_STAGE] <= bias_now;
+    end
+  end
+
+  // Convert stage
+
+  logic [LANES-1:0][31:0] element;
+  logic [LANES-1:0][31:0] element_v;
+  logic [31:0] multiplier_v;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      unique case (ctrl[EXTRACT_STAGE].info.meta.fmt)
+        ELEM_FP32: element[lane] = raw_x[lane*32+:32];
+        ELEM_BF16: element[lane] = {raw_x[lane*16+:16], 16'd0};
+        ELEM_FP16: element[lane] = widen_fp16(raw_x[lane*16+:16]);
+        default:   element[lane] = int8_to_fp32(raw_x[lane*8+:8]);
+      endcase
+    end
+  end
+
+  // Formats other than INT8 pass the lanes as x * 1.0 + (-0), which is
+  // exact and makes NaN canonical
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      element_v <= element;
+      multiplier_v <= (ctrl[EXTRACT_STAGE].info.meta.fmt == ELEM_INT8) ? scale_x : FP32_ONE;
+    end
+  end
+
+  always_comb begin
+    for (int stage = 1; stage <= LAST_STAGE; stage++) begin
+      stage_valid[stage] = ctrl[stage].valid;
+    end
+  end
+
+  // Control and bias follow the data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = EXTRACT_STAGE + 1; stage <= LAST_STAGE; stage++) begin
+        ctrl[stage].valid <= 1'b0;
+      end
+    end else if (advance) begin
+      for (int stage = EXTRACT_STAGE + 1; stage <= LAST_STAGE; stage++) begin
+        ctrl[stage].valid <= ctrl[stage-1].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int stage = EXTRACT_STAGE + 1; stage <= LAST_STAGE; stage++) begin
+        ctrl[stage].info <= ctrl[stage-1].info;
+        ctrl[stage].lane_mask <= ctrl[stage-1].lane_mask;
+      end
+      for (int stage = EXTRACT_STAGE + 1; stage <= ADDEND_CTRL_STAGE; stage++) begin
+        bias_q[stage] <= (stage == CONVERT_STAGE &&
+                          ctrl[EXTRACT_STAGE].info.meta.fmt != ELEM_INT8) ?
+            FP32_NEG_ZERO : bias_q[stage-1];
+      end
+    end
+  end
+
+  // Dequant and pass-through lanes
+
+  logic [LANES-1:0][31:0] lane_result;
+
+  // The lane valid copies repeat ctrl valid and are compared by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] lane_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    hgm_fma32 u_fma (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .advance  (advance),
+        .in_valid (ctrl[CONVERT_STAGE].valid),
+        .op_max   (1'b0),
+        .a        (multiplier_v),
+        .b        (element_v[lane]),
+        .addend   (bias_q[ADDEND_CTRL_STAGE]),
+        .out_valid(lane_valid[lane]),
+        .result   (lane_result[lane])
+    );
+  end
+
+  // Output skid
+
+  logic out_push;
+  vec_t out_data;
+  logic skid_valid;
+  logic skid_spare_valid;
+  logic [$bits(vec_t)+$bits(vec_info_t)-1:0] skid_data;
+  vec_info_t skid_info;
+  // Drain looks only at the queue and job of a spare entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  vec_info_t skid_spare_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      out_data[lane] = ctrl[LAST_STAGE].lane_mask[lane] ? lane_result[lane] : '0;
+    end
+  end
+
+  assign out_push = ctrl[LAST_STAGE].valid && !job_aborted(
+      ctrl[LAST_STAGE].info.meta.qid, ctrl[LAST_STAGE].info.meta.job
+  );
+
+  // The whole pipeline advances only while the skid has its spare entry
+  // free, so the stall is a register and not a path from vec.ready
+  hgm_dp_skid #(
+      .WIDTH       ($bits(vec_t) + $bits(vec_info_t)),
+      .SPARE_VIEW_W($bits(vec_info_t))
+  ) u_out_skid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (out_push && advance),
+      .in_ready   (advance),
+      .in_data    ({out_data, ctrl[LAST_STAGE].info}),
+      .out_valid  (skid_valid),
+      .out_ready  (vec.ready),
+      .out_data   (skid_data),
+      .spare_valid(skid_spare_valid),
+      .spare_view (skid_spare_info)
+  );
+
+  assign skid_info = skid_data[$bits(vec_info_t)-1:0];
+  assign vec.valid = rst_n && skid_valid;
+  assign vec.data  = skid_data[$bits(vec_info_t)+:$bits(vec_t)];
+  assign vec.info  = skid_info;
+
+  // Drain report
+
+  logic [NUM_QUEUES-1:0] holds_aborted;
+
+  always_comb begin
+    holds_aborted = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (beat.valid && meta.qid == QUEUE_W'(q) && abort_jobs[q][meta.job]) begin
+        holds_aborted[q] = 1'b1;
+      end
+      for (int stage = 1; stage <= LAST_STAGE; stage++) begin
+        if (ctrl[stage].valid && ctrl[stage].info.meta.qid == QUEUE_W'(q) &&
+            abort_jobs[q][ctrl[stage].info.meta.job]) begin
+          holds_aborted[q] = 1'b1;
+        end
+      end
+      if (skid_valid && skid_info.meta.qid == QUEUE_W'(q) && abort_jobs[q][skid_info.meta.job]) begin
+        holds_aborted[q] = 1'b1;
+      end
+      if (skid_spare_valid && skid_spare_info.meta.qid == QUEUE_W'(q) &&
+          abort_jobs[q][skid_spare_info.meta.job]) begin
+        holds_aborted[q] = 1'b1;
+      end
+    end
+  end
+
+  assign abort.drained[DRAIN_ALIGN] = ~holds_aborted;
+
+endmodule
