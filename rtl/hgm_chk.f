@@ -4,3 +4,5 @@ rtl/chk/hgm_skid_chk.sv
 rtl/chk/hgm_fma32_chk.sv
 rtl/chk/hgm_reduce_chk.sv
 rtl/chk/hgm_align_conv_chk.sv
+rtl/chk/hgm_out_writer_chk.sv
+rtl/chk/hgm_fault_mgr_chk.sv

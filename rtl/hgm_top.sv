@@ -111,6 +111,8 @@ module hgm_top
   hgm_mem_rd_if csr_rd ();
   hgm_mem_wr_if out_wr ();
 
+  assign cfg.instance_id = instance_id;
+
   // Registers
   hgm_regs #(
       .NUM_QUEUES (NUM_QUEUES),

@@ -11,6 +11,9 @@ interface hgm_cfg_if #(
   logic [NUM_QUEUES-1:0] resume;
   logic [NUM_QUEUES-1:0] queue_reset;
 
+  // Instance-ID strap, assigned at the top level
+  logic [2:0] instance_id;
+
   modport regs(output qcfg, window, quiesce, resume, queue_reset);
-  modport unit(input qcfg, window, quiesce, resume, queue_reset);
+  modport unit(input qcfg, window, quiesce, resume, queue_reset, instance_id);
 endinterface

@@ -9,6 +9,10 @@ interface hgm_job_if;
   logic [JSLOT_W-1:0] slot;
   job_t fields;
 
-  modport src(output valid, qid, slot, fields);
-  modport dst(input valid, qid, slot, fields);
+  // A descriptor that failed validation took this slot. Only desc_index and
+  // job_tag of fields are meaningful, and the job does no work
+  logic bad_valid;
+
+  modport src(output valid, qid, slot, fields, bad_valid);
+  modport dst(input valid, qid, slot, fields, bad_valid);
 endinterface

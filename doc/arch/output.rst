@@ -1,0 +1,213 @@
+Output writer
+~~~~~~~~~~~~~
+
+The output writer (``hgm_out_writer``) turns final vectors and empty row slices
+into writes on the memory port, counts the B responses of every job and writes
+the completion and fault records. It is a chain of decoupled stages:
+
+#. The input stage takes one final vector or one empty slice per cycle and
+   places it in the item queue, a 64-entry RAM queue. The first item of every
+   row slice also enters the slice preparation pipeline.
+#. Slice preparation computes the binary32 reciprocal of the row count and the
+   slice address ``out_addr + row * out_stride + 256 * slice * osize``, where
+   ``osize`` is 4 for FP32 and 2 for BF16 output. It takes 32 cycles and
+   accepts one slice per cycle. Its results go to the slice queue.
+#. The scheduler takes one slice at a time. It issues the AW work of the slice
+   and then feeds the words of its items to the format pipeline, one 256-bit
+   word per cycle.
+#. The format pipeline scales 16 lanes per cycle (8 for FP32 output, 16 for
+   BF16) and packs them into a word.
+#. The beat builder shifts the word stream to the start offset of the slice,
+   adds the byte strobes and drives W.
+
+Vectors of one request must arrive in order and must not be interleaved with
+another request. An empty slice is taken only between requests. The
+accumulator block of a request is freed (``free.acc_valid``) in the cycle
+after its last vector is taken, whether the job is aborted or not.
+
+Mean scale and output format
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+For mean, every element is multiplied by the reciprocal of ``meta.row_nnz``
+in one binary32 multiply with round-to-nearest-even. For sum and max the same
+multiplier runs with ``1.0``, which is exact, so every output passes the same
+pipeline. Subnormal inputs and results are kept, ``Inf`` times the reciprocal
+is ``Inf``, and every NaN becomes ``0x7FC00000``. BF16 output rounds the
+binary32 result to nearest even, and NaN becomes ``0x7FC0``. Empty slices
+write ``+0`` in every mode.
+
+The reciprocal unit (``hgm_out_recip``) is a restoring divider with one
+quotient bit per stage. The count ``n`` is shifted left until its leading one
+is bit 31, giving ``D``. If ``D`` is ``2^31``, ``n`` is a power of two and the
+result is exact. Otherwise the unit divides ``2^32`` by ``D``. After step
+``i`` it holds ``2^(32+i) = Q_i * D + R_i`` with ``0 <= R_i < D``, so after
+24 steps ``Q`` is ``floor(2^56 / D)`` and ``R`` is the exact remainder. The
+round bit is the last quotient bit and the sticky bit is ``R != 0``, both
+exact, so the rounding is correct for every 32-bit count. A count of zero
+gives ``+Inf``. The unit testbench also compares 90,635 counts with a
+binary128 quotient rounded to binary32, including every count below
+``2^16`` and every ``2^k - 1``, ``2^k`` and ``2^k + 1``.
+
+Write bursts
+^^^^^^^^^^^^
+
+A row slice covers the bytes ``[A, A + elems * osize)``. It is written with
+INCR bursts of 32-byte beats (AWSIZE 5), split at the 4 KB boundary, so a slice
+is one or two bursts. Bytes outside the slice are never strobed.
+
+.. list-table:: Write burst fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - AWADDR
+     - First byte of the burst rounded down to 32 bytes. The second burst of a
+       split slice starts on the 4 KB boundary
+   * - AWLEN
+     - Beats of the burst minus one, at most 32
+   * - AWID
+     - Client bit 0 and a write tag from a ring of 64
+   * - WSTRB
+     - Partial on the first and last beat of the slice, full in between
+   * - W order
+     - Same as AW order. Every W beat of an issued AW is sent, also after an
+       abort
+
+W may run ahead of AW. The memory port must accept W before its AW.
+
+Completion and fault records
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A job is complete once ``2 * rows * (last_slice + 1)`` halves have returned
+their B responses. A slice counts two halves, and each burst of a split slice
+returns one. A job with zero rows completes at once. Only the oldest live job
+of a queue can complete, so jobs of one queue complete in descriptor order.
+A job that is aborted, that took a bad descriptor or that saw a B error never
+completes.
+
+The record is written at ``cpl_base + (desc_index mod 2^ring_log) * 16``. Its
+layout is the ``hgm_cpl_t`` layout of the register header. The instance ID
+comes from ``cfg.instance_id``. After the B response of the record,
+``record.done_valid`` pulses with ``done_fault`` low and
+``status.complete_event[q]`` pulses. A fault record request from the fault
+manager is taken ahead of completion records and ahead of every queued row
+slice of other queues. It waits only for the slice that is being streamed.
+Its ``done_valid`` pulse has ``done_fault`` high.
+
+A B error (SLVERR or DECERR) on a row write raises ``FAULT_WRITE_RESP`` for
+the job, with the row of the burst and nonzero index 0. A B error on a record
+write is not reported.
+
+Abort
+^^^^^
+
+While ``abort.jobs[q][j]`` is set, new slices of that job are dropped at the
+input. A slice that is open when the abort arrives is closed with a marker and
+then dropped whole by the scheduler, so no burst is ever started for part of a
+slice. Slices that already have their AW issued are written completely.
+``abort.drained[DRAIN_OUT][q]`` is high when no slice of an aborted job of the
+queue is queued, open or waiting for a B response. During a queue reset it
+also waits for a record of that queue that is still in flight.
+
+Fault manager
+~~~~~~~~~~~~~
+
+The fault manager (``hgm_fault_mgr``) keeps one state per queue and drives the
+abort handshake for every unit.
+
+.. list-table:: Queue states
+   :header-rows: 1
+
+   * - State
+     - Entered when
+     - Left when
+   * - DISABLED
+     - Reset, or a queue reset has finished
+     - ``enable`` is set. After a queue reset ``enable`` must have been
+       cleared first
+   * - ACTIVE
+     - ``enable`` is set, or ``resume`` while FAULTED
+     - ``enable`` is cleared, or a live job faults
+   * - ABORTING
+     - A live job faults
+     - The fault record has its B response and every aborted job is released
+   * - FAULTED
+     - As above. ``status.fault_event[q]`` pulses
+     - ``resume`` or a queue reset
+   * - RESETTING
+     - ``queue_reset``
+     - Every unit has drained the queue
+
+The manager tracks which job slots of a queue are live and which was
+dispatched first. A slot becomes live at a dispatch (``job.valid``) or at a
+bad-descriptor dispatch (``job.bad_valid``). It stops being live at its
+record's ``done_valid`` or at the release of its abort.
+
+A fault of a live job J aborts J and the job dispatched after it. An older job
+runs on. Faults of jobs that are not live are ignored. When several faults hit
+one job, the first one is kept, and within one cycle the lowest source index
+wins. A fault of the older job while the younger one aborts adds the older job
+to the abort and moves the record to it. A job dispatched while the queue is
+aborting is aborted as well.
+
+``abort.jobs[q]`` is held until every ``abort.drained[u][q]`` is high. The
+manager ignores ``drained`` for the first four cycles after the job mask
+changes, so a unit must lower ``drained`` within four cycles of a new mask.
+Then ``abort.release_q[q]`` pulses for one cycle with the jobs still asserted,
+and the jobs are cleared in the next cycle. If the older job is still live,
+the manager waits for its completion. Then it requests the fault record
+(``record.fault_valid``) with the code, row and nonzero index of the kept
+fault. Requests of several queues are taken in round-robin order. When the
+record's ``done_valid`` arrives, ``status.fault_record[q]`` and
+``status.fault_desc_index[q]`` are updated and the queue is FAULTED.
+
+A queue reset aborts both job slots and asserts ``abort.flush[q]``. No record
+is written. After the release the queue is DISABLED. A queue reset that
+arrives while a fault record request is waiting takes effect once the request
+is taken.
+
+Interface additions
+^^^^^^^^^^^^^^^^^^^
+
+Two signals were added to the shared interfaces for these units.
+
+.. list-table:: Added signals
+   :header-rows: 1
+
+   * - Signal
+     - Driver
+     - Use
+   * - ``job.bad_valid``
+     - Descriptor fetch
+     - A descriptor that failed validation took ``job.slot``. Only
+       ``desc_index`` and ``job_tag`` of ``job.fields`` are meaningful. The
+       fault for it must not be raised before this pulse
+   * - ``cfg.instance_id``
+     - Top level
+     - Instance-ID strap, written into every record
+
+Tests
+^^^^^
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - What it runs
+   * - ``make unit-out_writer``
+     - 74 jobs on four queues with FP32 and BF16 output, sum, mean and max,
+       dimensions 4 to 1,024, rows near 4 KB boundaries, empty rows and mean
+       counts from 1 to ``2^32 - 1``. Random AW and W backpressure and B
+       responses reordered across IDs. Two B errors with abort, release and
+       fault record. A reset in mid-traffic with a dispatch in the first
+       cycle after it. A fault record taken ahead of 32 queued row bursts.
+       The reciprocal sweep described above. Expected values come from
+       ``gen.py`` (softfloatpy and ml-dtypes)
+   * - ``make unit-fault_mgr``
+     - Directed cases: a fault in job n+1 while job n drains, a fault in job n
+       while n+1 issues, several faults on one queue, an older job faulting
+       after the younger was released, a bad descriptor, queue reset with
+       and without a pending abort, a unit that holds ``drained`` low, resume,
+       and a reset in mid-abort
+
+Both tests pass. The abort time bound is measured at the top level, not here.

@@ -1,0 +1,189 @@
+// Output writer job table
+
+module hgm_out_jobs
+  import hgm_pkg::*;
+  import hgm_out_pkg::*;
+#(
+    parameter int NUM_QUEUES = MAX_QUEUES
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+           hgm_job_if.dst                  job,
+    input  logic          [ JOB_SLOTS-1:0] abort_jobs       [NUM_QUEUES],
+    input  logic          [NUM_QUEUES-1:0] release_q,
+    input  logic                           push_valid,
+    input  logic          [   QUEUE_W-1:0] push_qid,
+    input  logic          [   JSLOT_W-1:0] push_job,
+    input  logic                           drop_valid,
+    input  logic          [   QUEUE_W-1:0] drop_qid,
+    input  logic          [   JSLOT_W-1:0] drop_job,
+    input  logic                           written_valid,
+    input  logic          [   QUEUE_W-1:0] written_qid,
+    input  logic          [   JSLOT_W-1:0] written_job,
+    input  logic          [  HALVES_W-1:0] written_halves,
+    input  logic                           written_error,
+    input  logic                           take_valid,
+    input  logic          [   QUEUE_W-1:0] take_qid,
+    input  logic                           done_valid,
+    input  logic          [   QUEUE_W-1:0] done_qid,
+    input  logic          [   JSLOT_W-1:0] done_job,
+    input  logic          [   QUEUE_W-1:0] prep_qid,
+    input  logic          [   JSLOT_W-1:0] prep_job,
+    output logic          [    ADDR_W-1:0] prep_out_addr,
+    output logic          [          31:0] prep_out_stride,
+    output logic          [     ROW_W-1:0] prep_rows,
+    output logic          [   SLICE_W-1:0] prep_last_slice,
+    input  logic          [   QUEUE_W-1:0] record_qid,
+    input  logic          [   JSLOT_W-1:0] record_job,
+    output logic          [DESC_IDX_W-1:0] record_desc_index,
+    output logic          [ JOB_TAG_W-1:0] record_job_tag,
+    output logic          [NUM_QUEUES-1:0] cpl_want,
+    output logic          [   JSLOT_W-1:0] cpl_job          [NUM_QUEUES],
+    output logic          [ JOB_SLOTS-1:0] pending_zero     [NUM_QUEUES]
+);
+
+  logic [     ADDR_W-1:0] out_addr_all    [NUM_QUEUES][JOB_SLOTS];
+  logic [           31:0] stride_all      [NUM_QUEUES][JOB_SLOTS];
+  logic [      ROW_W-1:0] rows_all        [NUM_QUEUES][JOB_SLOTS];
+  logic [    SLICE_W-1:0] last_slice_all  [NUM_QUEUES][JOB_SLOTS];
+  logic [ DESC_IDX_W-1:0] desc_index_all  [NUM_QUEUES][JOB_SLOTS];
+  logic [  JOB_TAG_W-1:0] job_tag_all     [NUM_QUEUES][JOB_SLOTS];
+
+  // Count two halves per slice, so that each burst of a split slice returns one
+  logic [REMAINING_W-1:0] dispatch_target;
+  logic [      ROW_W+1:0] dispatch_slices;
+
+  always_comb begin
+    unique case (job.fields.last_slice)
+      2'd0: dispatch_slices = (ROW_W + 2)'(job.fields.rows);
+      2'd1: dispatch_slices = (ROW_W + 2)'(job.fields.rows) << 1;
+      2'd2: dispatch_slices = (ROW_W + 2)'(job.fields.rows) + ((ROW_W + 2)'(job.fields.rows) << 1);
+      default: dispatch_slices = (ROW_W + 2)'(job.fields.rows) << 2;
+    endcase
+  end
+
+  assign dispatch_target = REMAINING_W'(dispatch_slices) << 1;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic [JOB_SLOTS-1:0] live;
+    logic [JOB_SLOTS-1:0] blocked;
+    logic [JOB_SLOTS-1:0] finished;
+    logic                 older;
+    logic [  JSLOT_W-1:0] oldest;
+
+    // The older slot is only meaningful while both slots are live
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        older <= 1'b0;
+      end else if ((job.valid || job.bad_valid) && job.qid == QUEUE_W'(q)) begin
+        older <= live[~job.slot] ? ~job.slot : job.slot;
+      end
+    end
+
+    assign oldest = (live == 2'b11) ? older : (live[1] ? 1'b1 : 1'b0);
+    assign cpl_job[q] = oldest;
+    assign cpl_want[q] = live[oldest] && !blocked[oldest] && finished[oldest]
+                      && !abort_jobs[q][oldest];
+
+    for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
+      logic                   dispatch_hit;
+      logic                   push_hit;
+      logic                   drop_hit;
+      logic                   written_hit;
+      logic                   take_hit;
+      logic                   done_hit;
+      logic                   release_hit;
+      logic                   bad;
+      logic                   errored;
+      logic                   completing;
+      logic [REMAINING_W-1:0] remaining;
+      logic [REMAINING_W-1:0] remaining_next;
+      logic                   remaining_zero;
+      logic [  PENDING_W-1:0] pending;
+      logic [     ADDR_W-1:0] out_addr;
+      logic [           31:0] stride;
+      logic [      ROW_W-1:0] rows;
+      logic [    SLICE_W-1:0] last_slice;
+      logic [ DESC_IDX_W-1:0] desc_index;
+      logic [  JOB_TAG_W-1:0] job_tag;
+
+      assign dispatch_hit = (job.valid || job.bad_valid) && job.qid == QUEUE_W'(q)
+                          && job.slot == JSLOT_W'(s);
+      assign push_hit = push_valid && push_qid == QUEUE_W'(q) && push_job == JSLOT_W'(s);
+      assign drop_hit = drop_valid && drop_qid == QUEUE_W'(q) && drop_job == JSLOT_W'(s);
+      assign written_hit = written_valid && written_qid == QUEUE_W'(q)
+                         && written_job == JSLOT_W'(s);
+      assign take_hit = take_valid && take_qid == QUEUE_W'(q) && oldest == JSLOT_W'(s);
+      assign done_hit = done_valid && done_qid == QUEUE_W'(q) && done_job == JSLOT_W'(s);
+      assign release_hit = release_q[q] && abort_jobs[q][s];
+
+      assign remaining_next = dispatch_hit ? dispatch_target
+                            : remaining - (written_hit ? REMAINING_W'(written_halves) : '0);
+
+      // Job state
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          live[s] <= 1'b0;
+          bad <= 1'b0;
+          errored <= 1'b0;
+          completing <= 1'b0;
+          remaining <= '0;
+          remaining_zero <= 1'b0;
+          pending <= '0;
+        end else begin
+          if (dispatch_hit) begin
+            live[s] <= 1'b1;
+            bad <= job.bad_valid;
+            errored <= 1'b0;
+            completing <= 1'b0;
+          end else begin
+            if (done_hit || release_hit) begin
+              live[s] <= 1'b0;
+              completing <= 1'b0;
+            end else if (take_hit) begin
+              completing <= 1'b1;
+            end
+            if (written_hit && written_error) begin
+              errored <= 1'b1;
+            end
+          end
+          remaining <= remaining_next;
+          remaining_zero <= (remaining_next == '0);
+          pending <= pending + (push_hit ? PENDING_W'(2) : '0) - (drop_hit ? PENDING_W'(2) : '0)
+                   - (written_hit ? PENDING_W'(written_halves) : '0);
+        end
+      end
+
+      // Fields of the dispatched job
+      always_ff @(posedge clk) begin
+        if (dispatch_hit) begin
+          out_addr <= job.fields.out_addr;
+          stride <= job.fields.out_stride;
+          rows <= job.fields.rows;
+          last_slice <= job.fields.last_slice;
+          desc_index <= job.fields.desc_index;
+          job_tag <= job.fields.job_tag;
+        end
+      end
+
+      assign blocked[s] = bad || errored || completing;
+      assign finished[s] = remaining_zero;
+      assign pending_zero[q][s] = (pending == '0);
+      assign out_addr_all[q][s] = out_addr;
+      assign stride_all[q][s] = stride;
+      assign rows_all[q][s] = rows;
+      assign last_slice_all[q][s] = last_slice;
+      assign desc_index_all[q][s] = desc_index;
+      assign job_tag_all[q][s] = job_tag;
+    end
+  end
+
+  // Read ports
+  assign prep_out_addr = out_addr_all[prep_qid][prep_job];
+  assign prep_out_stride = stride_all[prep_qid][prep_job];
+  assign prep_rows = rows_all[prep_qid][prep_job];
+  assign prep_last_slice = last_slice_all[prep_qid][prep_job];
+  assign record_desc_index = desc_index_all[record_qid][record_job];
+  assign record_job_tag = job_tag_all[record_qid][record_job];
+
+endmodule

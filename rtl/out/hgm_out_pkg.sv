@@ -1,0 +1,84 @@
+// Output writer definitions
+
+package hgm_out_pkg;
+  import hgm_pkg::*;
+
+  // Write-side sizes
+  localparam int WORD_LANES = 16;
+  localparam int SLICE_BYTES_W = 11;
+  localparam int WRITE_BEATS_OUT_W = 6;
+  localparam int WORDS_W = 6;
+  localparam int HALVES_W = 2;
+  localparam int PENDING_W = 9;
+  localparam int REMAINING_W = ROW_W + 4;
+  localparam int CPL_INDEX_BYTES_LOG = 4;
+
+  // A row slice on its way into the address and reciprocal pipeline
+  typedef struct packed {
+    logic [QUEUE_W-1:0] qid;
+    logic [JSLOT_W-1:0] job;
+    logic [ROW_W-1:0] row;
+    logic [SLICE_W-1:0] slice;
+    logic [SLICE_ELEMS_W-1:0] elems;
+    logic mean;
+    logic empty;
+    out_fmt_e out_fmt;
+  } slice_req_t;
+
+  // A row slice ready to be written
+  typedef struct packed {
+    slice_req_t req;
+    fp32_t recip;
+    logic [ADDR_W-1:0] addr;
+    logic [SLICE_BYTES_W-1:0] bytes;
+    logic [WRITE_BEATS_OUT_W-1:0] beats;
+    logic split;
+    logic [WRITE_BEATS_OUT_W-1:0] first_beats;
+    logic row_ok;
+  } slice_t;
+
+  // One final vector, an empty slice or the marker that closes an abandoned slice
+  typedef struct packed {
+    vec_t data;
+    logic [VEC_IN_SLICE_W-1:0] vec_index;
+    logic terminal;
+    logic empty;
+  } item_t;
+
+  // W work in AW order
+  typedef struct packed {
+    logic record;
+    logic [2:0] rotate;
+    logic [WORDS_W-1:0] words;
+    logic [WRITE_BEATS_OUT_W-1:0] beats;
+    logic [WRITE_BEATS_OUT_W-1:0] first_last;
+    logic [4:0] end_offset;
+    logic [4:0] start_offset;
+  } order_t;
+
+  // AW work, one or two bursts
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [WRITE_BEATS_OUT_W-1:0] beats;
+    logic split;
+    logic [WRITE_BEATS_OUT_W-1:0] first_beats;
+    logic [MEM_TAG_W-1:0] tag;
+    logic [MEM_TAG_W-1:0] second_tag;
+  } aw_cmd_t;
+
+  typedef enum logic [1:0] {
+    WKIND_ROW   = 2'd0,
+    WKIND_CPL   = 2'd1,
+    WKIND_FAULT = 2'd2
+  } wkind_e;
+
+  // Write tag table entry
+  typedef struct packed {
+    wkind_e kind;
+    logic [QUEUE_W-1:0] qid;
+    logic [JSLOT_W-1:0] job;
+    logic [HALVES_W-1:0] halves;
+    logic [ROW_W-1:0] row;
+  } wtag_t;
+
+endpackage
