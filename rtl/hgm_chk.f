@@ -6,3 +6,4 @@ rtl/chk/hgm_reduce_chk.sv
 rtl/chk/hgm_align_conv_chk.sv
 rtl/chk/hgm_out_writer_chk.sv
 rtl/chk/hgm_fault_mgr_chk.sv
+rtl/chk/hgm_csr_stream_chk.sv

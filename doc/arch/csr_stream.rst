@@ -1,0 +1,241 @@
+CSR streamer
+~~~~~~~~~~~~
+
+``hgm_csr_stream`` turns each dispatched job into a stream of requests, one per
+nonzero of every row slice, and offers them to the fair arbiter with the gather
+geometry already worked out. Each queue has a row-pointer reader, a column
+walker and four row streams. The streams share one staging pool of
+``CSR_CHUNKS`` chunks, one refill pipeline and the CSR client of the memory
+port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``hgm_csr_rowptr``
+     - Row-pointer reads of one queue and a two-beat landing buffer
+   * - ``hgm_csr_walker``
+     - Column walk of one queue, row and segment hand-off to the streams, chunk
+       operations
+   * - ``hgm_csr_lane``
+     - One row stream with its row and segment queues, cursor, two head
+       requests and block ownership flag
+   * - ``hgm_csr_fifo``
+     - Flop queue that drops the entries of aborted jobs
+   * - ``hgm_csr_offer``
+     - Offer rotation over the four streams of a queue
+   * - ``hgm_csr_refill``
+     - Shared pipeline that reads a staged nonzero, checks it and forms its
+       request
+   * - ``hgm_csr_pool``
+     - Chunk state, pool rules, free list and the three staging RAMs
+   * - ``hgm_csr_fetch``
+     - Memory-port address channel and routing of returned beats
+
+Jobs and rows
+^^^^^^^^^^^^^
+
+Jobs of a queue are walked one at a time in dispatch order. A job with zero
+rows is dropped at once. For every other job the row-pointer reader fetches the
+``rows + 1`` pointers one 256-bit beat at a time, with at most two beats
+outstanding or buffered per queue. The walker takes the pointers in order. It
+checks that each pointer is not below the one before it and then hands row
+``r`` to stream ``r mod 4`` with its nonzero count. Rows of the next job follow
+on the same streams, so a stream always works through its rows in order and
+the next job's pointers are read while the streams still finish the current
+job.
+
+Staging
+^^^^^^^
+
+A chunk holds one 32-byte beat of the column array, that is eight consecutive
+column indices, with the matching values. Chunk boundaries follow the column
+array, not the rows, so one chunk is shared by every row that has nonzeros in
+it. A queue of two-nonzero rows therefore stages four rows per chunk. For each
+row the walker passes its streams a list of segments, each naming a chunk and a
+run of words in it.
+
+The values of a chunk come from the same nonzero offsets of the value array.
+When the value array has the same alignment within 32 bytes as the column
+array, they occupy one beat. Otherwise they straddle two beats, and both are
+read and kept, so the staging RAMs hold one column beat and two value beats per
+chunk. Value beats are not read for unweighted jobs or for max mode. Those
+requests carry a weight of ``FP32_ONE``.
+
+A row with several slices runs its whole nonzero list once per slice. The walker
+does this by walking the row again for every slice. A row that fits in the chunk
+already open is served from it again. A longer row reads its chunks again, which
+keeps the staging need of a wide row at a few chunks whatever its length.
+
+Requests
+^^^^^^^^
+
+A stream picks its next nonzero from the front segment once that chunk has
+landed. The refill pipeline serves one stream per cycle in round robin and takes
+six cycles. It reads the column and value words, compares the column with the
+window row count, forms the low 12 bits of ``window.base + column * stride``
+with a 12-bit multiply, and derives the request fields below. Each stream holds
+up to two requests, counting those in the pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``addr_low``
+     - Low 12 bits of the first byte of the first range
+   * - ``beats``, ``bursts``
+     - Sum over the ranges of the slice, each split at every 4 KB boundary
+       into bursts whose beat count is ``ceil((start mod 64 + length) / 64)``
+   * - ``acc_class``
+     - Smallest class with ``2^class >= ceil(elems / 32)``
+   * - ``first``, ``last``
+     - First and last nonzero of the row slice. Both are set on an empty
+       request
+   * - ``write_beats``
+     - For an empty request ``ceil((28 + elems * osize) / 32)``, otherwise zero
+
+The ranges are those of the unit contract. FP32, BF16 and FP16 slices have one
+range at ``A + 256 * s * esize``. INT8 slice 0 has one range holding header and
+elements, and later INT8 slices have the 8-byte header range followed by the
+element range, so a request has at most four bursts.
+
+An empty row gives one request per slice with no beats and no bursts.
+Its ``write_beats`` assumes the worst output alignment. An output slice starts
+on a 4-byte boundary, so it can begin 28 bytes into a 32-byte beat, and the
+count above covers that case for any output address.
+
+Offers
+^^^^^^
+
+Each queue offers one request at a time and rotates over its four streams,
+starting after the stream last taken. The offer stays unchanged until
+``req.take`` or ``req.no_block``. A stream owns an accumulator block from the
+take of the first request of its row slice until the take of its last. When
+the arbiter answers a first request with ``no_block``, the offer moves to the
+next request of a stream that owns a block, if any stream has one ready.
+Otherwise the same offer stays.
+
+Chunk rules
+^^^^^^^^^^^
+
+A queue never holds more chunks than ``max(cap_chunks, 2)``. The walker
+allocates chunks in column order and records for each chunk whether it was
+taken, or later extended, for a row slice that does not own a block. Such a
+chunk is called marked. The pool enforces three rules.
+
+* A chunk for a row slice without a block is allocated only while the queue
+  holds at most ``cap - 2`` chunks.
+* An unmarked chunk becomes marked only while the queue holds at most
+  ``cap - 2`` marked chunks.
+* Every queue without an unmarked chunk has one chunk of the pool kept back,
+  which only a row slice with a block can take.
+
+Marked chunks therefore never fill a queue's cap or the pool. A row slice that
+owns a block needs a chunk only while the walker is inside it, and every row
+slice earlier in column order is then fully staged, so the chunks it waits for
+are freed as owning rows finish. The walker closes a chunk before it asks for
+the next one, so a chunk whose nonzeros have all been used is freed at once.
+The pool grants one chunk operation every second cycle.
+
+Memory reads
+^^^^^^^^^^^^
+
+Every read is one 32-byte beat (``ar_len`` 0). The tag identifies the landing
+place, as shown below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tag
+     - Read
+   * - ``{1, queue}``
+     - Row-pointer beat of that queue
+   * - ``{0, chunk}``
+     - Column beat of the chunk, then its one or two value beats
+
+Space is reserved before each address is sent. Beats on one tag must return in
+the order they were requested, which AXI guarantees for one ID. The column beat
+of a chunk is therefore always the first to land.
+
+Faults
+^^^^^^
+
+A check fails before the faulty nonzero or row can be offered. The streamer
+then stops the job, so nothing more of it is offered apart from the request
+already on the port, and reports one fault on ``fault.valid[FSRC_CSR]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Code
+     - ``row``
+     - ``nnz``
+   * - ``FAULT_ROWPTR_ORDER``
+     - Row whose end pointer is below its start
+     - The end pointer
+   * - ``FAULT_INDEX_RANGE``
+     - Row of the nonzero
+     - Nonzero offset from the job's first pointer
+   * - ``FAULT_CSR_READ``
+     - 0
+     - 0
+
+Abort and queue reset
+^^^^^^^^^^^^^^^^^^^^^
+
+When ``abort.jobs`` covers a job, its offer is withdrawn in the same cycle and
+its walk, queued rows, segments and heads are dropped in the next one. Its
+chunks are freed once every beat read for them has landed, and row-pointer
+beats still on their way are dropped as they land. ``abort.drained[DRAIN_CSR]``
+is asserted once none of this remains for the aborted jobs, at the earliest in
+the fourth cycle of the abort. ``abort.flush`` aborts both jobs of the queue, and the queue's
+streams and offer are cleared at ``release_q``.
+
+Sizes
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Size
+   * - Row-pointer beats per queue
+     - 2
+   * - Row queue per stream
+     - 4 rows
+   * - Segment queue per stream
+     - 8 segments
+   * - Requests per stream, in the pipeline or waiting
+     - 2
+   * - Staging RAMs
+     - Three of ``CSR_CHUNKS`` x 256 bits
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``make unit-csr_stream``) runs the reduced build with four
+queues and 16 chunks. Its memory model returns beats after a random latency,
+reorders them across tags and keeps each tag in order. Its arbiter model takes
+offers at random, holds a limited number of accumulator blocks per queue and
+answers first requests with ``no_block`` when none is free. Every taken request
+is compared with a per-stream expected sequence computed from full 64-bit
+addresses. The run covers one-queue FP32 sums, random jobs of every format and
+mode with empty, short, long and wide rows, injected pointer, index and read
+faults, random aborts and queue resets, a reset under traffic, and the minimum
+chunk cap of two with one block per queue on mixed short and long rows. The
+checker module asserts offer stability, the chunk cap and reserve rules and
+the first-to-last order of the taken requests of every stream.
+
+The same testbench also passes with the full build (``-GNQ=16 -GNC=64``), but
+that run is not part of ``make unit-csr_stream``. With one queue of BF16
+dimension-128 rows, every offer taken and a 192 to 384 cycle memory latency,
+the reduced build offers 0.198 requests per cycle and the full build 0.235, job
+starts included. Four-beat rows need 0.25 for a fully used gather
+port. The unit has not been synthesized or timed on its own.

@@ -1,0 +1,996 @@
+// CSR streamer unit testbench
+
+module tb_csr_stream #(
+    parameter int NQ = 4,
+    parameter int NC = 16
+);
+  import hgm_pkg::*;
+
+  localparam int WATCHDOG = 20000;
+
+  typedef enum int {
+    KIND_NORMAL,
+    KIND_INDEX,
+    KIND_ROWPTR,
+    KIND_READ
+  } kind_e;
+
+  typedef struct {
+    longint unsigned due;
+    int tag;
+    longint unsigned addr;
+    int qid;
+    int job;
+  } read_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  hgm_cfg_if #(.NUM_QUEUES(NQ)) cfg ();
+  hgm_job_if job ();
+  hgm_mem_rd_if mem ();
+  hgm_req_if #(.NUM_QUEUES(NQ)) req ();
+  hgm_fault_if fault ();
+  hgm_abort_if #(.NUM_QUEUES(NQ)) abort ();
+
+  hgm_csr_stream #(
+      .NUM_QUEUES(NQ),
+      .CSR_CHUNKS(NC)
+  ) u_dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg.unit),
+      .job   (job.dst),
+      .mem_rd(mem.client),
+      .req   (req.stream),
+      .fault (fault.src),
+      .abort (abort.unit)
+  );
+
+  always #5 clk = !clk;
+
+  // Memory contents and injected errors
+  logic [31:0] mem_word[longint unsigned];
+  bit err_beat[longint unsigned];
+  read_t reads[$];
+  longint unsigned tag_last_due[128];
+  int lat_min = 10;
+  int lat_max = 200;
+  int ar_ready_pct = 75;
+
+  // Job slots as the testbench sees them
+  bit slot_busy[NQ][JOB_SLOTS];
+  job_t slot_fields[NQ][JOB_SLOTS];
+  kind_e slot_kind[NQ][JOB_SLOTS];
+  fault_t slot_fault[NQ][JOB_SLOTS];
+  bit slot_faulted[NQ][JOB_SLOTS];
+  bit slot_aborted[NQ][JOB_SLOTS];
+  longint unsigned slot_order[NQ][JOB_SLOTS];
+  req_t expect_q[NQ][JOB_SLOTS][STREAMS][$];
+  bit grace_valid[NQ][JOB_SLOTS];
+  req_t grace_offer[NQ][JOB_SLOTS];
+  longint unsigned dispatch_count = 0;
+
+  // Arbiter model: accumulator blocks per queue
+  int block_limit[NQ];
+  int blocks_free[NQ];
+  bit lane_owns[NQ][STREAMS];
+  int lane_owner_job[NQ][STREAMS];
+  longint unsigned block_release[$];
+  int block_release_queue[$];
+  int take_pct = 70;
+  int no_block_pct = 70;
+
+  // Abort manager model
+  bit abort_active[NQ];
+  logic [JOB_SLOTS-1:0] abort_mask[NQ];
+  bit abort_flush[NQ];
+  int abort_rate = 0;
+  int flush_rate = 0;
+
+  // Generation controls
+  int fault_pct = 0;
+  int wide_pct = 30;
+  int rows_max = 16;
+  int nnz_max = 80;
+  int jobs_left = 0;
+  int cap_value = 16'hffff;
+  int big_rows = 0;
+  bit simple_jobs = 1'b0;
+  int queue_limit = NQ;
+
+  // Progress and results
+  int errors = 0;
+  longint unsigned last_progress = 0;
+  int takes = 0;
+  int faults_seen = 0;
+  int aborts_done = 0;
+  int jobs_done = 0;
+  longint unsigned region_counter = 0;
+  int takes_empty = 0;
+  int takes_slice = 0;
+  int takes_two_ranges = 0;
+  int takes_split = 0;
+  int no_blocks = 0;
+  int fault_codes[int];
+  bit fixed_format = 1'b0;
+  elem_fmt_e fixed_fmt = ELEM_BF16;
+  int fixed_dim = 128;
+  bit stream_cut[STREAMS];
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+    if (errors > 10) begin
+      $display("FAIL: csr_stream %s", msg);
+      $fatal(1);
+    end
+  endfunction
+
+  function automatic longint unsigned rand64();
+    return {32'($urandom), 32'($urandom)};
+  endfunction
+
+  function automatic int rand_range(int lo, int hi);
+    return int'($urandom_range(hi, lo));
+  endfunction
+
+  function automatic void write_word(longint unsigned addr, logic [31:0] value);
+    mem_word[addr>>2] = value;
+  endfunction
+
+  function automatic logic [31:0] read_word(longint unsigned addr);
+    if (mem_word.exists(addr >> 2)) begin
+      return mem_word[addr>>2];
+    end
+    return 32'hdead_beef;
+  endfunction
+
+  // Expected request, formed from full addresses
+  function automatic req_t model_req(job_t f, int slot, int row, int slice, int nnz, int pos,
+                                     logic [31:0] column, logic [31:0] value);
+    req_t r;
+    int esize;
+    int elems;
+    int vectors;
+    int acc_class;
+    longint unsigned row_addr;
+    longint unsigned range_start[2];
+    int range_len[2];
+    int ranges;
+    r = '0;
+    esize = (f.window.fmt == ELEM_FP32) ? 4 : (f.window.fmt == ELEM_INT8) ? 1 : 2;
+    elems = int'(f.window.dim) - 256 * slice;
+    if (elems > 256) elems = 256;
+    vectors   = (elems + 31) / 32;
+    acc_class = 0;
+    while ((1 << acc_class) < vectors) acc_class++;
+    r.job = JSLOT_W'(slot);
+    r.stream = STREAM_W'(row % STREAMS);
+    r.row = ROW_W'(row);
+    r.slice = SLICE_W'(slice);
+    r.row_nnz = NNZ_W'(nnz);
+    r.acc_class = ACC_CLASS_W'(acc_class);
+    if (nnz == 0) begin
+      r.empty = 1'b1;
+      r.first = 1'b1;
+      r.last = 1'b1;
+      r.weight = FP32_ONE;
+      r.write_beats = WRITE_BEATS_W'((28 + elems * ((f.out_fmt == OUT_FP32) ? 4 : 2) + 31) / 32);
+      return r;
+    end
+    r.first  = (pos == 0);
+    r.last   = (pos == nnz - 1);
+    r.column = column;
+    r.weight = (f.weighted && f.mode != MODE_MAX) ? value : FP32_ONE;
+    row_addr = f.window.base + longint'(column) * longint'(f.window.stride);
+    if (f.window.fmt != ELEM_INT8) begin
+      ranges = 1;
+      range_start[0] = row_addr + longint'(256 * slice * esize);
+      range_len[0] = elems * esize;
+    end else if (slice == 0) begin
+      ranges = 1;
+      range_start[0] = row_addr;
+      range_len[0] = 8 + elems;
+    end else begin
+      ranges = 2;
+      range_start[0] = row_addr;
+      range_len[0] = 8;
+      range_start[1] = row_addr + 8 + longint'(256 * slice);
+      range_len[1] = elems;
+    end
+    r.addr_low = range_start[0][11:0];
+    for (int i = 0; i < ranges; i++) begin
+      longint unsigned start;
+      int left;
+      start = range_start[i];
+      left  = range_len[i];
+      while (left > 0) begin
+        int piece;
+        piece = 4096 - int'(start % 4096);
+        if (piece > left) piece = left;
+        r.beats  = r.beats + BEATS_W'((int'(start % 64) + piece + 63) / 64);
+        r.bursts = r.bursts + 1'b1;
+        start += longint'(piece);
+        left -= piece;
+      end
+    end
+    return r;
+  endfunction
+
+  // Value and column beats backing a nonzero's staged chunk
+  function automatic bit chunk_failed(job_t f, longint unsigned k);
+    longint unsigned col_word;
+    longint unsigned first_word;
+    longint unsigned value_word;
+    bit bad;
+    col_word = (f.col_addr >> 2) + k;
+    first_word = col_word & ~64'd7;
+    bad = err_beat.exists(first_word >> 3);
+    if (f.weighted && f.mode != MODE_MAX) begin
+      value_word = first_word - (f.col_addr >> 2) + (f.val_addr >> 2);
+      bad = bad || err_beat.exists(value_word >> 3);
+      if (value_word[2:0] != 3'd0) begin
+        bad = bad || err_beat.exists((value_word >> 3) + 1);
+      end
+    end
+    return bad;
+  endfunction
+
+  // Build one random job with its arrays in memory and its expected requests
+  task automatic make_job(int q, int slot);
+    job_t f;
+    int rows;
+    int dim;
+    longint unsigned region;
+    int unsigned rowptr[];
+    int nnz_total;
+    kind_e kind;
+    int cut_row;
+    int bad_row;
+    int bad_pos;
+    longint unsigned bad_k;
+    int roll;
+
+    f = '0;
+    region_counter++;
+    region = (region_counter << 40) + (longint'(rand_range(0, 255)) << 32) +
+        ((rand_range(0, 3) == 0) ? 64'hffff_f000 : longint'(rand_range(0, 1 << 20)));
+    rows = (big_rows != 0) ? big_rows : ((rand_range(0, 19) == 0) ? 0 : rand_range(1, rows_max));
+    roll = rand_range(0, 99);
+    dim = (roll < wide_pct) ?
+        rand_range(257, 1024) : (roll < 65) ? rand_range(4, 64) : rand_range(65, 256);
+    f.desc_index = DESC_IDX_W'(dispatch_count);
+    f.mode = mode_e'(rand_range(0, 2));
+    f.weighted = rand_range(0, 1) == 1;
+    f.out_fmt = out_fmt_e'(rand_range(0, 1));
+    f.window.base = rand64() & ~64'd3;
+    f.window.rows = ROW_W'(rand_range(1, 1 << 20));
+    f.window.stride = STRIDE_W'(4 * rand_range(1, (1 << 22) - 1));
+    f.window.dim = DIM_W'(dim);
+    f.window.fmt = elem_fmt_e'(rand_range(0, 3));
+    f.window.valid = 1'b1;
+    f.rows = ROW_W'(rows);
+    f.rowptr_addr = region + 4 * longint'(rand_range(0, 64));
+    f.col_addr = region + 64'h1000_0000 + 4 * longint'(rand_range(0, 64));
+    f.val_addr = region + 64'h2000_0000 - 64'h0400_0000 * longint'(rand_range(0, 1)) +
+        4 * longint'(rand_range(0, 64));
+    if (fixed_format) begin
+      dim = fixed_dim;
+      f.window.dim = DIM_W'(dim);
+      f.window.fmt = fixed_fmt;
+      f.window.base = f.window.base & ~64'd63;
+      f.window.stride = STRIDE_W'(64 * rand_range(1, 1 << 16));
+    end
+    if (simple_jobs) begin
+      dim = rand_range(4, 256);
+      f.window.dim = DIM_W'(dim);
+      f.window.fmt = ELEM_FP32;
+      f.mode = MODE_SUM;
+      f.weighted = 1'b1;
+    end
+    f.last_slice = SLICE_W'((dim + 255) / 256 - 1);
+
+    // Row pointers with empty, short, long and wide rows
+    rowptr = new[rows + 1];
+    rowptr[0] = rand_range(1, 1000);
+    for (int r = 0; r < rows; r++) begin
+      int nnz;
+      roll = rand_range(0, 99);
+      if (big_rows != 0)
+        nnz = (rand_range(0, 1) == 0) ? rand_range(1, 3) : rand_range(nnz_max / 2, nnz_max);
+      else if (roll < 12) nnz = 0;
+      else if (roll < 40) nnz = rand_range(1, 3);
+      else if (roll < 55) nnz = rand_range(8, 30);
+      else nnz = rand_range(1, nnz_max);
+      rowptr[r+1] = rowptr[r] + nnz;
+    end
+    nnz_total = int'(rowptr[rows] - rowptr[0]);
+
+    // Columns and values
+    for (int k = int'(rowptr[0]); k < int'(rowptr[rows]); k++) begin
+      write_word(f.col_addr + 4 * longint'(k), 32'($urandom_range(int'(f.window.rows) - 1, 0)));
+      write_word(f.val_addr + 4 * longint'(k), 32'($urandom));
+    end
+
+    // Pick an injected fault
+    kind = KIND_NORMAL;
+    roll = rand_range(0, 99);
+    if (rows > 0 && roll < fault_pct) begin
+      kind = (nnz_total > 0) ? kind_e'(rand_range(1, 3)) : KIND_ROWPTR;
+    end
+    slot_fault[q][slot] = '{
+        qid: QUEUE_W'(q),
+        job: JSLOT_W'(slot),
+        code: FAULT_NONE,
+        row: '0,
+        nnz: '0
+    };
+    cut_row = rows;
+    bad_row = -1;
+    bad_pos = -1;
+    if (kind == KIND_ROWPTR) begin
+      int r;
+      r = rand_range(0, rows - 1);
+      rowptr[r+1] = rand_range(0, int'(rowptr[r]) - 1);
+      slot_fault[q][slot].code = FAULT_ROWPTR_ORDER;
+      slot_fault[q][slot].row = ROW_W'(r);
+      slot_fault[q][slot].nnz = NNZ_W'(rowptr[r+1]);
+      cut_row = r;
+    end else if (kind == KIND_INDEX) begin
+      do begin
+        bad_row = rand_range(0, rows - 1);
+      end while (rowptr[bad_row+1] == rowptr[bad_row]);
+      bad_pos = rand_range(0, int'(rowptr[bad_row+1] - rowptr[bad_row]) - 1);
+      bad_k   = longint'(rowptr[bad_row]) + longint'(bad_pos);
+      write_word(f.col_addr + 4 * bad_k, f.window.rows + 32'($urandom_range(2, 0)));
+      slot_fault[q][slot].code = FAULT_INDEX_RANGE;
+      slot_fault[q][slot].row  = ROW_W'(bad_row);
+      slot_fault[q][slot].nnz  = NNZ_W'(bad_k - longint'(rowptr[0]));
+    end else if (kind == KIND_READ) begin
+      slot_fault[q][slot].code = FAULT_CSR_READ;
+      roll = rand_range(0, 3);
+      bad_k = longint'(rowptr[0]) + longint'(rand_range(0, nnz_total - 1));
+      if (roll == 0) begin
+        int m;
+        m = rand_range(0, rows);
+        err_beat[(f.rowptr_addr+4*longint'(m))>>5] = 1'b1;
+        for (int i = 0; i <= rows; i++) begin
+          if (err_beat.exists((f.rowptr_addr + 4 * longint'(i)) >> 5)) begin
+            cut_row = (i == 0) ? 0 : i - 1;
+            break;
+          end
+        end
+      end else if (roll == 1 && f.weighted && f.mode != MODE_MAX) begin
+        err_beat[(f.val_addr+4*bad_k)>>5] = 1'b1;
+      end else begin
+        err_beat[(f.col_addr+4*bad_k)>>5] = 1'b1;
+      end
+    end
+
+    // Pointers into memory
+    for (int i = 0; i <= rows; i++) begin
+      write_word(f.rowptr_addr + 4 * longint'(i), rowptr[i]);
+    end
+
+    // Expected requests per stream, cut where a fault stops the stream
+    for (int s = 0; s < STREAMS; s++) begin
+      expect_q[q][slot][s].delete();
+      stream_cut[s] = 1'b0;
+    end
+    for (int r = 0; r < cut_row; r++) begin
+      int s;
+      int nnz;
+      s   = r % STREAMS;
+      nnz = int'(rowptr[r+1] - rowptr[r]);
+      for (int slice = 0; slice <= int'(f.last_slice) && !stream_cut[s]; slice++) begin
+        if (nnz == 0) begin
+          expect_q[q][slot][s].push_back(model_req(f, slot, r, slice, 0, 0, '0, '0));
+        end
+        for (int i = 0; i < nnz && !stream_cut[s]; i++) begin
+          longint unsigned k;
+          k = longint'(rowptr[r]) + longint'(i);
+          if ((r == bad_row && i == bad_pos) || (kind == KIND_READ && chunk_failed(f, k))) begin
+            stream_cut[s] = 1'b1;
+          end else begin
+            expect_q[q][slot][s].push_back(model_req(
+                                           f,
+                                           slot,
+                                           r,
+                                           slice,
+                                           nnz,
+                                           i,
+                                           read_word(
+                                               f.col_addr + 4 * k
+                                           ),
+                                           read_word(
+                                               f.val_addr + 4 * k)
+                                           ));
+          end
+        end
+      end
+    end
+    slot_fields[q][slot] = f;
+    slot_kind[q][slot]   = kind;
+  endtask
+
+  // Per-queue progress for the hang watchdog
+  longint unsigned queue_progress[NQ];
+  longint unsigned slot_free_at[NQ][JOB_SLOTS];
+  bit release_pending[NQ];
+  bit tb_run = 1'b0;
+
+  function automatic void retire(int q, int slot);
+    slot_busy[q][slot] = 1'b0;
+    slot_aborted[q][slot] = 1'b0;
+    slot_faulted[q][slot] = 1'b0;
+    grace_valid[q][slot] = 1'b0;
+    slot_free_at[q][slot] = cycle + 8;
+    for (int s = 0; s < STREAMS; s++) begin
+      expect_q[q][slot][s].delete();
+      if (lane_owns[q][s] && lane_owner_job[q][s] == slot) begin
+        lane_owns[q][s] = 1'b0;
+        blocks_free[q]++;
+      end
+    end
+    queue_progress[q] = cycle;
+  endfunction
+
+  function automatic void start_abort(int q, logic [JOB_SLOTS-1:0] mask, bit flush);
+    abort_active[q] = 1'b1;
+    abort_mask[q]   = abort_mask[q] | mask;
+    abort_flush[q]  = abort_flush[q] | flush;
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      if (mask[j]) slot_aborted[q][j] = 1'b1;
+    end
+    abort.jobs[q]  = abort_mask[q];
+    abort.flush[q] = abort_flush[q];
+  endfunction
+
+  // Job and everything dispatched after it in the same queue
+  function automatic logic [JOB_SLOTS-1:0] job_and_younger(int q, int slot);
+    logic [JOB_SLOTS-1:0] mask;
+    mask = '0;
+    mask[slot] = 1'b1;
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      if (slot_busy[q][j] && slot_order[q][j] > slot_order[q][slot]) mask[j] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic void clear_state();
+    reads.delete();
+    for (int t = 0; t < 128; t++) tag_last_due[t] = 0;
+    for (int q = 0; q < NQ; q++) begin
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        slot_busy[q][j] = 1'b0;
+        slot_aborted[q][j] = 1'b0;
+        slot_faulted[q][j] = 1'b0;
+        grace_valid[q][j] = 1'b0;
+        slot_free_at[q][j] = 0;
+        for (int s = 0; s < STREAMS; s++) expect_q[q][j][s].delete();
+      end
+      for (int s = 0; s < STREAMS; s++) lane_owns[q][s] = 1'b0;
+      blocks_free[q] = block_limit[q];
+      abort_active[q] = 1'b0;
+      abort_mask[q] = '0;
+      abort_flush[q] = 1'b0;
+      release_pending[q] = 1'b0;
+      abort.jobs[q] = '0;
+      queue_progress[q] = cycle;
+    end
+    abort.flush = '0;
+    abort.release_q = '0;
+    block_release.delete();
+    block_release_queue.delete();
+  endfunction
+
+  function automatic bit all_idle();
+    for (int q = 0; q < NQ; q++) begin
+      if (abort_active[q]) return 1'b0;
+      for (int j = 0; j < JOB_SLOTS; j++) if (slot_busy[q][j]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Check a taken request against the expected stream order
+  function automatic void check_take(int q, req_t r);
+    int j;
+    j = int'(r.job);
+    takes++;
+    if (r.empty) takes_empty++;
+    if (r.slice != '0) takes_slice++;
+    if (r.bursts > 2) takes_two_ranges++;
+    if (r.bursts == 2 && !(slot_fields[q][j].window.fmt == ELEM_INT8 && r.slice != '0)) begin
+      takes_split++;
+    end
+    queue_progress[q] = cycle;
+    if (!slot_busy[q][j] || slot_aborted[q][j]) begin
+      fail($sformatf("q%0d take of job %0d that is not running", q, j));
+      return;
+    end
+    if (slot_faulted[q][j]) begin
+      if (!grace_valid[q][j] || r != grace_offer[q][j]) begin
+        fail($sformatf("q%0d job %0d offered after its fault (row %0d)", q, j, r.row));
+      end
+      grace_valid[q][j] = 1'b0;
+      return;
+    end
+    if (expect_q[q][j][r.stream].size() == 0) begin
+      fail($sformatf(
+           "q%0d job %0d stream %0d: unexpected request row %0d slice %0d",
+           q,
+           j,
+           r.stream,
+           r.row,
+           r.slice
+           ));
+      return;
+    end
+    if (r != expect_q[q][j][r.stream][0]) begin
+      req_t e;
+      e = expect_q[q][j][r.stream][0];
+      fail($sformatf(
+           {
+             "q%0d job %0d stream %0d mismatch: got row %0d slice %0d col %0h w %0h ",
+             "first %0d last %0d beats %0d bursts %0d low %0h class %0d wb %0d empty %0d",
+             " / want row %0d slice %0d col %0h w %0h first %0d last %0d beats %0d ",
+             "bursts %0d low %0h class %0d wb %0d empty %0d"
+           },
+           q,
+           j,
+           r.stream,
+           r.row,
+           r.slice,
+           r.column,
+           r.weight,
+           r.first,
+           r.last,
+           r.beats,
+           r.bursts,
+           r.addr_low,
+           r.acc_class,
+           r.write_beats,
+           r.empty,
+           e.row,
+           e.slice,
+           e.column,
+           e.weight,
+           e.first,
+           e.last,
+           e.beats,
+           e.bursts,
+           e.addr_low,
+           e.acc_class,
+           e.write_beats,
+           e.empty
+           ));
+    end
+    void'(expect_q[q][j][r.stream].pop_front());
+  endfunction
+
+  // Cycle driver: changes after each edge, decisions for the next edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  initial begin
+    job.valid = 1'b0;
+    job.bad_valid = 1'b0;
+    job.qid = '0;
+    job.slot = '0;
+    job.fields = '0;
+    mem.ar_ready = 1'b0;
+    mem.r_valid = 1'b0;
+    mem.r_data = '0;
+    mem.r_last = 1'b1;
+    mem.r_resp = RESP_OKAY;
+    mem.r_tag = '0;
+    req.take = '0;
+    req.no_block = '0;
+    abort.flush = '0;
+    abort.release_q = '0;
+    for (int q = 0; q < NQ; q++) begin
+      abort.jobs[q] = '0;
+      abort.state[q] = QSTATE_ACTIVE;
+      cfg.qcfg[q] = '0;
+      cfg.qcfg[q].cap_chunks = 16'hffff;
+    end
+    cfg.quiesce = 1'b0;
+    cfg.resume = '0;
+    cfg.queue_reset = '0;
+    cfg.instance_id = '0;
+    for (int q = 0; q < NQ; q++) begin
+      for (int w = 0; w < WINDOWS; w++) cfg.window[q][w] = '0;
+    end
+    forever begin
+      @(posedge clk);
+      #1;
+      if (tb_run) drive_cycle();
+    end
+  end
+
+  task automatic drive_cycle();
+    int take_queue;
+    int candidates [$];
+
+    job.valid = 1'b0;
+    abort.release_q = '0;
+    req.take = '0;
+    req.no_block = '0;
+    mem.r_valid = 1'b0;
+    for (int q = 0; q < NQ; q++) cfg.qcfg[q].cap_chunks = CAP_W'(cap_value);
+
+    // Finish aborts: release once drained, then drop the jobs
+    for (int q = 0; q < NQ; q++) begin
+      if (release_pending[q]) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (abort_mask[q][j]) retire(q, j);
+        end
+        release_pending[q] = 1'b0;
+        abort_active[q] = 1'b0;
+        abort_mask[q] = '0;
+        abort_flush[q] = 1'b0;
+        abort.jobs[q] = '0;
+        abort.flush[q] = 1'b0;
+        aborts_done++;
+      end else if (abort_active[q] && abort.drained[DRAIN_CSR][q]) begin
+        foreach (reads[i]) begin
+          if (reads[i].qid == q && abort_mask[q][reads[i].job]) begin
+            fail($sformatf("q%0d drained with a read of job %0d outstanding", q, reads[i].job));
+          end
+        end
+        abort.release_q[q] = 1'b1;
+        release_pending[q] = 1'b1;
+      end
+    end
+
+    // Random aborts and queue resets of running jobs
+    for (int q = 0; q < NQ; q++) begin
+      if (!abort_active[q] && rand_range(0, 999999) < abort_rate) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (slot_busy[q][j] && slot_kind[q][j] == KIND_NORMAL && !abort_active[q]) begin
+            start_abort(q, job_and_younger(q, j), 1'b0);
+          end
+        end
+      end
+      if (!abort_active[q] && rand_range(0, 999999) < flush_rate) begin
+        logic [JOB_SLOTS-1:0] mask;
+        mask = '0;
+        for (int j = 0; j < JOB_SLOTS; j++) mask[j] = slot_busy[q][j];
+        start_abort(q, mask, 1'b1);
+      end
+    end
+
+    // Dispatch a new job now and then
+    if (jobs_left > 0 && rand_range(0, 3) == 0) begin
+      int q;
+      q = rand_range(0, queue_limit - 1);
+      if (!abort_active[q]) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (!slot_busy[q][j] && cycle >= slot_free_at[q][j] && !job.valid) begin
+            make_job(q, j);
+            slot_busy[q][j] = 1'b1;
+            slot_order[q][j] = ++dispatch_count;
+            job.valid = 1'b1;
+            job.qid = QUEUE_W'(q);
+            job.slot = JSLOT_W'(j);
+            job.fields = slot_fields[q][j];
+            jobs_left--;
+            queue_progress[q] = cycle;
+          end
+        end
+      end
+    end
+
+    #1;
+
+    // Fault reports
+    if (fault.valid[FSRC_CSR]) begin
+      fault_t info;
+      int q;
+      int j;
+      info = fault.info[FSRC_CSR];
+      q = int'(info.qid);
+      j = int'(info.job);
+      faults_seen++;
+      fault_codes[int'(info.code)]++;
+      if (q >= NQ || !slot_busy[q][j]) begin
+        fail($sformatf("fault for q%0d job %0d that is not running", q, j));
+      end else if (!slot_faulted[q][j] && !slot_aborted[q][j]) begin
+        if (slot_kind[q][j] == KIND_NORMAL) begin
+          fail($sformatf(
+               "q%0d job %0d: unexpected fault code %0h row %0d nnz %0d",
+               q,
+               j,
+               info.code,
+               info.row,
+               info.nnz
+               ));
+        end else if (info.code != slot_fault[q][j].code
+            || (info.code != FAULT_CSR_READ
+                && (info.row != slot_fault[q][j].row || info.nnz != slot_fault[q][j].nnz))) begin
+          fail($sformatf(
+               "q%0d job %0d: fault code %0h row %0d nnz %0d, want %0h row %0d nnz %0d",
+               q,
+               j,
+               info.code,
+               info.row,
+               info.nnz,
+               slot_fault[q][j].code,
+               slot_fault[q][j].row,
+               slot_fault[q][j].nnz
+               ));
+        end
+        slot_faulted[q][j] = 1'b1;
+        grace_valid[q][j]  = req.valid[q] && req.offer[q].job == JSLOT_W'(j);
+        grace_offer[q][j]  = req.offer[q];
+        queue_progress[q]  = cycle;
+        start_abort(q, job_and_younger(q, j), 1'b0);
+      end
+    end
+
+    // Let aborts raised by a fault settle before the offers are sampled
+    #1;
+
+    // Arbiter model: one take per cycle, no_block for first offers without a block
+    for (int q = 0; q < NQ; q++) begin
+      if (req.valid[q] && abort.jobs[q][req.offer[q].job]) begin
+        fail($sformatf("q%0d offers job %0d under abort", q, req.offer[q].job));
+      end
+      if (req.valid[q] && !abort.jobs[q][req.offer[q].job]) begin
+        if (req.offer[q].first && !req.offer[q].empty && blocks_free[q] == 0) begin
+          req.no_block[q] = rand_range(0, 99) < no_block_pct;
+          if (req.no_block[q]) no_blocks++;
+        end else if (rand_range(0, 99) < take_pct) begin
+          candidates.push_back(q);
+        end
+      end
+    end
+    if (candidates.size() > 0) begin
+      req_t r;
+      take_queue = candidates[rand_range(0, candidates.size()-1)];
+      r = req.offer[take_queue];
+      req.take[take_queue] = 1'b1;
+      check_take(take_queue, r);
+      if (r.first && !r.empty) begin
+        blocks_free[take_queue]--;
+        if (!r.last) begin
+          lane_owns[take_queue][r.stream] = 1'b1;
+          lane_owner_job[take_queue][r.stream] = int'(r.job);
+        end else begin
+          block_release.push_back(cycle + longint'(rand_range(0, 40)));
+          block_release_queue.push_back(take_queue);
+        end
+      end else if (r.last && lane_owns[take_queue][r.stream]) begin
+        lane_owns[take_queue][r.stream] = 1'b0;
+        block_release.push_back(cycle + longint'(rand_range(0, 40)));
+        block_release_queue.push_back(take_queue);
+      end
+    end
+    for (int i = block_release.size() - 1; i >= 0; i--) begin
+      if (block_release[i] <= cycle) begin
+        blocks_free[block_release_queue[i]]++;
+        block_release.delete(i);
+        block_release_queue.delete(i);
+      end
+    end
+
+    // Memory address channel
+    mem.ar_ready = rand_range(0, 99) < ar_ready_pct;
+    if (mem.ar_valid && mem.ar_ready) begin
+      read_t rd;
+      if (mem.ar_len != 8'd0 || mem.ar_addr[4:0] != 5'd0) begin
+        fail($sformatf("bad CSR read len %0d addr %0h", mem.ar_len, mem.ar_addr));
+      end
+      rd.tag  = int'(mem.ar_tag);
+      rd.addr = mem.ar_addr;
+      rd.qid  = int'(mem.ar_queue);
+      rd.job  = int'(mem.ar_job);
+      rd.due  = cycle + longint'(rand_range(lat_min, lat_max));
+      if (rd.due <= tag_last_due[rd.tag]) rd.due = tag_last_due[rd.tag] + 1;
+      tag_last_due[rd.tag] = rd.due;
+      reads.push_back(rd);
+    end
+
+    // Memory read data, reordered across tags, in order within a tag
+    begin
+      int ready_index[$];
+      bit tag_seen[128];
+      foreach (reads[i]) begin
+        if (!tag_seen[reads[i].tag]) begin
+          tag_seen[reads[i].tag] = 1'b1;
+          if (reads[i].due <= cycle) ready_index.push_back(i);
+        end
+      end
+      if (ready_index.size() > 0) begin
+        int pick;
+        read_t rd;
+        pick = ready_index[rand_range(0, ready_index.size()-1)];
+        rd   = reads[pick];
+        reads.delete(pick);
+        mem.r_valid = 1'b1;
+        mem.r_tag   = MEM_TAG_W'(rd.tag);
+        mem.r_last  = 1'b1;
+        mem.r_resp  = err_beat.exists(rd.addr >> 5) ? RESP_SLVERR : RESP_OKAY;
+        for (int w = 0; w < 8; w++) begin
+          mem.r_data[32*w+:32] = read_word(rd.addr + 4 * longint'(w));
+        end
+      end
+    end
+
+    // Jobs whose every request has been taken
+    for (int q = 0; q < NQ; q++) begin
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        if (slot_busy[q][j] && !slot_aborted[q][j] && slot_kind[q][j] == KIND_NORMAL) begin
+          bit left;
+          left = 1'b0;
+          for (int s = 0; s < STREAMS; s++) if (expect_q[q][j][s].size() != 0) left = 1'b1;
+          if (!left) begin
+            retire(q, j);
+            jobs_done++;
+          end
+        end
+      end
+    end
+
+    // Hang watchdog per queue
+    for (int q = 0; q < NQ; q++) begin
+      bit busy;
+      busy = abort_active[q];
+      for (int j = 0; j < JOB_SLOTS; j++) busy = busy || slot_busy[q][j];
+      if (!busy) queue_progress[q] = cycle;
+      if (cycle - queue_progress[q] > WATCHDOG) begin
+        fail($sformatf("q%0d made no progress for %0d cycles", q, WATCHDOG));
+        $display("FAIL: csr_stream hang in queue %0d", q);
+        $fatal(1);
+      end
+    end
+  endtask
+
+  task automatic wait_idle(string phase);
+    longint unsigned start;
+    start = cycle;
+    while (jobs_left > 0 || !all_idle()) begin
+      @(posedge clk);
+      if (cycle - start > 2000000) begin
+        $display("FAIL: csr_stream phase %s did not finish", phase);
+        $fatal(1);
+      end
+    end
+    $display("csr_stream: %s done at cycle %0d (takes %0d, jobs %0d, faults %0d, aborts %0d)",
+             phase, cycle, takes, jobs_done, faults_seen, aborts_done);
+  endtask
+
+  task automatic apply_reset(int cycles);
+    tb_run = 1'b0;
+    rst_n  = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    clear_state();
+    job.valid = 1'b0;
+    mem.r_valid = 1'b0;
+    req.take = '0;
+    req.no_block = '0;
+    rst_n = 1'b1;
+    tb_run = 1'b1;
+  endtask
+
+  initial begin
+    void'($urandom(32'h5eed_c5a1));
+    for (int q = 0; q < NQ; q++) block_limit[q] = 2;
+    clear_state();
+    repeat (3) @(posedge clk);
+    apply_reset(1);
+
+    // Main path: one queue, FP32 weighted sum
+    $display("csr_stream: phase smoke, one queue FP32 sum");
+    simple_jobs = 1'b1;
+    queue_limit = 1;
+    jobs_left = 8;
+    rows_max = 12;
+    wait_idle("smoke");
+
+    // Random jobs on every queue, faults and aborts
+    $display("csr_stream: phase random, all queues, formats, faults and aborts");
+    simple_jobs = 1'b0;
+    queue_limit = NQ;
+    fault_pct = 20;
+    abort_rate = 20;
+    take_pct = 60;
+    lat_min = 5;
+    lat_max = 300;
+    jobs_left = 120;
+    wait_idle("random");
+
+    // Minimum chunk cap, one block per queue, long rows on every stream
+    $display("csr_stream: phase min cap, cap 2 and one block, long and short rows");
+    fault_pct  = 0;
+    abort_rate = 0;
+    cap_value  = 0;
+    for (int q = 0; q < NQ; q++) begin
+      block_limit[q] = 1;
+      blocks_free[q] = 1;
+    end
+    big_rows  = 12;
+    nnz_max   = 80;
+    take_pct  = 80;
+    jobs_left = 16;
+    wait_idle("min cap");
+
+    // Queue resets and a block reset in mid-traffic
+    $display("csr_stream: phase resets, queue resets and reset under traffic");
+    cap_value = 6;
+    big_rows  = 0;
+    for (int q = 0; q < NQ; q++) begin
+      block_limit[q] = 2;
+      blocks_free[q] = 2;
+    end
+    fault_pct  = 15;
+    flush_rate = 100;
+    abort_rate = 100;
+    jobs_left  = 40;
+    repeat (3000) @(posedge clk);
+    begin
+      int busy_slots;
+      busy_slots = 0;
+      foreach (slot_busy[q, j]) busy_slots += int'(slot_busy[q][j]);
+      $display("csr_stream: reset under traffic at cycle %0d with %0d jobs running, %0d reads out",
+               cycle, busy_slots, reads.size());
+    end
+    apply_reset(4);
+    jobs_left = 40;
+    // Dispatch in the first cycle after reset
+    wait_idle("resets");
+
+    // Offer rate of one queue with BF16 dimension-128 rows, every offer taken
+    $display("csr_stream: phase rate, one queue BF16 dim 128, 600 ns memory");
+    fault_pct  = 0;
+    flush_rate = 0;
+    abort_rate = 0;
+    cap_value  = 16'hffff;
+    for (int q = 0; q < NQ; q++) begin
+      block_limit[q] = 64;
+      blocks_free[q] = 64;
+    end
+    queue_limit = 1;
+    fixed_format = 1'b1;
+    rows_max = 64;
+    take_pct = 100;
+    ar_ready_pct = 100;
+    lat_min = 192;
+    lat_max = 384;
+    jobs_left = 6;
+    begin
+      int first_takes;
+      longint unsigned first_cycle;
+      first_takes = takes;
+      first_cycle = cycle;
+      wait_idle("rate");
+      $display(
+          "csr_stream: rate %0d requests in %0d cycles, %0d per 1000 cycles (4-beat rows need 250)",
+          takes - first_takes, cycle - first_cycle,
+          1000 * (takes - first_takes) / int'(cycle - first_cycle));
+    end
+
+    $display(
+        "csr_stream: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d, no_block %0d",
+        takes_empty, takes_slice, takes_split, takes_two_ranges, no_blocks);
+    foreach (fault_codes[c])
+    $display("csr_stream: fault code %0h seen %0d times", c, fault_codes[c]);
+    if (takes_empty == 0 || takes_slice == 0 || takes_split == 0 || takes_two_ranges == 0
+        || no_blocks == 0 || fault_codes.size() < 3) begin
+      $display("FAIL: csr_stream stimulus missed a case");
+      $fatal(1);
+    end
+
+    if (errors != 0) begin
+      $display("FAIL: csr_stream %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS: csr_stream");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,91 @@
+// Job-ordered flop FIFO with drop
+
+module hgm_csr_fifo #(
+    parameter int WIDTH = 16,
+    parameter int DEPTH = 4,
+    parameter int JOBS = 2,
+    localparam int INDEX_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int COUNT_BITS = $clog2(DEPTH + 1),
+    localparam int JOB_BITS = (JOBS > 1) ? $clog2(JOBS) : 1
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                push,
+    input  logic [   WIDTH-1:0] push_data,
+    input  logic [JOB_BITS-1:0] push_job,
+    input  logic                pop,
+    input  logic [    JOBS-1:0] drop_jobs,
+    output logic                out_valid,
+    output logic [   WIDTH-1:0] out_data,
+    output logic                full,
+    output logic [    JOBS-1:0] holds_job
+);
+
+  logic [WIDTH-1:0] entries[DEPTH];
+  logic [JOB_BITS-1:0] entry_job[DEPTH];
+  logic [INDEX_BITS-1:0] read_index;
+  logic [INDEX_BITS-1:0] write_index;
+  logic [COUNT_BITS-1:0] count;
+  logic [COUNT_BITS-1:0] kept;
+  logic do_push;
+  logic do_pop;
+  logic [INDEX_BITS-1:0] next_read;
+
+  assign out_valid = (count != '0);
+  assign out_data = entries[read_index];
+  assign full = (count == COUNT_BITS'(DEPTH)) || (drop_jobs != '0);
+  assign do_push = push && !full;
+  assign do_pop = pop && out_valid;
+  assign next_read = read_index + INDEX_BITS'(do_pop);
+
+  initial begin
+    if ((DEPTH & (DEPTH - 1)) != 0) begin
+      $error("hgm_csr_fifo: DEPTH must be a power of two");
+    end
+  end
+
+  // Count entries that survive a drop, the popped one excluded
+  always_comb begin
+    kept = '0;
+    holds_job = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [INDEX_BITS-1:0] distance;
+      distance = INDEX_BITS'(i) - read_index;
+      if (COUNT_BITS'(distance) < count) begin
+        holds_job[entry_job[i]] = 1'b1;
+        if (!drop_jobs[entry_job[i]] && !(do_pop && distance == '0)) begin
+          kept = kept + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Store entries
+  always_ff @(posedge clk) begin
+    if (do_push) begin
+      entries[write_index]   <= push_data;
+      entry_job[write_index] <= push_job;
+    end
+  end
+
+  // Advance pointers. Entries arrive in job order and a drop covers the younger
+  // job, so dropped entries always form the tail. Pushes wait out a drop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_index <= '0;
+      write_index <= '0;
+      count <= '0;
+    end else if (drop_jobs != '0) begin
+      read_index <= next_read;
+      write_index <= next_read + INDEX_BITS'(kept);
+      count <= kept;
+    end else begin
+      read_index <= next_read;
+      if (do_push) begin
+        write_index <= write_index + 1'b1;
+      end
+      count <= count + COUNT_BITS'(do_push) - COUNT_BITS'(do_pop);
+    end
+  end
+
+endmodule

@@ -1,0 +1,263 @@
+// Row stream of one queue
+
+module hgm_csr_lane
+  import hgm_pkg::*;
+  import hgm_csr_pkg::*;
+#(
+    parameter int CSR_CHUNKS = 64,
+    parameter int STREAM = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Rows and segments from the walker
+    input  logic       row_push,
+    input  row_entry_t row_entry,
+    output logic       row_full,
+    input  logic       seg_push,
+    input  segment_t   seg_entry,
+    output logic       seg_full,
+
+    // Job state
+    input logic [SLICE_W-1:0] last_slice[JOB_SLOTS],
+    input logic [JOB_SLOTS-1:0] drop_jobs,
+    input logic [JOB_SLOTS-1:0] stopped,
+    input logic flush,
+
+    // Staged chunks
+    input logic [CSR_CHUNKS-1:0] chunk_ready,
+
+    // Refill pipeline
+    output logic    eligible,
+    output logic    blocked,
+    output refill_t refill,
+    input  logic    pick,
+    input  logic    fill_valid,
+    input  req_t    fill_req,
+    input  logic    fill_drop,
+
+    // Head request and ownership
+    output logic                 head_valid,
+    output req_t                 head,
+    input  logic                 take,
+    output logic                 owner,
+    output logic [    ROW_W-1:0] owner_row,
+    output logic [  SLICE_W-1:0] owner_slice,
+    output logic [  JSLOT_W-1:0] owner_job,
+    output logic [JOB_SLOTS-1:0] busy_jobs
+);
+
+  localparam int ROW_ENTRY_W = $bits(row_entry_t);
+  localparam int SEGMENT_W = $bits(segment_t);
+  localparam int CHUNK_BITS = $clog2(CSR_CHUNKS);
+
+  logic active;
+  logic [JSLOT_W-1:0] job;
+  logic [ROW_W-1:0] row;
+  logic [SLICE_W-1:0] slice;
+  logic [NNZ_W-1:0] nnz;
+  logic [NNZ_W-1:0] remaining;
+  logic [NNZ_W-1:0] base;
+  logic [WORD_W-1:0] word_offset;
+  req_t heads[2];
+  logic [1:0] head_count;
+  logic [1:0] pending_count;
+  logic [JOB_SLOTS-1:0] pending_jobs;
+  logic [2:0] in_flight;
+
+  logic row_valid;
+  row_entry_t row_front;
+  logic [JOB_SLOTS-1:0] row_holds;
+  logic seg_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The segment job only steers drops, and unit_end is checked by the checker
+  segment_t seg_front;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [JOB_SLOTS-1:0] seg_holds;
+  logic row_pop;
+  logic seg_pop;
+  logic empty_unit;
+  logic unit_done;
+  logic drop_any;
+
+  assign drop_any = (drop_jobs != '0) || flush;
+
+  // Row and segment queues
+  hgm_csr_fifo #(
+      .WIDTH(ROW_ENTRY_W),
+      .DEPTH(ROW_FIFO_DEPTH),
+      .JOBS (JOB_SLOTS)
+  ) u_rows (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (row_push),
+      .push_data(row_entry),
+      .push_job (row_entry.job),
+      .pop      (row_pop),
+      .drop_jobs(drop_jobs | {JOB_SLOTS{flush}}),
+      .out_valid(row_valid),
+      .out_data (row_front),
+      .full     (row_full),
+      .holds_job(row_holds)
+  );
+
+  hgm_csr_fifo #(
+      .WIDTH(SEGMENT_W),
+      .DEPTH(SEG_FIFO_DEPTH),
+      .JOBS (JOB_SLOTS)
+  ) u_segments (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (seg_push),
+      .push_data(seg_entry),
+      .push_job (seg_entry.job),
+      .pop      (seg_pop),
+      .drop_jobs(drop_jobs | {JOB_SLOTS{flush}}),
+      .out_valid(seg_valid),
+      .out_data (seg_front),
+      .full     (seg_full),
+      .holds_job(seg_holds)
+  );
+
+  // Refill eligibility
+  assign empty_unit = (nnz == '0);
+  assign eligible = active && in_flight < 3'd2 && !stopped[job] && !drop_any
+      && (empty_unit || (seg_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
+
+  assign blocked = !active || in_flight >= 3'd2 || stopped[job] || drop_any;
+
+  assign refill = '{
+          job: job,
+          empty: empty_unit,
+          row: row,
+          slice: slice,
+          nnz: nnz,
+          remaining: remaining,
+          base: base,
+          chunk: seg_front.chunk,
+          word: seg_front.word + word_offset
+      };
+
+  assign row_pop = !active && row_valid && !drop_any;
+  assign seg_pop = pick && !empty_unit && (word_offset == seg_front.extra);
+  assign unit_done = pick && (empty_unit || remaining == NNZ_W'(1));
+
+  // Unit sequence: rows of this stream, each slice in turn
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      active <= 1'b0;
+      word_offset <= '0;
+    end else if (active && drop_jobs[job]) begin
+      active <= 1'b0;
+      word_offset <= '0;
+    end else if (row_pop) begin
+      active <= 1'b1;
+      word_offset <= '0;
+    end else if (pick) begin
+      if (!empty_unit) begin
+        word_offset <= seg_pop ? '0 : word_offset + 1'b1;
+      end
+      if (unit_done && slice == last_slice[job]) begin
+        active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_pop) begin
+      job <= row_front.job;
+      row <= row_front.new_job ? ROW_W'(STREAM) : row + ROW_W'(STREAMS);
+      slice <= '0;
+      nnz <= row_front.nnz;
+      remaining <= row_front.nnz;
+      base <= row_front.base;
+    end else if (pick) begin
+      remaining <= remaining - 1'b1;
+      if (unit_done) begin
+        slice <= slice + 1'b1;
+        remaining <= nnz;
+      end
+    end
+  end
+
+  // Head requests, two deep so that a refill overlaps the wait for a take
+  assign head_valid = (head_count != '0);
+  assign head = heads[0];
+  assign in_flight = {1'b0, head_count} + {1'b0, pending_count};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      head_count <= '0;
+      pending_count <= '0;
+      pending_jobs <= '0;
+      owner <= 1'b0;
+    end else begin
+      logic [1:0] count;
+      count = head_count;
+
+      pending_count <= pending_count + 2'(pick) - 2'(fill_valid || fill_drop);
+      if (pick) begin
+        pending_jobs[job] <= 1'b1;
+      end else if (pending_count == 2'd1 && (fill_valid || fill_drop)) begin
+        pending_jobs <= '0;
+      end
+
+      // Take from the front, drop the younger job from the back, append fills
+      if (take && count != '0) begin
+        count = (count == 2'd2 && !drop_jobs[heads[1].job]) ? 2'd1 : 2'd0;
+      end else if (count != '0 && drop_jobs[heads[0].job]) begin
+        count = '0;
+      end else if (count == 2'd2 && drop_jobs[heads[1].job]) begin
+        count = 2'd1;
+      end
+      if (fill_valid) begin
+        count = count + 1'b1;
+      end
+      head_count <= count;
+
+      // A row slice owns its block from the take of its first request to the
+      // take of its last
+      if (take) begin
+        if (head.first && !head.empty && !head.last) begin
+          owner <= 1'b1;
+        end else if (head.last) begin
+          owner <= 1'b0;
+        end
+      end else if (owner && drop_jobs[owner_job]) begin
+        owner <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic shift;
+    shift = take && head_count != '0;
+    if (shift) begin
+      heads[0] <= heads[1];
+    end
+    if (fill_valid) begin
+      if (head_count == '0 || (head_count == 2'd1 && shift)) begin
+        heads[0] <= fill_req;
+      end else if (head_count == 2'd1 || shift) begin
+        heads[1] <= fill_req;
+      end
+    end
+    if (take && head.first) begin
+      owner_row   <= head.row;
+      owner_slice <= head.slice;
+      owner_job   <= head.job;
+    end
+  end
+
+  // Anything held of each job
+  always_comb begin
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      busy_jobs[j] = row_holds[j] || seg_holds[j]
+          || (active && job == JSLOT_W'(j))
+          || (head_count != '0 && heads[0].job == JSLOT_W'(j))
+          || (head_count == 2'd2 && heads[1].job == JSLOT_W'(j))
+          || pending_jobs[j];
+    end
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+// CSR streamer definitions
+
+package hgm_csr_pkg;
+  import hgm_pkg::*;
+
+  // Staging and buffering depths
+  localparam int ROWPTR_BEATS = 2;
+  localparam int ROW_FIFO_DEPTH = 4;
+  localparam int SEG_FIFO_DEPTH = 8;
+  localparam int CHUNK_WORDS = 8;
+  localparam int WORD_W = 3;
+  localparam int BEAT_ADDR_W = ADDR_W - 5;
+  localparam int USES_W = 6;
+  localparam int BEAT_COUNT_W = 2;
+
+  // Memory-port tags: bit 6 set for row-pointer beats (low bits name the queue),
+  // clear for chunk beats (low bits name the chunk)
+  localparam int TAG_ROWPTR_BIT = MEM_TAG_W - 1;
+
+  // Chunk operations requested by a walker
+  typedef enum logic [1:0] {
+    OP_ALLOC = 2'd0,
+    OP_CLOSE = 2'd1,
+    OP_MARK  = 2'd2
+  } chunk_op_e;
+
+  // Run of nonzeros of one row slice inside one staged chunk
+  typedef struct packed {
+    logic [JSLOT_W-1:0] job;
+    logic [CHUNK_W-1:0] chunk;
+    logic [WORD_W-1:0] word;
+    logic [WORD_W-1:0] extra;
+    logic unit_end;
+  } segment_t;
+
+  // Row handed to a stream
+  typedef struct packed {
+    logic [JSLOT_W-1:0] job;
+    logic new_job;
+    logic [NNZ_W-1:0] nnz;
+    logic [NNZ_W-1:0] base;
+  } row_entry_t;
+
+  // Per-job constants kept for the streams, refill pipeline and reads
+  typedef struct packed {
+    mode_e mode;
+    logic weighted;
+    logic read_values;
+    out_fmt_e out_fmt;
+    elem_fmt_e fmt;
+    logic [SLICE_W-1:0] last_slice;
+    logic [SLICE_ELEMS_W-1:0] last_elems;
+    logic [11:0] base_low;
+    logic [11:0] stride_low;
+    logic [ROW_W-1:0] table_rows;
+    logic [WORD_W-1:0] value_skew;
+    logic [BEAT_ADDR_W-1:0] value_delta;
+  } job_info_t;
+
+  // What a stream hands to the refill pipeline when it is picked
+  typedef struct packed {
+    logic [JSLOT_W-1:0] job;
+    logic empty;
+    logic [ROW_W-1:0] row;
+    logic [SLICE_W-1:0] slice;
+    logic [NNZ_W-1:0] nnz;
+    logic [NNZ_W-1:0] remaining;
+    logic [NNZ_W-1:0] base;
+    logic [CHUNK_W-1:0] chunk;
+    logic [WORD_W-1:0] word;
+  } refill_t;
+
+endpackage

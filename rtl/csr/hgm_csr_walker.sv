@@ -1,0 +1,323 @@
+// Column walker of one queue
+
+module hgm_csr_walker
+  import hgm_pkg::*;
+  import hgm_csr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Job start, abort and fault hold
+    input  logic               start,
+    input  logic [JSLOT_W-1:0] start_job,
+    input  logic [  ROW_W-1:0] start_rows,
+    input  logic [ ADDR_W-1:0] start_col_addr,
+    input  logic [SLICE_W-1:0] start_last_slice,
+    input  logic               abort_walk,
+    input  logic               hold,
+    output logic               busy,
+    output logic [JSLOT_W-1:0] job,
+
+    // Row pointers
+    input  logic        word_valid,
+    input  logic [31:0] word,
+    output logic        word_take,
+
+    // Streams
+    input  logic       [STREAMS-1:0] row_full,
+    input  logic       [STREAMS-1:0] seg_full,
+    output logic       [STREAMS-1:0] row_push,
+    output row_entry_t               row_entry,
+    output logic       [STREAMS-1:0] seg_push,
+    output segment_t                 seg_entry,
+    input  logic       [STREAMS-1:0] lane_owner,
+    input  logic       [  ROW_W-1:0] lane_row  [STREAMS],
+    input  logic       [SLICE_W-1:0] lane_slice[STREAMS],
+    input  logic       [JSLOT_W-1:0] lane_job  [STREAMS],
+
+    // Chunk operations
+    output logic                        op_req,
+    output chunk_op_e                   op_type,
+    output logic                        op_owner,
+    output logic      [    CHUNK_W-1:0] op_chunk,
+    output logic      [     USES_W-1:0] op_total,
+    output logic      [BEAT_ADDR_W-1:0] op_beat,
+    input  logic                        op_grant,
+    input  logic      [    CHUNK_W-1:0] grant_chunk,
+
+    // Decreasing row pointer
+    output logic             fault_valid,
+    output logic [ROW_W-1:0] fault_row,
+    output logic [NNZ_W-1:0] fault_nnz
+);
+
+  typedef enum logic [3:0] {
+    W_IDLE,
+    W_FIRST,
+    W_ADDR_LOW,
+    W_ADDR_HIGH,
+    W_NEXT,
+    W_CHECK,
+    W_UNIT,
+    W_SEG,
+    W_END,
+    W_HALT
+  } walk_state_e;
+
+  walk_state_e state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Byte bits below the word are zero by descriptor validation
+  logic [ADDR_W-1:0] col_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ROW_W-1:0] rows_left;
+  logic [SLICE_W-1:0] last_slice;
+  logic [ROW_W-1:0] row;
+  logic [SLICE_W-1:0] slice;
+  logic [NNZ_W-1:0] first_offset;
+  logic [NNZ_W-1:0] prev_offset;
+  logic [NNZ_W-1:0] end_offset;
+  logic [NNZ_W-1:0] nnz;
+  logic [NNZ_W-1:0] base;
+  logic [NNZ_W-1:0] remaining;
+  logic [31:0] sum_low;
+  logic sum_carry;
+  logic [BEAT_ADDR_W-1:0] beat;
+  logic [WORD_W-1:0] word_pos;
+  logic [BEAT_ADDR_W-1:0] row_beat;
+  logic [WORD_W-1:0] row_word_pos;
+  logic first_segment;
+  logic [STREAMS-1:0] new_job;
+
+  logic open_valid;
+  logic [CHUNK_W-1:0] open_chunk;
+  logic open_matches;
+  logic open_marked;
+  logic [USES_W-1:0] open_uses;
+  logic open_at_row_start;
+
+  logic [STREAM_W-1:0] lane;
+  logic owner_now;
+  logic owner;
+  logic [3:0] room;
+  logic unit_end;
+  logic [3:0] seg_len;
+  logic seg_fire;
+  logic row_fire;
+  logic [NNZ_W:0] diff;
+  logic last_row;
+
+  assign busy = (state != W_IDLE);
+  assign lane = row[STREAM_W-1:0];
+  assign last_row = (rows_left == ROW_W'(1));
+
+  // Ownership of the row slice under the walker, registered. Every change of row
+  // slice passes through W_UNIT, which gives the register a cycle to follow.
+  assign owner_now = lane_owner[lane] && lane_row[lane] == row && lane_slice[lane] == slice
+      && lane_job[lane] == job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner <= 1'b0;
+    end else begin
+      owner <= owner_now && (state == W_SEG || state == W_UNIT);
+    end
+  end
+
+  // Segment inside the current beat
+  assign room = 4'(CHUNK_WORDS) - 4'(word_pos);
+  assign unit_end = (remaining[NNZ_W-1:4] == '0) && (remaining[3:0] <= room);
+  assign seg_len = unit_end ? remaining[3:0] : room;
+
+  // Chunk operation wanted in this state
+  always_comb begin
+    op_req   = 1'b0;
+    op_type  = OP_CLOSE;
+    op_owner = owner;
+    op_chunk = open_chunk;
+    op_total = open_uses;
+    op_beat  = beat;
+    if (!hold && !abort_walk) begin
+      if (state == W_SEG) begin
+        if (!open_matches) begin
+          op_req  = 1'b1;
+          op_type = open_valid ? OP_CLOSE : OP_ALLOC;
+        end else if (!owner && !open_marked) begin
+          op_req  = 1'b1;
+          op_type = OP_MARK;
+        end
+      end else if (state == W_END && open_valid) begin
+        op_req = 1'b1;
+      end
+    end
+  end
+
+  // Stream pushes
+  assign row_fire = !hold && !abort_walk && state == W_UNIT && slice == '0 && !row_full[lane];
+  assign seg_fire = !hold && !abort_walk && state == W_SEG && open_matches
+      && (owner || open_marked) && !seg_full[lane];
+
+  always_comb begin
+    row_push = '0;
+    seg_push = '0;
+    row_push[lane] = row_fire;
+    seg_push[lane] = seg_fire;
+  end
+
+  assign row_entry = '{job: job, new_job: new_job[lane], nnz: nnz, base: base};
+  assign seg_entry = '{
+          job: job,
+          chunk: open_chunk,
+          word: word_pos,
+          extra: WORD_W'(seg_len - 1'b1),
+          unit_end: unit_end
+      };
+
+  assign word_take = !hold && !abort_walk && word_valid && (state == W_FIRST || state == W_NEXT);
+  assign diff = {1'b0, end_offset} - {1'b0, prev_offset};
+  assign fault_valid = !hold && !abort_walk && state == W_CHECK && diff[NNZ_W];
+  assign fault_row = row;
+  assign fault_nnz = end_offset;
+
+  // Walk rows, slices and beats
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort_walk) begin
+      state <= W_IDLE;
+      open_valid <= 1'b0;
+      open_matches <= 1'b0;
+      open_marked <= 1'b0;
+      open_uses <= '0;
+      open_at_row_start <= 1'b0;
+      first_segment <= 1'b0;
+      new_job <= '0;
+    end else if (!hold) begin
+      unique case (state)
+        W_IDLE: begin
+          if (start) begin
+            state <= W_FIRST;
+            new_job <= '1;
+            open_valid <= 1'b0;
+            open_matches <= 1'b0;
+            job <= start_job;
+            rows_left <= start_rows;
+            col_addr <= start_col_addr;
+            last_slice <= start_last_slice;
+            row <= '0;
+          end
+        end
+
+        W_FIRST: begin
+          if (word_valid) begin
+            first_offset <= word;
+            prev_offset <= word;
+            state <= W_ADDR_LOW;
+          end
+        end
+
+        // Column start address in two halves
+        W_ADDR_LOW: begin
+          {sum_carry, sum_low} <= {1'b0, col_addr[33:2]} + {1'b0, first_offset};
+          state <= W_ADDR_HIGH;
+        end
+
+        W_ADDR_HIGH: begin
+          beat <= {col_addr[ADDR_W-1:34] + (ADDR_W - 34)'(sum_carry), sum_low[31:3]};
+          word_pos <= sum_low[2:0];
+          state <= W_NEXT;
+        end
+
+        W_NEXT: begin
+          if (word_valid) begin
+            end_offset <= word;
+            state <= W_CHECK;
+          end
+        end
+
+        W_CHECK: begin
+          nnz   <= diff[NNZ_W-1:0];
+          base  <= prev_offset - first_offset;
+          slice <= '0;
+          state <= diff[NNZ_W] ? W_HALT : W_UNIT;
+        end
+
+        W_UNIT: begin
+          if (slice != '0) begin
+            beat <= row_beat;
+            word_pos <= row_word_pos;
+            remaining <= nnz;
+            open_matches <= open_valid && open_at_row_start;
+            first_segment <= 1'b1;
+            state <= W_SEG;
+          end else if (row_fire) begin
+            new_job[lane] <= 1'b0;
+            row_beat <= beat;
+            row_word_pos <= word_pos;
+            remaining <= nnz;
+            first_segment <= 1'b1;
+            state <= (nnz == '0) ? (last_row ? W_END : W_NEXT) : W_SEG;
+            if (nnz == '0) begin
+              row <= row + 1'b1;
+              rows_left <= rows_left - 1'b1;
+              prev_offset <= end_offset;
+            end
+          end
+        end
+
+        W_SEG: begin
+          if (op_req && op_grant) begin
+            unique case (op_type)
+              OP_CLOSE: begin
+                open_valid <= 1'b0;
+              end
+              OP_ALLOC: begin
+                open_valid <= 1'b1;
+                open_chunk <= grant_chunk;
+                open_matches <= 1'b1;
+                open_marked <= !owner;
+                open_uses <= '0;
+                open_at_row_start <= 1'b0;
+              end
+              default: begin
+                open_marked <= 1'b1;
+              end
+            endcase
+          end else if (seg_fire) begin
+            open_uses <= open_uses + USES_W'(seg_len);
+            remaining <= remaining - NNZ_W'(seg_len);
+            word_pos <= word_pos + WORD_W'(seg_len);
+            first_segment <= 1'b0;
+            if (first_segment) begin
+              open_at_row_start <= 1'b1;
+            end
+            if (seg_len == room) begin
+              beat <= beat + 1'b1;
+              open_matches <= 1'b0;
+            end
+            if (unit_end) begin
+              if (slice == last_slice) begin
+                row <= row + 1'b1;
+                rows_left <= rows_left - 1'b1;
+                prev_offset <= end_offset;
+                state <= last_row ? W_END : W_NEXT;
+              end else begin
+                slice <= slice + 1'b1;
+                state <= W_UNIT;
+              end
+            end
+          end
+        end
+
+        W_END: begin
+          if (op_req && op_grant) begin
+            open_valid <= 1'b0;
+          end else if (!open_valid) begin
+            state <= W_IDLE;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,636 @@
+// CSR streamer
+
+module hgm_csr_stream
+  import hgm_pkg::*;
+  import hgm_csr_pkg::*;
+#(
+    parameter int NUM_QUEUES = 16,
+    parameter int CSR_CHUNKS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    hgm_cfg_if.unit      cfg,
+    hgm_job_if.dst       job,
+    hgm_mem_rd_if.client mem_rd,
+    hgm_req_if.stream    req,
+    hgm_fault_if.src     fault,
+    hgm_abort_if.unit    abort
+);
+
+  localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  localparam int LANES_TOTAL = NUM_QUEUES * STREAMS;
+  localparam int LANE_BITS = QUEUE_BITS + STREAM_W;
+
+  initial begin
+    if (NUM_QUEUES > MAX_QUEUES || NUM_QUEUES > (1 << TAG_ROWPTR_BIT)
+        || CSR_CHUNKS > (1 << CHUNK_W) || CSR_CHUNKS > (1 << TAG_ROWPTR_BIT)
+        || (CSR_CHUNKS & (CSR_CHUNKS - 1)) != 0 || CSR_CHUNKS < 2 * NUM_QUEUES) begin
+      $error("hgm_csr_stream: unsupported parameters");
+    end
+  end
+
+  // Dispatched jobs
+  job_info_t job_info[NUM_QUEUES][JOB_SLOTS];
+  logic [ROW_W-1:0] slot_rows[NUM_QUEUES][JOB_SLOTS];
+  logic [ADDR_W-1:0] slot_rowptr_addr[NUM_QUEUES][JOB_SLOTS];
+  logic [ADDR_W-1:0] slot_col_addr[NUM_QUEUES][JOB_SLOTS];
+  logic [JOB_SLOTS-1:0] queued[NUM_QUEUES];
+  logic [JSLOT_W-1:0] first_slot[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] stopped[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] drop_jobs[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] clear_queue;
+
+  // Dispatch pipeline
+  logic dispatch_valid;
+  logic [QUEUE_BITS-1:0] dispatch_queue;
+  logic [JSLOT_W-1:0] dispatch_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The streamer keeps only the fields it needs from the dispatch
+  job_t dispatch_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [32:0] delta_low;
+  logic write_valid;
+  logic [QUEUE_BITS-1:0] write_queue;
+  logic [JSLOT_W-1:0] write_slot;
+  job_info_t write_info;
+  logic [ROW_W-1:0] write_rows;
+  logic [ADDR_W-1:0] write_rowptr_addr;
+  logic [ADDR_W-1:0] write_col_addr;
+
+  // Per-queue units
+  logic [NUM_QUEUES-1:0] walker_start;
+  logic [NUM_QUEUES-1:0] start_empty;
+  logic [NUM_QUEUES-1:0] walker_busy;
+  logic [JSLOT_W-1:0] walker_job[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] walker_abort;
+  logic [NUM_QUEUES-1:0] walker_hold;
+  logic [NUM_QUEUES-1:0] walker_fault;
+  logic [ROW_W-1:0] walker_fault_row[NUM_QUEUES];
+  logic [NNZ_W-1:0] walker_fault_nnz[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] word_valid;
+  logic [31:0] word[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] word_take;
+  logic [NUM_QUEUES-1:0] rowptr_error;
+  logic [NUM_QUEUES-1:0] rowptr_outstanding;
+  logic [NUM_QUEUES-1:0] rowptr_req;
+  logic [BEAT_ADDR_W-1:0] rowptr_beat[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] rowptr_grant;
+  logic [NUM_QUEUES-1:0] rowptr_r_valid;
+
+  // Walker chunk operations
+  logic [NUM_QUEUES-1:0] op_req;
+  chunk_op_e op_type[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] op_owner;
+  logic [CHUNK_W-1:0] op_chunk[NUM_QUEUES];
+  logic [USES_W-1:0] op_total[NUM_QUEUES];
+  logic [BEAT_ADDR_W-1:0] op_beat[NUM_QUEUES];
+  logic [BEAT_COUNT_W-1:0] op_value_beats[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] op_grant;
+  logic [CHUNK_W-1:0] grant_chunk;
+  logic [CAP_W-1:0] cap_chunks[NUM_QUEUES];
+
+  // Lanes
+  logic [LANES_TOTAL-1:0] row_push;
+  logic [LANES_TOTAL-1:0] row_full;
+  logic [LANES_TOTAL-1:0] seg_push;
+  logic [LANES_TOTAL-1:0] seg_full;
+  row_entry_t row_entry[NUM_QUEUES];
+  segment_t seg_entry[NUM_QUEUES];
+  logic [LANES_TOTAL-1:0] lane_eligible;
+  logic [LANES_TOTAL-1:0] lane_blocked;
+  refill_t lane_refill[LANES_TOTAL];
+  logic [LANES_TOTAL-1:0] lane_pick;
+  logic [LANES_TOTAL-1:0] lane_head_valid;
+  req_t lane_head[LANES_TOTAL];
+  logic [LANES_TOTAL-1:0] lane_take;
+  logic [LANES_TOTAL-1:0] lane_owner;
+  logic [ROW_W-1:0] lane_owner_row[LANES_TOTAL];
+  logic [SLICE_W-1:0] lane_owner_slice[LANES_TOTAL];
+  logic [JSLOT_W-1:0] lane_owner_job[LANES_TOTAL];
+  logic [JOB_SLOTS-1:0] lane_busy[LANES_TOTAL];
+
+  // Refill pipeline
+  logic fill_valid;
+  logic fill_drop;
+  logic [LANE_BITS-1:0] fill_lane;
+  req_t fill_req;
+  logic consume_valid;
+  logic [CHUNK_W-1:0] consume_chunk;
+  logic rd_en;
+  logic [CHUNK_W-1:0] rd_chunk;
+  logic [MEM_DATA_W-1:0] col_data;
+  logic [MEM_DATA_W-1:0] value_low;
+  logic [MEM_DATA_W-1:0] value_high;
+  logic index_fault;
+  logic [QUEUE_BITS-1:0] index_fault_queue;
+  logic [JSLOT_W-1:0] index_fault_job;
+  logic [ROW_W-1:0] index_fault_row;
+  logic [NNZ_W-1:0] index_fault_nnz;
+  logic [JOB_SLOTS-1:0] refill_busy[NUM_QUEUES];
+
+  // Pool and reads
+  logic [CSR_CHUNKS-1:0] chunk_ready;
+  logic [JOB_SLOTS-1:0] pool_holds[NUM_QUEUES];
+  logic read_fault;
+  logic [QUEUE_BITS-1:0] read_fault_queue;
+  logic [JSLOT_W-1:0] read_fault_job;
+  logic fetch_push;
+  logic [CHUNK_W-1:0] fetch_chunk;
+  logic [QUEUE_BITS-1:0] fetch_queue;
+  logic [JSLOT_W-1:0] fetch_job;
+  logic [BEAT_ADDR_W-1:0] fetch_beat;
+  logic [BEAT_COUNT_W-1:0] fetch_value_beats;
+  logic fetch_space;
+  logic chunk_r_valid;
+  logic [CHUNK_W-1:0] chunk_r_index;
+  logic [MEM_DATA_W-1:0] r_data;
+  logic r_err;
+
+  // Faults
+  logic [NUM_QUEUES-1:0] fault_pending;
+  fault_t fault_record[NUM_QUEUES];
+  logic [QUEUE_BITS-1:0] fault_pointer;
+  logic fault_out_valid;
+  fault_t fault_out;
+  logic fault_found;
+  logic [QUEUE_BITS-1:0] fault_pick;
+
+  // Drain
+  logic [NUM_QUEUES-1:0] queue_busy;
+  logic [1:0] abort_age[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] last_drop[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] drained;
+
+  // Abort view of each queue
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      drop_jobs[q]   = abort.jobs[q] | {JOB_SLOTS{abort.flush[q]}};
+      clear_queue[q] = abort.release_q[q] && abort.flush[q];
+    end
+  end
+
+  // Take each dispatch into its slot. The value delta is a 62-bit subtract, done
+  // in two halves.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch_valid <= 1'b0;
+      write_valid <= 1'b0;
+    end else begin
+      dispatch_valid <= job.valid;
+      write_valid <= dispatch_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [29:0] delta_high;
+    logic [61:0] delta_word;
+    dispatch_queue <= QUEUE_BITS'(job.qid);
+    dispatch_slot <= job.slot;
+    dispatch_fields <= job.fields;
+    delta_low <= {1'b0, job.fields.val_addr[33:2]} - {1'b0, job.fields.col_addr[33:2]};
+
+    delta_high = dispatch_fields.val_addr[ADDR_W-1:34] - dispatch_fields.col_addr[ADDR_W-1:34]
+        - 30'(delta_low[32]);
+    delta_word = {delta_high, delta_low[31:0]};
+    write_queue <= dispatch_queue;
+    write_slot <= dispatch_slot;
+    write_rows <= dispatch_fields.rows;
+    write_rowptr_addr <= dispatch_fields.rowptr_addr;
+    write_col_addr <= dispatch_fields.col_addr;
+    write_info.mode <= dispatch_fields.mode;
+    write_info.weighted <= dispatch_fields.weighted;
+    write_info.read_values <= dispatch_fields.weighted && dispatch_fields.mode != MODE_MAX;
+    write_info.out_fmt <= dispatch_fields.out_fmt;
+    write_info.fmt <= dispatch_fields.window.fmt;
+    write_info.last_slice <= dispatch_fields.last_slice;
+    write_info.last_elems <= SLICE_ELEMS_W'(dispatch_fields.window.dim
+        - {dispatch_fields.last_slice, 8'd0});
+    write_info.base_low <= dispatch_fields.window.base[11:0];
+    write_info.stride_low <= dispatch_fields.window.stride[11:0];
+    write_info.table_rows <= dispatch_fields.window.rows;
+    write_info.value_skew <= delta_word[2:0];
+    write_info.value_delta <= delta_word[61:3];
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      job_info[write_queue][write_slot] <= write_info;
+      slot_rows[write_queue][write_slot] <= write_rows;
+      slot_rowptr_addr[write_queue][write_slot] <= write_rowptr_addr;
+      slot_col_addr[write_queue][write_slot] <= write_col_addr;
+    end
+  end
+
+  // Jobs of a queue start in dispatch order, one walk at a time
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n || clear_queue[q]) begin
+        queued[q] <= '0;
+        first_slot[q] <= '0;
+      end else begin
+        logic [JOB_SLOTS-1:0] next_queued;
+        next_queued = queued[q];
+        if (walker_start[q] || (start_empty[q])) begin
+          next_queued[first_slot[q]] = 1'b0;
+          first_slot[q] <= first_slot[q] + 1'b1;
+        end
+        if (write_valid && write_queue == QUEUE_BITS'(q)) begin
+          next_queued[write_slot] = 1'b1;
+          if (!next_queued[write_slot+1'b1]) begin
+            first_slot[q] <= write_slot;
+          end
+        end
+        queued[q] <= next_queued & ~drop_jobs[q];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic can_start;
+      can_start = !walker_busy[q] && queued[q][first_slot[q]] && drop_jobs[q] == '0
+          && !(write_valid && write_queue == QUEUE_BITS'(q));
+      walker_start[q] = can_start && slot_rows[q][first_slot[q]] != '0;
+      start_empty[q] = can_start && slot_rows[q][first_slot[q]] == '0;
+      walker_abort[q] = walker_busy[q] && drop_jobs[q][walker_job[q]];
+      walker_hold[q] = stopped[q][walker_job[q]];
+      cap_chunks[q] = cfg.qcfg[q].cap_chunks;
+      op_value_beats[q] = !job_info[q][walker_job[q]].read_values ? BEAT_COUNT_W'(0)
+          : (job_info[q][walker_job[q]].value_skew == '0) ? BEAT_COUNT_W'(1) : BEAT_COUNT_W'(2);
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic [STREAMS-1:0] queue_row_full;
+    logic [STREAMS-1:0] queue_seg_full;
+    logic [STREAMS-1:0] queue_row_push;
+    logic [STREAMS-1:0] queue_seg_push;
+    logic [STREAMS-1:0] queue_owner;
+    logic [ROW_W-1:0] queue_owner_row[STREAMS];
+    logic [SLICE_W-1:0] queue_owner_slice[STREAMS];
+    logic [JSLOT_W-1:0] queue_owner_job[STREAMS];
+    logic [STREAMS-1:0] queue_head_valid;
+    req_t queue_head[STREAMS];
+    logic [STREAMS-1:0] queue_take;
+    logic [SLICE_W-1:0] slot_last_slice[JOB_SLOTS];
+
+    for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
+      assign slot_last_slice[j] = job_info[q][j].last_slice;
+    end
+
+    // Row pointers
+    hgm_csr_rowptr u_rowptr (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .start            (walker_start[q]),
+        .start_addr       (slot_rowptr_addr[q][first_slot[q]]),
+        .start_rows       (slot_rows[q][first_slot[q]]),
+        .stop             (walker_abort[q]),
+        .ar_req           (rowptr_req[q]),
+        .ar_beat          (rowptr_beat[q]),
+        .ar_grant         (rowptr_grant[q]),
+        .r_valid          (rowptr_r_valid[q]),
+        .r_data           (r_data),
+        .r_err            (r_err),
+        .word_valid       (word_valid[q]),
+        .word             (word[q]),
+        .word_take        (word_take[q]),
+        .read_error       (rowptr_error[q]),
+        .reads_outstanding(rowptr_outstanding[q])
+    );
+
+    // Column walk
+    hgm_csr_walker u_walker (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .start           (walker_start[q]),
+        .start_job       (first_slot[q]),
+        .start_rows      (slot_rows[q][first_slot[q]]),
+        .start_col_addr  (slot_col_addr[q][first_slot[q]]),
+        .start_last_slice(job_info[q][first_slot[q]].last_slice),
+        .abort_walk      (walker_abort[q]),
+        .hold            (walker_hold[q]),
+        .busy            (walker_busy[q]),
+        .job             (walker_job[q]),
+        .word_valid      (word_valid[q]),
+        .word            (word[q]),
+        .word_take       (word_take[q]),
+        .row_full        (queue_row_full),
+        .seg_full        (queue_seg_full),
+        .row_push        (queue_row_push),
+        .row_entry       (row_entry[q]),
+        .seg_push        (queue_seg_push),
+        .seg_entry       (seg_entry[q]),
+        .lane_owner      (queue_owner),
+        .lane_row        (queue_owner_row),
+        .lane_slice      (queue_owner_slice),
+        .lane_job        (queue_owner_job),
+        .op_req          (op_req[q]),
+        .op_type         (op_type[q]),
+        .op_owner        (op_owner[q]),
+        .op_chunk        (op_chunk[q]),
+        .op_total        (op_total[q]),
+        .op_beat         (op_beat[q]),
+        .op_grant        (op_grant[q]),
+        .grant_chunk     (grant_chunk),
+        .fault_valid     (walker_fault[q]),
+        .fault_row       (walker_fault_row[q]),
+        .fault_nnz       (walker_fault_nnz[q])
+    );
+
+    // Four row streams
+    for (genvar s = 0; s < STREAMS; s++) begin : g_lane
+      localparam int L = q * STREAMS + s;
+
+      assign queue_row_full[s] = row_full[L];
+      assign queue_seg_full[s] = seg_full[L];
+      assign row_push[L] = queue_row_push[s];
+      assign seg_push[L] = queue_seg_push[s];
+      assign queue_owner[s] = lane_owner[L];
+      assign queue_owner_row[s] = lane_owner_row[L];
+      assign queue_owner_slice[s] = lane_owner_slice[L];
+      assign queue_owner_job[s] = lane_owner_job[L];
+      assign queue_head_valid[s] = lane_head_valid[L];
+      assign queue_head[s] = lane_head[L];
+      assign lane_take[L] = queue_take[s];
+
+      hgm_csr_lane #(
+          .CSR_CHUNKS(CSR_CHUNKS),
+          .STREAM    (s)
+      ) u_lane (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .row_push   (row_push[L]),
+          .row_entry  (row_entry[q]),
+          .row_full   (row_full[L]),
+          .seg_push   (seg_push[L]),
+          .seg_entry  (seg_entry[q]),
+          .seg_full   (seg_full[L]),
+          .last_slice (slot_last_slice),
+          .drop_jobs  (drop_jobs[q]),
+          .stopped    (stopped[q]),
+          .flush      (clear_queue[q]),
+          .chunk_ready(chunk_ready),
+          .eligible   (lane_eligible[L]),
+          .blocked    (lane_blocked[L]),
+          .refill     (lane_refill[L]),
+          .pick       (lane_pick[L]),
+          .fill_valid (fill_valid && fill_lane == LANE_BITS'(L)),
+          .fill_req   (fill_req),
+          .fill_drop  (fill_drop && fill_lane == LANE_BITS'(L)),
+          .head_valid (lane_head_valid[L]),
+          .head       (lane_head[L]),
+          .take       (lane_take[L]),
+          .owner      (lane_owner[L]),
+          .owner_row  (lane_owner_row[L]),
+          .owner_slice(lane_owner_slice[L]),
+          .owner_job  (lane_owner_job[L]),
+          .busy_jobs  (lane_busy[L])
+      );
+    end
+
+    // Offer to the arbiter
+    hgm_csr_offer u_offer (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .head_valid(queue_head_valid),
+        .head      (queue_head),
+        .owner     (queue_owner),
+        .stopped   (stopped[q]),
+        .drop_jobs (drop_jobs[q]),
+        .clear     (clear_queue[q]),
+        .valid     (req.valid[q]),
+        .offer     (req.offer[q]),
+        .take      (req.take[q]),
+        .no_block  (req.no_block[q]),
+        .take_lane (queue_take)
+    );
+  end
+
+  // Shared refill pipeline
+  hgm_csr_refill #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_refill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eligible     (lane_eligible),
+      .blocked      (lane_blocked),
+      .refill       (lane_refill),
+      .pick         (lane_pick),
+      .fill_valid   (fill_valid),
+      .fill_drop    (fill_drop),
+      .fill_lane    (fill_lane),
+      .fill_req     (fill_req),
+      .job_info     (job_info),
+      .drop_jobs    (drop_jobs),
+      .consume_valid(consume_valid),
+      .consume_chunk(consume_chunk),
+      .rd_en        (rd_en),
+      .rd_chunk     (rd_chunk),
+      .col_data     (col_data),
+      .value_low    (value_low),
+      .value_high   (value_high),
+      .fault_valid  (index_fault),
+      .fault_queue  (index_fault_queue),
+      .fault_job    (index_fault_job),
+      .fault_row    (index_fault_row),
+      .fault_nnz    (index_fault_nnz),
+      .busy_jobs    (refill_busy)
+  );
+
+  // Chunk pool
+  hgm_csr_pool #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .CSR_CHUNKS(CSR_CHUNKS)
+  ) u_pool (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_req           (op_req),
+      .op_type          (op_type),
+      .op_owner         (op_owner),
+      .op_chunk         (op_chunk),
+      .op_total         (op_total),
+      .op_job           (walker_job),
+      .op_value_beats   (op_value_beats),
+      .op_beat          (op_beat),
+      .op_grant         (op_grant),
+      .grant_chunk      (grant_chunk),
+      .cap_chunks       (cap_chunks),
+      .fetch_push       (fetch_push),
+      .fetch_chunk      (fetch_chunk),
+      .fetch_queue      (fetch_queue),
+      .fetch_job        (fetch_job),
+      .fetch_beat       (fetch_beat),
+      .fetch_value_beats(fetch_value_beats),
+      .fetch_space      (fetch_space),
+      .r_valid          (chunk_r_valid),
+      .r_chunk          (chunk_r_index),
+      .r_data           (r_data),
+      .r_err            (r_err),
+      .consume_valid    (consume_valid),
+      .consume_chunk    (consume_chunk),
+      .rd_en            (rd_en),
+      .rd_chunk         (rd_chunk),
+      .col_data         (col_data),
+      .value_low        (value_low),
+      .value_high       (value_high),
+      .drop_jobs        (drop_jobs),
+      .chunk_ready      (chunk_ready),
+      .holds_jobs       (pool_holds),
+      .fault_valid      (read_fault),
+      .fault_queue      (read_fault_queue),
+      .fault_job        (read_fault_job)
+  );
+
+  // Memory reads
+  hgm_csr_fetch #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_fetch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .chunk_push       (fetch_push),
+      .chunk_index      (fetch_chunk),
+      .chunk_queue      (fetch_queue),
+      .chunk_job        (fetch_job),
+      .chunk_beat       (fetch_beat),
+      .chunk_value_beats(fetch_value_beats),
+      .chunk_space      (fetch_space),
+      .job_info         (job_info),
+      .rowptr_req       (rowptr_req),
+      .rowptr_beat      (rowptr_beat),
+      .rowptr_job       (walker_job),
+      .rowptr_grant     (rowptr_grant),
+      .mem_rd           (mem_rd),
+      .chunk_r_valid    (chunk_r_valid),
+      .chunk_r_index    (chunk_r_index),
+      .rowptr_r_valid   (rowptr_r_valid),
+      .r_data           (r_data),
+      .r_err            (r_err)
+  );
+
+  // Collect faults, one held per queue, and stop the faulting job
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic   raise;
+      fault_t next;
+      raise = 1'b0;
+      next  = '{qid: QUEUE_W'(q), job: walker_job[q], code: FAULT_NONE, row: '0, nnz: '0};
+      if (walker_fault[q]) begin
+        raise = 1'b1;
+        next.code = FAULT_ROWPTR_ORDER;
+        next.row = walker_fault_row[q];
+        next.nnz = walker_fault_nnz[q];
+      end else if (rowptr_error[q] && walker_busy[q]) begin
+        raise = 1'b1;
+        next.code = FAULT_CSR_READ;
+      end else if (read_fault && read_fault_queue == QUEUE_BITS'(q)) begin
+        raise = 1'b1;
+        next.job = read_fault_job;
+        next.code = FAULT_CSR_READ;
+      end else if (index_fault && index_fault_queue == QUEUE_BITS'(q)) begin
+        raise = 1'b1;
+        next.job = index_fault_job;
+        next.code = FAULT_INDEX_RANGE;
+        next.row = index_fault_row;
+        next.nnz = index_fault_nnz;
+      end
+      raise = raise && !drop_jobs[q][next.job];
+
+      if (!rst_n || abort.release_q[q]) begin
+        fault_pending[q] <= 1'b0;
+        stopped[q] <= '0;
+      end else begin
+        if (raise) begin
+          stopped[q][next.job] <= 1'b1;
+        end
+        if (write_valid && write_queue == QUEUE_BITS'(q)) begin
+          stopped[q][write_slot] <= 1'b0;
+        end
+        if (raise && !fault_pending[q]) begin
+          fault_pending[q] <= 1'b1;
+          fault_record[q]  <= next;
+        end else if (fault_found && fault_pick == QUEUE_BITS'(q)) begin
+          fault_pending[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Send one fault per cycle
+  always_comb begin
+    fault_found = 1'b0;
+    fault_pick  = '0;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      if (fault_pending[q] && QUEUE_BITS'(q) >= fault_pointer) begin
+        fault_found = 1'b1;
+        fault_pick  = QUEUE_BITS'(q);
+      end
+    end
+    if (!fault_found) begin
+      for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+        if (fault_pending[q]) begin
+          fault_found = 1'b1;
+          fault_pick  = QUEUE_BITS'(q);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_out_valid <= 1'b0;
+      fault_pointer   <= '0;
+    end else begin
+      fault_out_valid <= fault_found;
+      if (fault_found) begin
+        fault_pointer <= fault_pick + 1'b1;
+      end
+    end
+    fault_out <= fault_record[fault_pick];
+  end
+
+  assign fault.valid[FSRC_CSR] = fault_out_valid;
+  assign fault.info[FSRC_CSR]  = fault_out;
+
+  // Drained once nothing of an aborted job is held, read or in flight
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [JOB_SLOTS-1:0] holds;
+      holds = pool_holds[q] | refill_busy[q];
+      for (int s = 0; s < STREAMS; s++) begin
+        holds = holds | lane_busy[q*STREAMS+s];
+      end
+      queue_busy[q] = ((holds & drop_jobs[q]) != '0)
+          || walker_abort[q]
+          || (rowptr_outstanding[q] && drop_jobs[q] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        abort_age[q] <= '0;
+        last_drop[q] <= '0;
+      end else begin
+        last_drop[q] <= drop_jobs[q];
+        if (drop_jobs[q] != last_drop[q]) begin
+          abort_age[q] <= '0;
+        end else if (abort_age[q] != 2'd3) begin
+          abort_age[q] <= abort_age[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      drained[q] = (drop_jobs[q] == '0)
+          || (drop_jobs[q] == last_drop[q] && abort_age[q] >= 2'd2 && !queue_busy[q]);
+    end
+  end
+
+  assign abort.drained[DRAIN_CSR] = drained;
+
+endmodule
