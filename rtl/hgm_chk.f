@@ -7,3 +7,5 @@ rtl/chk/hgm_align_conv_chk.sv
 rtl/chk/hgm_out_writer_chk.sv
 rtl/chk/hgm_fault_mgr_chk.sv
 rtl/chk/hgm_csr_stream_chk.sv
+rtl/chk/hgm_return_buf_chk.sv
+rtl/chk/hgm_gather_issue_chk.sv
