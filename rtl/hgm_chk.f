@@ -2,6 +2,7 @@ rtl/chk/hgm_handshake_chk.sv
 rtl/chk/hgm_fifo_chk.sv
 rtl/chk/hgm_skid_chk.sv
 rtl/chk/hgm_fma32_chk.sv
+rtl/chk/hgm_dequant_chk.sv
 rtl/chk/hgm_reduce_chk.sv
 rtl/chk/hgm_align_conv_chk.sv
 rtl/chk/hgm_out_writer_chk.sv
@@ -9,3 +10,6 @@ rtl/chk/hgm_fault_mgr_chk.sv
 rtl/chk/hgm_csr_stream_chk.sv
 rtl/chk/hgm_return_buf_chk.sv
 rtl/chk/hgm_gather_issue_chk.sv
+rtl/chk/hgm_regs_chk.sv
+rtl/chk/hgm_desc_fetch_chk.sv
+rtl/chk/hgm_mem_port_chk.sv

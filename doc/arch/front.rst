@@ -1,0 +1,270 @@
+Register block
+~~~~~~~~~~~~~~
+
+``hgm_regs`` is the AXI4-Lite slave. It holds every software-visible register
+of the map in ``sw/hgm_regs.h`` in flops and drives them to the units on
+``hgm_cfg_if``. It reads ring indices, busy and quiesced flags, fault records
+and events from ``hgm_status_if``, and queue states from ``hgm_abort_if``.
+
+Transfers
+^^^^^^^^^
+
+The write channels each have a one-entry holding register, so AW and W can
+arrive in either order or together. Once both are held and no B response is
+pending, the register is written and B is raised at the next edge. A read
+address is held for one cycle while the map is decoded, and R is raised at the
+next edge. One write and one read can be in progress at a time. Both
+``ready`` outputs are gated by ``rst_n``, so nothing is accepted in reset and an
+access offered in the first cycle after reset is taken at once.
+
+.. list-table:: Response timing
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event at clock edge n
+     - Response
+   * - Last of the AW and W handshakes
+     - Register written and ``bvalid`` high at edge n + 1
+   * - AR handshake
+     - ``rdata`` and ``rvalid`` at edge n + 1
+   * - ``INT_STATUS`` bit set with its enable
+     - ``irq`` high at edge n + 1
+
+The read data mux first selects each queue's register at the common offset,
+then the queue. Both steps work on the registered address, so the mux has a
+full cycle.
+
+Write rules
+^^^^^^^^^^^
+
+Byte strobes are applied per byte. A field of one bit, or one narrow field
+in byte 0 (``ENABLE``, ``RING_SIZE``, ``WEIGHT``, ``QUANTUM``, W1C and W1S
+bits), is written only when ``wstrb[0]`` is set. Low address bits that the
+interface defines as zero (ring base 5:0, completion base 3:0, window base
+and stride 1:0) are held at zero.
+
+An RW* write (ring, completion ring and windows) is taken only when the queue
+has ``ENABLE`` clear, its state is DISABLED and ``status.busy`` is low. Note
+that this is one condition stricter than the interface, which does not name
+``ENABLE``. The extra term only matters in the cycle between setting ``ENABLE``
+and the fault manager moving the queue to ACTIVE.
+
+A doorbell write is checked against the head of the same cycle. The new tail
+is taken when ``(tail - head) mod 2^16`` is at most ``2^ring_log``. Otherwise
+the tail is kept and ``INT_STATUS.DOORBELL`` is set. A queue reset write clears
+``ENABLE`` and the tail at once and pulses ``cfg.queue_reset``. The tail is
+cleared again when the queue state leaves RESETTING, so a doorbell written
+during the drain is lost. ``RESUME`` pulses ``cfg.resume`` for one cycle.
+
+``INT_STATUS`` causes are set by ``status.complete_event``,
+``status.fault_event``, a dropped doorbell, and the state leaving RESETTING.
+A cause set in the cycle of its own W1C stays set. ``ERR_STATUS`` follows the
+same rule for ``gather_id_error`` and ``mem_id_error``. The three counters are
+32 bits, wrap and are cleared only by ``rst_n``.
+
+Descriptor fetch
+~~~~~~~~~~~~~~~~
+
+``hgm_desc_fetch`` walks each queue's ring with its own fetch index, reads
+64-byte descriptors on the descriptor client of the memory port, checks them
+and broadcasts each job on ``hgm_job_if``. A queue holds at most two jobs, one
+per job slot. A slot is taken when the descriptor read is started and is held
+by the job until its record is done.
+
+Fetch pipeline
+^^^^^^^^^^^^^^
+
+A queue is eligible when it is ACTIVE, enabled, not under abort or flush,
+``CTRL.QUIESCE`` is clear, fetch differs from tail and one of its slots is
+free. Eligibility is registered and masked again with the current state, so
+a queue stopped in the last cycle is never picked. A round-robin pick then
+reserves a slot, a landing entry and the fetch index, which advances by one.
+The next cycle selects the ring base and masks the index with the ring size.
+The cycle after forms ``ring_base + (fetch mod 2^ring_log) * 64`` into the AR
+register. A new pick can start once the previous one has moved on, so the
+fetch issues at most one descriptor read every two cycles.
+
+There are four landing entries. The ARID tag is the entry number. Reads return
+in any order and their beats may interleave, so each entry counts its own
+beats. An entry becomes ready once both beats have landed. A descriptor starts
+its checks only after the older descriptor of the same queue has started, so
+jobs of one queue are dispatched in descriptor order.
+
+Checks
+^^^^^^
+
+The checks run in a nine-stage pipeline that never stalls. The
+descriptor stays in its landing entry and every stage reads the fields it needs
+from there. The output range end is formed from four 16x16 partial products
+and 32-bit adds, with one add per stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Priority
+     - Code
+     - Condition
+   * - 1
+     - ``DESC_READ``
+     - Either beat answered SLVERR or DECERR, or ``rlast`` on the wrong beat
+   * - 2
+     - ``DESC_MODE``
+     - Mode 3, a reserved control bit set, or a reserved word not zero
+   * - 3
+     - ``DESC_WINDOW``
+     - Window not valid, or ``dim`` outside 4 to 1,024
+   * - 4
+     - ``DESC_ALIGN``
+     - An array address or ``out_stride`` not a multiple of 4
+   * - 5
+     - ``DESC_RANGE``
+     - ``out_stride < dim * osize`` with ``rows > 1``,
+       ``rowptr_addr + (rows + 1) * 4`` above 2^64, or, with ``rows > 0``,
+       ``out_addr + (rows - 1) * out_stride + dim * osize`` above 2^64
+   * - 6
+     - ``DESC_CAP``
+     - ``max_beats`` above ``CAP_BEATS`` or ``CAP_SLOTS``,
+       ``2^max_acc_class`` above ``CAP_ACC``, or ``CAP_CHUNKS`` below 2
+
+When several conditions hold, the one with the lowest priority number is
+reported. The column and value arrays are not range checked here because
+their lengths are not known until the row pointers are read.
+
+The sizes sent with the job are computed in the same pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value, with ``e = min(dim, 256)``
+   * - ``last_slice``
+     - ``(dim - 1) >> 8``
+   * - ``max_beats``
+     - ``ceil((60 + e * esize) / 64)`` for FP32, BF16 and FP16.
+       ``ceil((68 + e) / 64)`` for INT8 up to ``dim`` 256, and 7 above
+   * - ``max_acc_class``
+     - Smallest c with ``32 * 2^c >= e``
+
+Outcome
+^^^^^^^
+
+At the last stage a descriptor has one of three outcomes. A good descriptor
+is dispatched with ``job.valid``. A bad one asserts ``job.bad_valid`` and
+``fault.valid[FSRC_DESC]`` with its code and zero row and nonzero index, and
+its slot stays held until the fault manager releases it. A descriptor whose
+queue is no longer ACTIVE and enabled, is under abort or flush, or has a fault
+or drop outstanding is dropped. The drop frees its slot and moves fetch back
+by one. Once a queue drops a descriptor it drops every later one still in
+flight and starts no read until none is left, so after the drops fetch points
+at the oldest dropped descriptor.
+
+.. list-table:: Ring indices and job slots
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Effect
+   * - ``record.done_valid`` of the queue
+     - Head advances by one and slot ``done_job`` is freed
+   * - ``abort.release_q``
+     - The slots in ``abort.jobs`` are freed
+   * - ``abort.release_q`` with ``abort.flush``
+     - Head, fetch and every slot of the queue are cleared
+   * - State changes from FAULTED to ACTIVE
+     - Fetch is set to head
+
+Status
+^^^^^^
+
+``status.busy`` of a queue is high while any of its slots is held, which
+covers descriptor reads in flight and dispatched jobs. ``status.quiesced``
+rises one cycle after ``CTRL.QUIESCE`` is set and no queue holds a slot, and
+falls in the cycle ``CTRL.QUIESCE`` is cleared. ``abort.drained[DRAIN_DESC]`` of a queue is high when
+no descriptor of the queue is between its pick and its last stage. Because a
+descriptor in flight is dropped under any abort of its queue, the fault
+manager cannot finish an abort while one of them is outstanding.
+
+Memory port
+~~~~~~~~~~~
+
+``hgm_mem_port`` shares the 256-bit ``m_mem`` port between the descriptor
+fetch and the CSR streamer, which only read, and the output writer, which only
+writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Client
+     - ID
+     - Responses
+   * - Descriptor fetch
+     - ``{0, tag}`` on AR
+     - R with ID bit 7 clear
+   * - CSR streamer
+     - ``{1, tag}`` on AR
+     - R with ID bit 7 set
+   * - Output writer
+     - ``{0, tag}`` on AW
+     - Every B
+
+The two read clients share AR in round robin. After a grant the other client
+has priority, so a client that waits through one grant wins the next. AR, AW
+and W each leave through a two-entry skid buffer, so every ``m_mem`` output is
+a flop. A client ``ready`` depends only on the skid buffer's registered full
+flag, the arbitration and ``rst_n``.
+The burst attributes are fixed (``ARSIZE`` and ``AWSIZE`` 5, INCR, cache
+``4'b0010``, protection 0, no lock).
+
+R and B pass two register stages. A response handshaken at edge n is
+presented to its client from edge n + 2. ``rready`` and ``bready`` are flops
+that rise at the first edge that sees ``rst_n`` high and then stay high. The port keeps one outstanding
+flag per read ID and per write tag, set at the AR or AW handshake and cleared
+by the last R beat or the B. A response whose ID has no flag set is dropped
+and pulses ``status.mem_id_error`` once for the cycle, even when an R and a B
+are both stray. The clients must therefore keep at most one burst outstanding
+per tag. The checker asserts this.
+
+Verification
+~~~~~~~~~~~~
+
+Each unit has a bound checker and a unit testbench. The testbenches take their
+register offsets, field positions and descriptor layout from
+``sw/hgm_regs.h`` through DPI-C, so the header and the RTL decode are checked
+against each other. You run them with ``make unit-regs``,
+``make unit-desc_fetch`` and ``make unit-mem_port``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - Contents
+     - Result
+   * - ``regs``
+     - Reset value and access type of every register of all 16 queues, the
+       unmapped pages and ``BUILD`` of the reduced build, byte
+       strobes, RW* refusal while enabled, not DISABLED or busy, doorbell
+       limit with head wrap and the largest ring, W1C and W1S, set against
+       clear in one cycle, ``irq``, reset during a transfer and an access in
+       the first cycle after reset, 6,000 random accesses with backpressure
+       against a reference model
+     - Passes, 12,000 checks
+   * - ``desc_fetch``
+     - Ring wrap, every fault code and the valid limits, each cap, two jobs
+       per queue, fault of the younger job, abort of two dispatched jobs,
+       abort and disable with a read in flight, queue reset, quiesce, round
+       robin, random traffic on four queues with out-of-order interleaved
+       reads, faults, resumes and resets, reset in mid-traffic
+     - Passes, 2,100 checks
+   * - ``mem_port``
+     - Routing of interleaved out-of-order R and B, round robin, stray R and
+       B IDs, backpressure on every channel, reset in mid-traffic with
+       requests in the first cycle after it
+     - Passes, 55,000 checks
+
+The tests were also run with at least ten other seeds each and passed. Several one-line
+faults were put into each unit by hand, and each was caught by its test. The
+units have not yet run at the top level, and no formal proof covers them.

@@ -1,0 +1,6 @@
+-f rtl/hgm.f
+rtl/hgm_desc_fetch.sv
+rtl/chk/hgm_desc_fetch_chk.sv
+dv/unit/desc_fetch/desc_map.cpp
+dv/unit/desc_fetch/tb_desc_fetch.sv
+--top-module tb_desc_fetch

@@ -1,0 +1,617 @@
+// Memory port testbench
+
+module tb_mem_port;
+  import hgm_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int CLIENTS = 2;
+  localparam int TAGS = 1 << MEM_TAG_W;
+  localparam int PHASE_CYCLES = 6000;
+
+  logic clk;
+  logic rst_n;
+
+  hgm_mem_rd_if desc_rd ();
+  hgm_mem_rd_if csr_rd ();
+  hgm_mem_wr_if out_wr ();
+  hgm_status_if #(.NUM_QUEUES(4)) status ();
+
+  logic m_mem_awvalid;
+  logic m_mem_awready;
+  logic [MEM_ID_W-1:0] m_mem_awid;
+  logic [ADDR_W-1:0] m_mem_awaddr;
+  logic [7:0] m_mem_awlen;
+  logic [2:0] m_mem_awsize;
+  logic [1:0] m_mem_awburst;
+  logic m_mem_awlock;
+  logic [3:0] m_mem_awcache;
+  logic [2:0] m_mem_awprot;
+  logic m_mem_wvalid;
+  logic m_mem_wready;
+  logic [MEM_DATA_W-1:0] m_mem_wdata;
+  logic [MEM_STRB_W-1:0] m_mem_wstrb;
+  logic m_mem_wlast;
+  logic m_mem_bvalid;
+  logic m_mem_bready;
+  logic [MEM_ID_W-1:0] m_mem_bid;
+  logic [1:0] m_mem_bresp;
+  logic m_mem_arvalid;
+  logic m_mem_arready;
+  logic [MEM_ID_W-1:0] m_mem_arid;
+  logic [ADDR_W-1:0] m_mem_araddr;
+  logic [7:0] m_mem_arlen;
+  logic [2:0] m_mem_arsize;
+  logic [1:0] m_mem_arburst;
+  logic m_mem_arlock;
+  logic [3:0] m_mem_arcache;
+  logic [2:0] m_mem_arprot;
+  logic m_mem_rvalid;
+  logic m_mem_rready;
+  logic [MEM_ID_W-1:0] m_mem_rid;
+  logic [MEM_DATA_W-1:0] m_mem_rdata;
+  logic [1:0] m_mem_rresp;
+  logic m_mem_rlast;
+
+  hgm_mem_port dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .desc_rd      (desc_rd.port),
+      .csr_rd       (csr_rd.port),
+      .out_wr       (out_wr.port),
+      .status       (status.mem_src),
+      .m_mem_awvalid(m_mem_awvalid),
+      .m_mem_awready(m_mem_awready),
+      .m_mem_awid   (m_mem_awid),
+      .m_mem_awaddr (m_mem_awaddr),
+      .m_mem_awlen  (m_mem_awlen),
+      .m_mem_awsize (m_mem_awsize),
+      .m_mem_awburst(m_mem_awburst),
+      .m_mem_awlock (m_mem_awlock),
+      .m_mem_awcache(m_mem_awcache),
+      .m_mem_awprot (m_mem_awprot),
+      .m_mem_wvalid (m_mem_wvalid),
+      .m_mem_wready (m_mem_wready),
+      .m_mem_wdata  (m_mem_wdata),
+      .m_mem_wstrb  (m_mem_wstrb),
+      .m_mem_wlast  (m_mem_wlast),
+      .m_mem_bvalid (m_mem_bvalid),
+      .m_mem_bready (m_mem_bready),
+      .m_mem_bid    (m_mem_bid),
+      .m_mem_bresp  (m_mem_bresp),
+      .m_mem_arvalid(m_mem_arvalid),
+      .m_mem_arready(m_mem_arready),
+      .m_mem_arid   (m_mem_arid),
+      .m_mem_araddr (m_mem_araddr),
+      .m_mem_arlen  (m_mem_arlen),
+      .m_mem_arsize (m_mem_arsize),
+      .m_mem_arburst(m_mem_arburst),
+      .m_mem_arlock (m_mem_arlock),
+      .m_mem_arcache(m_mem_arcache),
+      .m_mem_arprot (m_mem_arprot),
+      .m_mem_rvalid (m_mem_rvalid),
+      .m_mem_rready (m_mem_rready),
+      .m_mem_rid    (m_mem_rid),
+      .m_mem_rdata  (m_mem_rdata),
+      .m_mem_rresp  (m_mem_rresp),
+      .m_mem_rlast  (m_mem_rlast)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  typedef struct {
+    logic [63:0] addr;
+    int len;
+    int beat;
+  } burst_s;
+
+  typedef struct {
+    int id;
+    logic [63:0] addr;
+    int len;
+    int beat;
+    longint due;
+  } slave_read_s;
+
+  typedef struct {
+    int id;
+    int w_end;
+    longint due;
+  } slave_write_s;
+
+  // Read clients
+  bit ar_pending[CLIENTS];
+  int ar_tag[CLIENTS];
+  logic [63:0] ar_addr[CLIENTS];
+  int ar_len[CLIENTS];
+  burst_s client_burst[CLIENTS][int];
+  int client_percent;
+  int beats_received[CLIENTS];
+  int bursts_done[CLIENTS];
+
+  // Writer
+  bit aw_pending;
+  int aw_tag;
+  logic [63:0] aw_addr;
+  int aw_len;
+  logic [MEM_DATA_W+MEM_STRB_W:0] w_queue[$];
+  bit w_pending;
+  logic [MEM_DATA_W+MEM_STRB_W:0] w_beat;
+  bit writer_tag_busy[TAGS];
+  int writes_done;
+
+  // Slave
+  slave_read_s slave_reads[$];
+  slave_write_s slave_writes[$];
+  int w_needed;
+  int w_received;
+  logic [MEM_DATA_W+MEM_STRB_W:0] expected_w[$];
+  bit read_id_busy[1 << MEM_ID_W];
+  bit write_id_busy[1 << MEM_ID_W];
+  int ready_percent;
+  int r_percent;
+  int inject_percent;
+  int injected;
+  int id_errors;
+  bit stray_r;
+
+  // Round robin watch
+  int last_grant;
+  bit both_waiting;
+
+  longint cycle;
+  int checks;
+  int previous_reads;
+  int previous_writes;
+
+  function automatic void fail(input string reason);
+    $display("FAIL: mem_port %s", reason);
+    $fatal(1);
+  endfunction
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+    end
+  end
+
+  // Data and response of one read beat, a function of where it came from
+  function automatic logic [MEM_DATA_W-1:0] read_data(int id, logic [63:0] addr, int beat);
+    logic [MEM_DATA_W-1:0] data;
+
+    for (int word = 0; word < MEM_DATA_W / 32; word++) begin
+      data[32*word+:32] = addr[31:0] ^ (id << 20) ^ (beat << 12) ^ (word * 32'h9E37_79B9);
+    end
+    return data;
+  endfunction
+
+  function automatic logic [1:0] read_resp(int id, logic [63:0] addr, int beat);
+    return ((addr[9:5] ^ 5'(beat) ^ 5'(id)) == 5'd3) ? RESP_SLVERR : RESP_OKAY;
+  endfunction
+
+  function automatic void reset_models();
+    for (int c = 0; c < CLIENTS; c++) begin
+      ar_pending[c] = 1'b0;
+      client_burst[c].delete();
+    end
+    aw_pending = 1'b0;
+    w_pending = 1'b0;
+    w_queue = {};
+    for (int t = 0; t < TAGS; t++) writer_tag_busy[t] = 1'b0;
+    slave_reads = {};
+    slave_writes = {};
+    w_needed = 0;
+    w_received = 0;
+    expected_w = {};
+    for (int i = 0; i < (1 << MEM_ID_W); i++) begin
+      read_id_busy[i]  = 1'b0;
+      write_id_busy[i] = 1'b0;
+    end
+    injected = 0;
+    id_errors = 0;
+    last_grant = -1;
+    both_waiting = 1'b0;
+  endfunction
+
+  // Everything the testbench drives changes just after the rising edge
+  function automatic void drive();
+    desc_rd.ar_valid = ar_pending[0];
+    desc_rd.ar_tag = MEM_TAG_W'(ar_tag[0]);
+    desc_rd.ar_addr = ar_addr[0];
+    desc_rd.ar_len = 8'(ar_len[0]);
+    desc_rd.ar_queue = '0;
+    desc_rd.ar_job = '0;
+    csr_rd.ar_valid = ar_pending[1];
+    csr_rd.ar_tag = MEM_TAG_W'(ar_tag[1]);
+    csr_rd.ar_addr = ar_addr[1];
+    csr_rd.ar_len = 8'(ar_len[1]);
+    csr_rd.ar_queue = '0;
+    csr_rd.ar_job = '0;
+    out_wr.aw_valid = aw_pending;
+    out_wr.aw_tag = MEM_TAG_W'(aw_tag);
+    out_wr.aw_addr = aw_addr;
+    out_wr.aw_len = 8'(aw_len);
+    out_wr.w_valid = w_pending;
+    {out_wr.w_data, out_wr.w_strb, out_wr.w_last} = w_beat;
+  endfunction
+
+  // Client and writer requests
+  always @(posedge clk) begin
+    #0.1;
+    if (rst_n) begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (!ar_pending[c] && $urandom_range(1, 100) <= client_percent) begin
+          int tag;
+
+          tag = $urandom_range(0, TAGS - 1);
+          if (!client_burst[c].exists(tag)) begin
+            ar_pending[c] = 1'b1;
+            ar_tag[c] = tag;
+            ar_addr[c] = {$urandom(), $urandom()} & ~64'h1F;
+            ar_len[c] = $urandom_range(0, 3) == 0 ? $urandom_range(0, 15) : $urandom_range(0, 1);
+          end
+        end
+      end
+      if (!aw_pending && $urandom_range(1, 100) <= client_percent) begin
+        int tag;
+
+        tag = $urandom_range(0, TAGS - 1);
+        if (!writer_tag_busy[tag]) begin
+          aw_pending = 1'b1;
+          aw_tag = tag;
+          aw_addr = {$urandom(), $urandom()} & ~64'h1F;
+          aw_len = $urandom_range(0, 7);
+          writer_tag_busy[tag] = 1'b1;
+          for (int beat = 0; beat <= aw_len; beat++) begin
+            logic [MEM_DATA_W+MEM_STRB_W:0] entry;
+
+            entry = {{8{$urandom()}}, $urandom(), 1'(beat == aw_len)};
+            w_queue.push_back(entry);
+            expected_w.push_back(entry);
+          end
+        end
+      end
+      if (!w_pending && w_queue.size() != 0 && $urandom_range(
+              1, 100
+          ) <= 50 + client_percent / 2) begin
+        w_pending = 1'b1;
+        w_beat = w_queue.pop_front();
+      end
+    end
+    drive();
+  end
+
+  // Slave: ready, R and B with reordering, interleaving and stray IDs
+  always @(posedge clk) begin
+    #0.2;
+    m_mem_arready = $urandom_range(1, 100) <= ready_percent;
+    m_mem_awready = $urandom_range(1, 100) <= ready_percent;
+    m_mem_wready = $urandom_range(1, 100) <= ready_percent;
+    m_mem_rvalid = 1'b0;
+    m_mem_bvalid = 1'b0;
+    stray_r = 1'b0;
+    if (rst_n && m_mem_rready && $urandom_range(1, 100) <= r_percent) begin
+      int ready[$];
+
+      ready = {};
+      foreach (slave_reads[i]) if (slave_reads[i].due <= cycle) ready.push_back(i);
+      if ($urandom_range(1, 100) <= inject_percent) begin
+        int id;
+
+        id = $urandom_range(0, (1 << MEM_ID_W) - 1);
+        if (!read_id_busy[id] && !(m_mem_arvalid && int'(m_mem_arid) == id)) begin
+          stray_r = 1'b1;
+          m_mem_rvalid = 1'b1;
+          m_mem_rid = MEM_ID_W'(id);
+          m_mem_rdata = {8{$urandom()}};
+          m_mem_rresp = RESP_OKAY;
+          m_mem_rlast = $urandom_range(0, 1);
+          injected++;
+        end
+      end else if (ready.size() != 0) begin
+        int pick;
+
+        pick = ready[$urandom_range(0, ready.size()-1)];
+        m_mem_rvalid = 1'b1;
+        m_mem_rid = MEM_ID_W'(slave_reads[pick].id);
+        m_mem_rdata =
+            read_data(slave_reads[pick].id, slave_reads[pick].addr, slave_reads[pick].beat);
+        m_mem_rresp =
+            read_resp(slave_reads[pick].id, slave_reads[pick].addr, slave_reads[pick].beat);
+        m_mem_rlast = slave_reads[pick].beat == slave_reads[pick].len;
+        if (slave_reads[pick].beat == slave_reads[pick].len) begin
+          read_id_busy[slave_reads[pick].id] = 1'b0;
+          slave_reads.delete(pick);
+        end else begin
+          slave_reads[pick].beat++;
+        end
+      end
+    end
+    // At most one stray response per cycle, because both land in one error pulse
+    if (rst_n && m_mem_bready && $urandom_range(1, 100) <= r_percent) begin
+      int ready[$];
+
+      ready = {};
+      foreach (slave_writes[i]) begin
+        if (w_received >= slave_writes[i].w_end && slave_writes[i].due <= cycle) begin
+          ready.push_back(i);
+        end
+      end
+      if ($urandom_range(1, 100) <= inject_percent && !stray_r) begin
+        int id;
+
+        id = $urandom_range(0, (1 << MEM_ID_W) - 1);
+        if (!write_id_busy[id] && !(m_mem_awvalid && int'(m_mem_awid) == id)) begin
+          m_mem_bvalid = 1'b1;
+          m_mem_bid = MEM_ID_W'(id);
+          m_mem_bresp = RESP_OKAY;
+          injected++;
+        end
+      end else if (ready.size() != 0) begin
+        int pick;
+
+        pick = ready[$urandom_range(0, ready.size()-1)];
+        m_mem_bvalid = 1'b1;
+        m_mem_bid = MEM_ID_W'(slave_writes[pick].id);
+        m_mem_bresp = (slave_writes[pick].id % 5 == 0) ? RESP_DECERR : RESP_OKAY;
+        write_id_busy[slave_writes[pick].id] = 1'b0;
+        slave_writes.delete(pick);
+      end
+    end
+  end
+
+  // Monitors: mid-cycle view of what the next edge takes
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // Client side handshakes and responses
+      for (int c = 0; c < CLIENTS; c++) begin
+        logic ready;
+        logic valid;
+        logic [MEM_TAG_W-1:0] tag;
+        logic [MEM_DATA_W-1:0] data;
+        logic [1:0] resp;
+        logic last;
+
+        ready = (c == 0) ? desc_rd.ar_ready : csr_rd.ar_ready;
+        valid = (c == 0) ? desc_rd.r_valid : csr_rd.r_valid;
+        tag   = (c == 0) ? desc_rd.r_tag : csr_rd.r_tag;
+        data  = (c == 0) ? desc_rd.r_data : csr_rd.r_data;
+        resp  = (c == 0) ? desc_rd.r_resp : csr_rd.r_resp;
+        last  = (c == 0) ? desc_rd.r_last : csr_rd.r_last;
+        if (ar_pending[c] && ready) begin
+          client_burst[c][ar_tag[c]] = '{addr: ar_addr[c], len: ar_len[c], beat: 0};
+          ar_pending[c] = 1'b0;
+        end
+        if (valid) begin
+          burst_s burst;
+          int id;
+
+          if (!client_burst[c].exists(int'(tag)))
+            fail($sformatf("client %0d got R for idle tag %0d", c, tag));
+          burst = client_burst[c][int'(tag)];
+          id = (c << MEM_TAG_W) | int'(tag);
+          if (data !== read_data(
+                  id, burst.addr, burst.beat
+              ) || resp !== read_resp(
+                  id, burst.addr, burst.beat
+              ) || last !== (burst.beat == burst.len)) begin
+            fail($sformatf(
+                 "client %0d tag %0d beat %0d data, response or last wrong", c, tag, burst.beat));
+          end
+          beats_received[c]++;
+          checks++;
+          if (burst.beat == burst.len) begin
+            client_burst[c].delete(int'(tag));
+            bursts_done[c]++;
+          end else begin
+            client_burst[c][int'(tag)].beat++;
+          end
+        end
+      end
+      if (aw_pending && out_wr.aw_ready) aw_pending = 1'b0;
+      if (w_pending && out_wr.w_ready) w_pending = 1'b0;
+      if (out_wr.b_valid) begin
+        if (!writer_tag_busy[int'(out_wr.b_tag)])
+          fail($sformatf("writer got B for idle tag %0d", out_wr.b_tag));
+        if (out_wr.b_resp !== ((int'(out_wr.b_tag) % 5 == 0) ? RESP_DECERR : RESP_OKAY)) begin
+          fail("writer B response wrong");
+        end
+        writer_tag_busy[int'(out_wr.b_tag)] = 1'b0;
+        writes_done++;
+        checks++;
+      end
+      if (status.mem_id_error) id_errors++;
+
+      // Round robin: a client that waited through a grant to the other wins next
+      if (desc_rd.ar_valid && desc_rd.ar_ready || csr_rd.ar_valid && csr_rd.ar_ready) begin
+        int grant;
+
+        grant = (desc_rd.ar_valid && desc_rd.ar_ready) ? 0 : 1;
+        if (both_waiting && grant == last_grant) fail("read clients not served round robin");
+        both_waiting = desc_rd.ar_valid && csr_rd.ar_valid;
+        last_grant   = grant;
+        checks++;
+      end
+      if (desc_rd.ar_ready && csr_rd.ar_ready) fail("both read clients granted at once");
+
+      // Memory side handshakes
+      if (m_mem_arvalid && m_mem_arready) begin
+        int id;
+
+        id = int'(m_mem_arid);
+        if (read_id_busy[id]) fail($sformatf("AR with ID 0x%02x already outstanding", id));
+        if (m_mem_arsize !== 3'd5 || m_mem_arburst !== 2'b01 || m_mem_arcache !== 4'b0010
+            || m_mem_arprot !== 3'b000 || m_mem_arlock !== 1'b0) begin
+          fail("AR attributes wrong");
+        end
+        read_id_busy[id] = 1'b1;
+        slave_reads.push_back('{id: id, addr: m_mem_araddr, len: int'(m_mem_arlen), beat: 0,
+                              due: cycle + longint'($urandom_range(2, 80))});
+      end
+      if (m_mem_awvalid && m_mem_awready) begin
+        int id;
+
+        id = int'(m_mem_awid);
+        if (id >= TAGS) fail("AW ID carries the read client bit");
+        if (write_id_busy[id]) fail($sformatf("AW with ID 0x%02x already outstanding", id));
+        if (m_mem_awsize !== 3'd5 || m_mem_awburst !== 2'b01 || m_mem_awcache !== 4'b0010
+            || m_mem_awprot !== 3'b000 || m_mem_awlock !== 1'b0) begin
+          fail("AW attributes wrong");
+        end
+        write_id_busy[id] = 1'b1;
+        w_needed += int'(m_mem_awlen) + 1;
+        slave_writes.push_back('{id: id, w_end: w_needed,
+                               due: cycle + longint'($urandom_range(2, 40))});
+      end
+      if (m_mem_wvalid && m_mem_wready) begin
+        logic [MEM_DATA_W+MEM_STRB_W:0] expected;
+
+        if (expected_w.size() == 0) fail("W beat without a queued write");
+        expected = expected_w.pop_front();
+        if ({m_mem_wdata, m_mem_wstrb, m_mem_wlast} !== expected) fail("W beat data differs");
+        w_received++;
+        checks++;
+      end
+      if ((m_mem_rvalid && !m_mem_rready) || (m_mem_bvalid && !m_mem_bready)) begin
+        fail("response channel back-pressured");
+      end
+    end
+  end
+
+  task automatic step(input int cycles);
+    repeat (cycles) @(posedge clk);
+    #0.3;
+  endtask
+
+  // Stop new work and wait for every burst to finish
+  task automatic drain(input string phase);
+    int waited;
+
+    client_percent = 0;
+    inject_percent = 0;
+    ready_percent = 100;
+    r_percent = 100;
+    waited = 0;
+    while (client_burst[0].size() != 0 || client_burst[1].size() != 0 || ar_pending[0]
+           || ar_pending[1] || aw_pending || w_pending || w_queue.size() != 0
+           || slave_writes.size() != 0 || slave_reads.size() != 0) begin
+      step(1);
+      if (++waited > 5000) begin
+        fail($sformatf(
+             "%s did not drain: bursts %0d/%0d pending %0b%0b%0b%0b queue %0d writes %0d reads %0d w %0d/%0d",
+             phase,
+             client_burst[0].size(),
+             client_burst[1].size(),
+             ar_pending[0],
+             ar_pending[1],
+             aw_pending,
+             w_pending,
+             w_queue.size(),
+             slave_writes.size(),
+             slave_reads.size(),
+             w_received,
+             w_needed
+             ));
+      end
+    end
+    step(6);
+    if (id_errors != injected) begin
+      fail($sformatf(
+           "%s: %0d stray responses injected, %0d ID errors reported", phase, injected, id_errors));
+    end
+    $display("mem_port: %s done, %0d+%0d reads, %0d writes, %0d stray, %0d checks", phase,
+             bursts_done[0], bursts_done[1], writes_done, injected, checks);
+  endtask
+
+  task automatic run_phase(input string phase, input int clients, input int ready,
+                           input int responses, input int inject);
+    client_percent = clients;
+    ready_percent = ready;
+    r_percent = responses;
+    inject_percent = inject;
+    step(PHASE_CYCLES);
+    drain(phase);
+  endtask
+
+  initial begin
+    checks = 0;
+    writes_done = 0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      beats_received[c] = 0;
+      bursts_done[c] = 0;
+      ar_tag[c] = 0;
+      ar_addr[c] = '0;
+      ar_len[c] = 0;
+    end
+    aw_tag = 0;
+    aw_addr = '0;
+    aw_len = 0;
+    w_beat = '0;
+    client_percent = 0;
+    ready_percent = 100;
+    r_percent = 100;
+    inject_percent = 0;
+    reset_models();
+    rst_n = 1'b0;
+    drive();
+    step(5);
+    rst_n = 1'b1;
+    step(2);
+
+    run_phase("routing", 60, 100, 100, 0);
+    run_phase("interleaving and backpressure", 90, 40, 60, 0);
+    run_phase("stray IDs", 70, 70, 80, 5);
+    run_phase("saturated clients", 100, 100, 100, 0);
+    if (bursts_done[0] == 0 || bursts_done[1] == 0 || writes_done == 0)
+      fail("a client was never served");
+
+    // Reset in mid-traffic, with requests offered in the first cycle after it
+    $display("mem_port: reset in mid-traffic");
+    client_percent = 80;
+    ready_percent = 60;
+    r_percent = 70;
+    step(500);
+    @(negedge clk);
+    rst_n = 1'b0;
+    client_percent = 0;
+    step(3);
+    reset_models();
+    previous_reads = bursts_done[0];
+    previous_writes = writes_done;
+    ar_pending[0] = 1'b1;
+    ar_tag[0] = 5;
+    ar_addr[0] = 64'h1000;
+    ar_len[0] = 1;
+    aw_pending = 1'b1;
+    aw_tag = 9;
+    aw_addr = 64'h2000;
+    aw_len = 0;
+    writer_tag_busy[9] = 1'b1;
+    w_pending = 1'b1;
+    w_beat = {{8{32'h1234_5678}}, 32'hFFFF_FFFF, 1'b1};
+    expected_w.push_back(w_beat);
+    drive();
+    step(2);
+    if (desc_rd.ar_ready || out_wr.aw_ready || out_wr.w_ready) fail("ready in reset");
+    rst_n = 1'b1;
+    #0.1;
+    if (!desc_rd.ar_ready || !out_wr.aw_ready || !out_wr.w_ready) begin
+      fail("request not accepted in the first cycle after reset");
+    end
+    step(1);
+    drain("first cycle after reset");
+    if (bursts_done[0] != previous_reads + 1 || writes_done != previous_writes + 1) begin
+      fail("requests after reset not completed exactly once");
+    end
+
+    $display("mem_port: %0d checks in %0d cycles", checks, cycle);
+    $display("PASS: mem_port");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+// Register block checker
+
+module hgm_regs_chk
+  import hgm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 16
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     s_axil_awvalid,
+    input logic                     s_axil_awready,
+    input logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic                     s_axil_wvalid,
+    input logic                     s_axil_wready,
+    input logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input logic                     s_axil_bvalid,
+    input logic                     s_axil_bready,
+    input logic [              1:0] s_axil_bresp,
+    input logic                     s_axil_arvalid,
+    input logic                     s_axil_arready,
+    input logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    input logic                     s_axil_rvalid,
+    input logic                     s_axil_rready,
+    input logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [              1:0] s_axil_rresp,
+    input logic [   NUM_QUEUES-1:0] resume,
+    input logic [   NUM_QUEUES-1:0] queue_reset
+);
+
+  // Count accepted requests that still wait for their response
+  logic [1:0] aw_pending;
+  logic [1:0] w_pending;
+  logic [1:0] ar_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_pending <= '0;
+      w_pending  <= '0;
+      ar_pending <= '0;
+    end else begin
+      aw_pending <= aw_pending + 2'(s_axil_awvalid && s_axil_awready)
+          - 2'(s_axil_bvalid && s_axil_bready);
+      w_pending <= w_pending + 2'(s_axil_wvalid && s_axil_wready)
+          - 2'(s_axil_bvalid && s_axil_bready);
+      ar_pending <= ar_pending + 2'(s_axil_arvalid && s_axil_arready)
+          - 2'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  // Nothing is accepted or answered in reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+  a_no_response_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid);
+
+  // Responses hold until taken
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // A response follows its own request, one at a time per channel
+  a_b_after_aw_and_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> aw_pending != '0 && w_pending != '0);
+  a_r_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_pending != '0);
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_pending <= 2'd1 && w_pending <= 2'd1);
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_pending <= 2'd1);
+  a_read_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == RESP_OKAY);
+  a_write_resp_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> s_axil_bresp == RESP_OKAY || s_axil_bresp == RESP_SLVERR);
+
+  // Master side follows the AXI4-Lite rules
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
+  // Control pulses last one cycle
+  a_resume_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) resume != '0 |=> resume == '0);
+  a_reset_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_reset != '0 |=> queue_reset == '0);
+
+endmodule
+
+bind hgm_regs hgm_regs_chk #(
+    .NUM_QUEUES(NUM_QUEUES)
+) u_regs_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .resume        (resume_pulse),
+    .queue_reset   (reset_pulse)
+);

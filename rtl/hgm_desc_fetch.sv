@@ -1,0 +1,771 @@
+// Hingham-SpMM descriptor fetch
+
+module hgm_desc_fetch
+  import hgm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    hgm_cfg_if.unit         cfg,
+    hgm_status_if.fetch_src status,
+    hgm_mem_rd_if.client    mem_rd,
+    hgm_job_if.src          job,
+    hgm_fault_if.src        fault,
+    hgm_abort_if.unit       abort,
+    hgm_record_if.watch     record
+);
+
+  localparam int ENTRIES = 4;
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int QUEUE_INDEX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  localparam int IN_FLIGHT_W = 2;
+  localparam int DESC_ALIGN_BITS = 6;
+  localparam int ROW_BYTES_W = DIM_W + 2;
+  localparam int SLICE_BYTES_W = 11;
+
+  // Worst-case 4-byte start offset within a 64-byte beat, plus rounding up
+  localparam int BEAT_ROUND = (GATHER_BEAT_BYTES - 4) + (GATHER_BEAT_BYTES - 1);
+  localparam int INT8_SPLIT_HDR_BEATS = 2;
+
+  // INT8 rows wider than one slice are charged a full slice plus a split header
+  localparam int INT8_SPLIT_BEATS = INT8_SPLIT_HDR_BEATS + (BEAT_ROUND + SLICE_ELEMS) / 64;
+  localparam logic [DIM_W-1:0] MIN_DIM_VALUE = DIM_W'(MIN_DIM);
+  localparam logic [DIM_W-1:0] MAX_DIM_VALUE = DIM_W'(MAX_DIM);
+  localparam logic [DIM_W-1:0] SLICE_DIM = DIM_W'(SLICE_ELEMS);
+
+  // Descriptor control word
+  localparam int CTRL_MODE_LSB = 0;
+  localparam int CTRL_WEIGHTED = 2;
+  localparam int CTRL_OUT_BF16 = 3;
+  localparam int CTRL_WINDOW_LSB = 4;
+  localparam int CTRL_RESERVED_LSB = 6;
+  localparam int CTRL_RESERVED_W = 10;
+  localparam int CTRL_TAG_LSB = 16;
+
+  typedef logic [QUEUE_INDEX_W-1:0] qindex_t;
+
+  // Ring state per queue
+  logic [DESC_IDX_W-1:0] head[NUM_QUEUES];
+  logic [DESC_IDX_W-1:0] fetch_index[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] slot_used[NUM_QUEUES];
+  logic [IN_FLIGHT_W-1:0] in_flight[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] drop_sticky;
+  logic [NUM_QUEUES-1:0] fault_pending;
+  logic [NUM_QUEUES-1:0] eligible;
+  logic [NUM_QUEUES-1:0] was_faulted;
+  logic quiesced;
+
+  // Landing entries, one per outstanding descriptor read
+  logic [ENTRIES-1:0] entry_used;
+  qindex_t entry_qid[ENTRIES];
+  logic [JSLOT_W-1:0] entry_slot[ENTRIES];
+  logic [DESC_IDX_W-1:0] entry_index[ENTRIES];
+  logic [ENTRIES-1:0] entry_second;
+  logic [ENTRIES-1:0] entry_landed;
+  logic [ENTRIES-1:0] entry_error;
+  logic [31:0] entry_control[ENTRIES];
+  logic [ROW_W-1:0] entry_rows[ENTRIES];
+  logic [ADDR_W-1:0] entry_rowptr[ENTRIES];
+  logic [ADDR_W-1:0] entry_col[ENTRIES];
+  logic [ADDR_W-1:0] entry_val[ENTRIES];
+  logic [ADDR_W-1:0] entry_out[ENTRIES];
+  logic [31:0] entry_out_stride[ENTRIES];
+  logic [ENTRIES-1:0] entry_reserved;
+
+  // Register the eligibility
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eligible <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        eligible[q] <= abort.state[q] == QSTATE_ACTIVE && cfg.qcfg[q].enable
+            && abort.jobs[q] == '0 && !abort.flush[q] && !cfg.quiesce
+            && fetch_index[q] != cfg.qcfg[q].tail && !(&slot_used[q])
+            && !drop_sticky[q] && !fault_pending[q];
+      end
+    end
+  end
+
+  // Pick a queue round robin
+  logic pick_valid;
+  qindex_t pick_queue;
+  logic [JSLOT_W-1:0] pick_slot;
+  logic [DESC_IDX_W-1:0] pick_index;
+  logic [ENTRY_W-1:0] pick_entry;
+  qindex_t last_queue;
+
+  logic pick_fire;
+  qindex_t pick_choice;
+  logic [ENTRY_W-1:0] free_entry;
+  logic entry_free;
+  logic [JSLOT_W-1:0] free_slot;
+  logic [NUM_QUEUES-1:0] above_last;
+  logic [NUM_QUEUES-1:0] can_pick;
+
+  // The registered eligibility is a cycle old, so a queue that was stopped by a
+  // fault, an abort or software in the last cycle is masked again here
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_can_pick
+    assign can_pick[q] = eligible[q] && abort.state[q] == QSTATE_ACTIVE && cfg.qcfg[q].enable
+        && abort.jobs[q] == '0 && !abort.flush[q] && !fault_pending[q] && !drop_sticky[q];
+  end
+
+  always_comb begin
+    above_last = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      above_last[q] = can_pick[q] && qindex_t'(q) > last_queue;
+    end
+    pick_choice = '0;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      if (can_pick[q]) begin
+        pick_choice = qindex_t'(q);
+      end
+    end
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      if (above_last[q]) begin
+        pick_choice = qindex_t'(q);
+      end
+    end
+  end
+
+  always_comb begin
+    entry_free = 1'b0;
+    free_entry = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (!entry_used[e]) begin
+        entry_free = 1'b1;
+        free_entry = ENTRY_W'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    free_slot = '0;
+    for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
+      if (!slot_used[pick_choice][slot]) begin
+        free_slot = JSLOT_W'(slot);
+      end
+    end
+  end
+
+  // Picks are at least two cycles apart, so slots, ring indices and entries
+  // seen by the eligibility are never stale
+  assign pick_fire = !pick_valid && |can_pick && entry_free && !cfg.quiesce;
+
+  // Select and mask the ring slot, then add the base
+  logic prep_valid;
+  logic [ADDR_W-1:DESC_ALIGN_BITS] prep_base;
+  logic [DESC_IDX_W-1:0] prep_offset;
+  qindex_t prep_queue;
+  logic [JSLOT_W-1:0] prep_slot;
+  logic [ENTRY_W-1:0] prep_entry;
+  logic prep_load;
+  logic ar_load;
+  logic [DESC_IDX_W-1:0] ring_mask;
+
+  assign ar_load   = prep_valid && (!mem_rd.ar_valid || mem_rd.ar_ready);
+  assign prep_load = pick_valid && (!prep_valid || ar_load);
+  assign ring_mask = DESC_IDX_W'((17'd1 << cfg.qcfg[pick_queue].ring_log) - 17'd1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      prep_valid <= 1'b0;
+      mem_rd.ar_valid <= 1'b0;
+      last_queue <= '0;
+    end else begin
+      if (pick_fire) begin
+        pick_valid <= 1'b1;
+        last_queue <= pick_choice;
+      end else if (prep_load) begin
+        pick_valid <= 1'b0;
+      end
+      if (prep_load) begin
+        prep_valid <= 1'b1;
+      end else if (ar_load) begin
+        prep_valid <= 1'b0;
+      end
+      if (ar_load) begin
+        mem_rd.ar_valid <= 1'b1;
+      end else if (mem_rd.ar_ready) begin
+        mem_rd.ar_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_fire) begin
+      pick_queue <= pick_choice;
+      pick_slot  <= free_slot;
+      pick_index <= fetch_index[pick_choice];
+      pick_entry <= free_entry;
+    end
+    if (prep_load) begin
+      prep_base   <= cfg.qcfg[pick_queue].ring_base[ADDR_W-1:DESC_ALIGN_BITS];
+      prep_offset <= pick_index & ring_mask;
+      prep_queue  <= pick_queue;
+      prep_slot   <= pick_slot;
+      prep_entry  <= pick_entry;
+    end
+    if (ar_load) begin
+      mem_rd.ar_addr <= {prep_base + (ADDR_W - DESC_ALIGN_BITS)'(prep_offset), DESC_ALIGN_BITS'(0)};
+      mem_rd.ar_tag <= MEM_TAG_W'(prep_entry);
+      mem_rd.ar_queue <= QUEUE_W'(prep_queue);
+      mem_rd.ar_job <= prep_slot;
+    end
+  end
+
+  assign mem_rd.ar_len = 8'(DESC_BEATS - 1);
+
+  // Land the two beats of each descriptor
+  logic land_valid;
+  logic [ENTRY_W-1:0] land_entry;
+  logic land_done;
+
+  assign land_entry = ENTRY_W'(mem_rd.r_tag);
+  assign land_valid = mem_rd.r_valid && entry_used[land_entry] && !entry_landed[land_entry];
+  assign land_done  = land_valid && (entry_second[land_entry] || mem_rd.r_last);
+
+  // Start checks in fetch order within each queue, because reads return in any order
+  logic [ENTRIES-1:0] entry_started;
+  logic [ENTRIES-1:0] entry_waits;
+  logic [ENTRY_W-1:0] entry_older[ENTRIES];
+  logic start_valid;
+  logic [ENTRY_W-1:0] start_entry;
+  logic pick_waits;
+  logic [ENTRY_W-1:0] pick_older;
+
+  always_comb begin
+    start_valid = 1'b0;
+    start_entry = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (entry_used[e] && entry_landed[e] && !entry_started[e] && !entry_waits[e]) begin
+        start_valid = 1'b1;
+        start_entry = ENTRY_W'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    pick_waits = 1'b0;
+    pick_older = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_used[e] && !entry_started[e] && entry_qid[e] == pick_choice
+          && !(start_valid && start_entry == ENTRY_W'(e))) begin
+        pick_waits = 1'b1;
+        pick_older = ENTRY_W'(e);
+      end
+    end
+  end
+
+  // Run the checks in a pipeline that advances every cycle
+  localparam int STAGES = 9;
+  logic [STAGES-1:1] stage_valid;
+  logic [ENTRY_W-1:0] stage_entry[STAGES];
+  logic final_valid;
+  logic [ENTRY_W-1:0] final_entry;
+  qindex_t final_queue;
+  logic [JSLOT_W-1:0] final_slot;
+  logic final_drop;
+  logic final_dispatch;
+  logic final_fault;
+  fault_e final_code;
+
+  assign final_valid = stage_valid[STAGES-1];
+  assign final_entry = stage_entry[STAGES-1];
+  assign final_queue = qindex_t'(entry_qid[final_entry]);
+  assign final_slot  = entry_slot[final_entry];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_used    <= '0;
+      entry_second  <= '0;
+      entry_landed  <= '0;
+      entry_error   <= '0;
+      entry_started <= '0;
+      entry_waits   <= '0;
+      stage_valid   <= '0;
+    end else begin
+      if (start_valid) begin
+        entry_started[start_entry] <= 1'b1;
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (entry_older[e] == start_entry) begin
+            entry_waits[e] <= 1'b0;
+          end
+        end
+      end
+      if (pick_fire) begin
+        entry_used[free_entry]    <= 1'b1;
+        entry_second[free_entry]  <= 1'b0;
+        entry_landed[free_entry]  <= 1'b0;
+        entry_error[free_entry]   <= 1'b0;
+        entry_started[free_entry] <= 1'b0;
+        entry_waits[free_entry]   <= pick_waits;
+      end
+      if (land_valid) begin
+        entry_second[land_entry] <= 1'b1;
+        entry_landed[land_entry] <= land_done;
+
+        // A burst that ends early or runs long counts as a read error
+        if (mem_rd.r_resp != RESP_OKAY || mem_rd.r_last != entry_second[land_entry]) begin
+          entry_error[land_entry] <= 1'b1;
+        end
+      end
+      if (final_valid) begin
+        entry_used[final_entry] <= 1'b0;
+      end
+      stage_valid <= {stage_valid[STAGES-2:1], start_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_fire) begin
+      entry_qid[free_entry]   <= pick_choice;
+      entry_slot[free_entry]  <= free_slot;
+      entry_index[free_entry] <= fetch_index[pick_choice];
+      entry_older[free_entry] <= pick_older;
+    end
+    if (land_valid && !entry_second[land_entry]) begin
+      entry_control[land_entry] <= mem_rd.r_data[31:0];
+      entry_rows[land_entry] <= mem_rd.r_data[63:32];
+      entry_rowptr[land_entry] <= mem_rd.r_data[127:64];
+      entry_col[land_entry] <= mem_rd.r_data[191:128];
+      entry_val[land_entry] <= mem_rd.r_data[255:192];
+    end
+    if (land_valid && entry_second[land_entry]) begin
+      entry_out[land_entry] <= mem_rd.r_data[63:0];
+      entry_out_stride[land_entry] <= mem_rd.r_data[95:64];
+      entry_reserved[land_entry] <= |mem_rd.r_data[255:96];
+    end
+    stage_entry[1] <= start_entry;
+    for (int s = 2; s < STAGES; s++) begin
+      stage_entry[s] <= stage_entry[s-1];
+    end
+  end
+
+  // Check fields, select the window, step the row count
+  logic [1:0] s1_mode;
+  logic [CTRL_RESERVED_W-1:0] s1_reserved;
+  logic [WINDOW_W-1:0] s1_window_index;
+  qindex_t s1_queue;
+  logic s2_mode_bad;
+  logic s2_align_bad;
+  logic [ROW_W-1:0] s2_rows_minus_one;
+  logic [ROW_W:0] s2_rows_plus_one;
+  logic [DIM_W-1:0] s2_dim;
+  elem_fmt_e s2_fmt;
+  logic s2_window_valid;
+
+  assign s1_mode = entry_control[stage_entry[1]][CTRL_MODE_LSB+:2];
+  assign s1_reserved = entry_control[stage_entry[1]][CTRL_RESERVED_LSB+:CTRL_RESERVED_W];
+  assign s1_window_index = entry_control[stage_entry[1]][CTRL_WINDOW_LSB+:WINDOW_W];
+  assign s1_queue = entry_qid[stage_entry[1]];
+
+  always_ff @(posedge clk) begin
+    s2_mode_bad <= s1_mode > 2'(MODE_MAX) || s1_reserved != '0 || entry_reserved[stage_entry[1]];
+    s2_align_bad <= |{
+        entry_rowptr[stage_entry[1]][1:0],
+        entry_col[stage_entry[1]][1:0],
+        entry_val[stage_entry[1]][1:0],
+        entry_out[stage_entry[1]][1:0],
+        entry_out_stride[stage_entry[1]][1:0]
+    };
+    s2_rows_minus_one <= entry_rows[stage_entry[1]] - 1'b1;
+    s2_rows_plus_one <= {1'b0, entry_rows[stage_entry[1]]} + 1'b1;
+    s2_dim <= cfg.window[s1_queue][s1_window_index].dim;
+    s2_fmt <= cfg.window[s1_queue][s1_window_index].fmt;
+    s2_window_valid <= cfg.window[s1_queue][s1_window_index].valid;
+  end
+
+  // Check window limits, start the products and the row-pointer sum
+  logic [31:0] s2_stride;
+  logic [31:0] s2_rowptr_low;
+  logic [ROW_BYTES_W-1:0] s2_row_bytes;
+  logic s3_window_bad;
+  logic s3_mode_bad;
+  logic s3_align_bad;
+  logic [ROW_BYTES_W-1:0] s3_row_bytes;
+  logic [SLICE_ELEMS_W-1:0] s3_slice_elems;
+  logic s3_multi_slice;
+  elem_fmt_e s3_fmt;
+  logic [SLICE_W-1:0] s3_last_slice;
+  logic [31:0] s3_product_ll;
+  logic [31:0] s3_product_lh;
+  logic [31:0] s3_product_hl;
+  logic [31:0] s3_product_hh;
+  logic [32:0] s3_rowptr_low;
+  logic [2:0] s3_rowptr_len_high;
+
+  assign s2_stride = entry_out_stride[stage_entry[2]];
+  assign s2_rowptr_low = entry_rowptr[stage_entry[2]][31:0];
+  assign s2_row_bytes = entry_control[stage_entry[2]][CTRL_OUT_BF16] ?
+      ROW_BYTES_W'({s2_dim, 1'b0}) : ROW_BYTES_W'({s2_dim, 2'b00});
+
+  always_ff @(posedge clk) begin
+    s3_window_bad <= !s2_window_valid || s2_dim < MIN_DIM_VALUE || s2_dim > MAX_DIM_VALUE;
+    s3_mode_bad <= s2_mode_bad;
+    s3_align_bad <= s2_align_bad;
+    s3_row_bytes <= s2_row_bytes;
+    s3_slice_elems <= (s2_dim > SLICE_DIM) ? SLICE_ELEMS_W'(SLICE_ELEMS) : SLICE_ELEMS_W'(s2_dim);
+    s3_multi_slice <= s2_dim > SLICE_DIM;
+    s3_fmt <= s2_fmt;
+    s3_last_slice <= SLICE_W'((s2_dim - 1'b1) >> 8);
+    s3_product_ll <= s2_rows_minus_one[15:0] * s2_stride[15:0];
+    s3_product_lh <= s2_rows_minus_one[15:0] * s2_stride[31:16];
+    s3_product_hl <= s2_rows_minus_one[31:16] * s2_stride[15:0];
+    s3_product_hh <= s2_rows_minus_one[31:16] * s2_stride[31:16];
+    s3_rowptr_low <= {1'b0, s2_rowptr_low} + {1'b0, s2_rows_plus_one[29:0], 2'b00};
+    s3_rowptr_len_high <= s2_rows_plus_one[32:30];
+  end
+
+  // Size beats and blocks, add the middle products
+  logic [ROW_W-1:1] s3_rows_high;
+  logic [63:32] s3_rowptr_high;
+  logic [31:0] s3_out_low;
+  logic [SLICE_BYTES_W:0] s3_slice_bytes;
+  logic [SLICE_BYTES_W:0] s3_first_span;
+  logic [BEATS_W-1:0] s3_first_beats;
+  logic [BEATS_W-1:0] s3_second_beats;
+  logic [SLICE_ELEMS_W-5:0] s3_vectors;
+  logic s4_window_bad;
+  logic s4_mode_bad;
+  logic s4_align_bad;
+  logic s4_stride_bad;
+  logic [SLICE_W-1:0] s4_last_slice;
+  logic [BEATS_W-1:0] s4_first_beats;
+  logic [BEATS_W-1:0] s4_second_beats;
+  logic [ACC_CLASS_W-1:0] s4_acc_class;
+  logic [32:0] s4_product_mid;
+  logic [31:0] s4_product_ll;
+  logic [31:0] s4_product_hh;
+  logic [32:0] s4_rowptr_high;
+  logic [31:0] s4_rowptr_low;
+  logic [32:0] s4_out_low;
+
+  assign s3_rows_high = entry_rows[stage_entry[3]][ROW_W-1:1];
+  assign s3_rowptr_high = entry_rowptr[stage_entry[3]][63:32];
+  assign s3_out_low = entry_out[stage_entry[3]][31:0];
+
+  // Size the largest slice at a 60-byte start offset
+  always_comb begin
+    logic [SLICE_BYTES_W:0] elems;
+
+    elems = (SLICE_BYTES_W + 1)'(s3_slice_elems);
+    unique case (s3_fmt)
+      ELEM_FP32: s3_slice_bytes = elems << 2;
+      ELEM_BF16, ELEM_FP16: s3_slice_bytes = elems << 1;
+      default: s3_slice_bytes = elems + (SLICE_BYTES_W + 1)'(INT8_HDR_BYTES);
+    endcase
+    s3_first_span = s3_slice_bytes + (SLICE_BYTES_W + 1)'(BEAT_ROUND);
+    s3_first_beats = BEATS_W'(s3_first_span >> 6);
+    s3_second_beats = (s3_fmt == ELEM_INT8 && s3_multi_slice) ? BEATS_W'(INT8_SPLIT_BEATS) : '0;
+    s3_vectors = (SLICE_ELEMS_W - 4)'((elems + (SLICE_BYTES_W + 1)'(LANES - 1)) >> 5);
+  end
+
+  always_ff @(posedge clk) begin
+    s4_window_bad <= s3_window_bad;
+    s4_mode_bad <= s3_mode_bad;
+    s4_align_bad <= s3_align_bad;
+    s4_stride_bad <= s3_rows_high != '0 && entry_out_stride[stage_entry[3]] < 32'(s3_row_bytes);
+    s4_last_slice <= s3_last_slice;
+    s4_first_beats <= s3_first_beats;
+    s4_second_beats <= s3_second_beats;
+    if (s3_vectors > 4) begin
+      s4_acc_class <= 2'd3;
+    end else if (s3_vectors > 2) begin
+      s4_acc_class <= 2'd2;
+    end else if (s3_vectors > 1) begin
+      s4_acc_class <= 2'd1;
+    end else begin
+      s4_acc_class <= 2'd0;
+    end
+    s4_product_mid <= {1'b0, s3_product_lh} + {1'b0, s3_product_hl};
+    s4_product_ll <= s3_product_ll;
+    s4_product_hh <= s3_product_hh;
+    s4_rowptr_high <= {1'b0, s3_rowptr_high} + 33'(s3_rowptr_len_high) + 33'(s3_rowptr_low[32]);
+    s4_rowptr_low <= s3_rowptr_low[31:0];
+    s4_out_low <= {1'b0, s3_out_low} + 33'(s3_row_bytes);
+  end
+
+  // Check caps and row-pointer wrap, add the product halves
+  logic [63:32] s4_out_high;
+  logic [BEATS_W-1:0] s4_max_beats;
+  qindex_t s4_queue;
+  logic s5_window_bad;
+  logic s5_mode_bad;
+  logic s5_align_bad;
+  logic s5_range_bad;
+  logic s5_cap_bad;
+  logic [SLICE_W-1:0] s5_last_slice;
+  logic [BEATS_W-1:0] s5_max_beats;
+  logic [ACC_CLASS_W-1:0] s5_acc_class;
+  logic [32:0] s5_product_low;
+  logic [31:0] s5_product_high;
+  logic [ADDR_W:0] s5_out_sum;
+
+  assign s4_out_high = entry_out[stage_entry[4]][63:32];
+  assign s4_queue = entry_qid[stage_entry[4]];
+  assign s4_max_beats = (s4_second_beats > s4_first_beats) ? s4_second_beats : s4_first_beats;
+
+  always_ff @(posedge clk) begin
+    s5_window_bad <= s4_window_bad;
+    s5_mode_bad <= s4_mode_bad;
+    s5_align_bad <= s4_align_bad;
+    s5_range_bad <= s4_stride_bad || (s4_rowptr_high[32] && {s4_rowptr_high[31:0], s4_rowptr_low} != '0);
+    s5_cap_bad <= CAP_W'(s4_max_beats) > cfg.qcfg[s4_queue].cap_beats
+        || CAP_W'(s4_max_beats) > cfg.qcfg[s4_queue].cap_slots
+        || (CAP_W'(1) << s4_acc_class) > cfg.qcfg[s4_queue].cap_acc
+        || cfg.qcfg[s4_queue].cap_chunks < CAP_W'(MIN_CHUNK_CAP);
+    s5_last_slice <= s4_last_slice;
+    s5_max_beats <= s4_max_beats;
+    s5_acc_class <= s4_acc_class;
+    s5_product_low <= {1'b0, s4_product_ll} + {1'b0, s4_product_mid[15:0], 16'h0000};
+    s5_product_high <= s4_product_hh + 32'(s4_product_mid[32:16]);
+    s5_out_sum <= {({1'b0, s4_out_high} + 33'(s4_out_low[32])), s4_out_low[31:0]};
+  end
+
+  // Finish the output range end
+  logic s6_window_bad;
+  logic s6_mode_bad;
+  logic s6_align_bad;
+  logic s6_range_bad;
+  logic s6_cap_bad;
+  logic [SLICE_W-1:0] s6_last_slice;
+  logic [BEATS_W-1:0] s6_max_beats;
+  logic [ACC_CLASS_W-1:0] s6_acc_class;
+  logic [63:0] s6_product;
+  logic [ADDR_W:0] s6_out_sum;
+  logic s7_window_bad;
+  logic s7_mode_bad;
+  logic s7_align_bad;
+  logic s7_range_bad;
+  logic s7_cap_bad;
+  logic [SLICE_W-1:0] s7_last_slice;
+  logic [BEATS_W-1:0] s7_max_beats;
+  logic [ACC_CLASS_W-1:0] s7_acc_class;
+  logic [63:32] s7_product_high;
+  logic [32:0] s7_end_low;
+  logic [ADDR_W:32] s7_out_sum_high;
+  window_t s7_window;
+  logic [ADDR_W+1:0] s7_end;
+  logic s7_out_wrap;
+  logic s8_window_bad;
+  logic s8_mode_bad;
+  logic s8_align_bad;
+  logic s8_range_bad;
+  logic s8_cap_bad;
+  logic [SLICE_W-1:0] s8_last_slice;
+  logic [BEATS_W-1:0] s8_max_beats;
+  logic [ACC_CLASS_W-1:0] s8_acc_class;
+  window_t s8_window;
+
+  always_ff @(posedge clk) begin
+    s6_window_bad <= s5_window_bad;
+    s6_mode_bad <= s5_mode_bad;
+    s6_align_bad <= s5_align_bad;
+    s6_range_bad <= s5_range_bad;
+    s6_cap_bad <= s5_cap_bad;
+    s6_last_slice <= s5_last_slice;
+    s6_max_beats <= s5_max_beats;
+    s6_acc_class <= s5_acc_class;
+    s6_product <= {s5_product_high + 32'(s5_product_low[32]), s5_product_low[31:0]};
+    s6_out_sum <= s5_out_sum;
+
+    s7_window_bad <= s6_window_bad;
+    s7_mode_bad <= s6_mode_bad;
+    s7_align_bad <= s6_align_bad;
+    s7_range_bad <= s6_range_bad;
+    s7_cap_bad <= s6_cap_bad;
+    s7_last_slice <= s6_last_slice;
+    s7_max_beats <= s6_max_beats;
+    s7_acc_class <= s6_acc_class;
+    s7_product_high <= s6_product[63:32];
+    s7_end_low <= {1'b0, s6_out_sum[31:0]} + {1'b0, s6_product[31:0]};
+    s7_out_sum_high <= s6_out_sum[ADDR_W:32];
+    s7_window <= cfg.window[entry_qid[stage_entry[6]]]
+        [entry_control[stage_entry[6]][CTRL_WINDOW_LSB+:WINDOW_W]];
+  end
+
+  // Check the output range end against 2^64
+  assign s7_end = {
+    ({1'b0, s7_out_sum_high} + 34'(s7_product_high) + 34'(s7_end_low[32])), s7_end_low[31:0]
+  };
+  assign s7_out_wrap = entry_rows[stage_entry[7]] != '0
+      && (s7_end[ADDR_W+1] || (s7_end[ADDR_W] && s7_end[ADDR_W-1:0] != '0));
+
+  always_ff @(posedge clk) begin
+    s8_window_bad <= s7_window_bad;
+    s8_mode_bad <= s7_mode_bad;
+    s8_align_bad <= s7_align_bad;
+    s8_range_bad <= s7_range_bad || s7_out_wrap;
+    s8_cap_bad <= s7_cap_bad;
+    s8_last_slice <= s7_last_slice;
+    s8_max_beats <= s7_max_beats;
+    s8_acc_class <= s7_acc_class;
+    s8_window <= s7_window;
+  end
+
+  // Pick the fault code at the last stage
+  always_comb begin
+    if (entry_error[final_entry]) begin
+      final_code = FAULT_DESC_READ;
+    end else if (s8_mode_bad) begin
+      final_code = FAULT_DESC_MODE;
+    end else if (s8_window_bad) begin
+      final_code = FAULT_DESC_WINDOW;
+    end else if (s8_align_bad) begin
+      final_code = FAULT_DESC_ALIGN;
+    end else if (s8_range_bad) begin
+      final_code = FAULT_DESC_RANGE;
+    end else if (s8_cap_bad) begin
+      final_code = FAULT_DESC_CAP;
+    end else begin
+      final_code = FAULT_NONE;
+    end
+  end
+
+  // A descriptor that lands after its queue stopped is dropped and fetched again later
+  assign final_drop = final_valid && (abort.state[final_queue] != QSTATE_ACTIVE
+      || !cfg.qcfg[final_queue].enable || abort.jobs[final_queue] != '0
+      || abort.flush[final_queue] || fault_pending[final_queue] || drop_sticky[final_queue]);
+  assign final_dispatch = final_valid && !final_drop && final_code == FAULT_NONE;
+  assign final_fault = final_valid && !final_drop && final_code != FAULT_NONE;
+
+  // Broadcast the job or report the fault
+  logic [31:0] final_control;
+
+  assign final_control = entry_control[final_entry];
+  assign job.valid = final_dispatch;
+  assign job.bad_valid = final_fault;
+  assign job.qid = QUEUE_W'(final_queue);
+  assign job.slot = final_slot;
+  assign job.fields = '{
+          desc_index: entry_index[final_entry],
+          job_tag: final_control[CTRL_TAG_LSB+:JOB_TAG_W],
+          mode: mode_e'(final_control[CTRL_MODE_LSB+:2]),
+          weighted: final_control[CTRL_WEIGHTED],
+          out_fmt: out_fmt_e'(final_control[CTRL_OUT_BF16]),
+          window_index: final_control[CTRL_WINDOW_LSB+:WINDOW_W],
+          window: s8_window,
+          rows: entry_rows[final_entry],
+          rowptr_addr: entry_rowptr[final_entry],
+          col_addr: entry_col[final_entry],
+          val_addr: entry_val[final_entry],
+          out_addr: entry_out[final_entry],
+          out_stride: entry_out_stride[final_entry],
+          last_slice: s8_last_slice,
+          max_beats: s8_max_beats,
+          max_acc_class: s8_acc_class
+      };
+
+  assign fault.valid[FSRC_DESC] = final_fault;
+  assign fault.info[FSRC_DESC] = '{
+          qid: QUEUE_W'(final_queue),
+          job: final_slot,
+          code: final_code,
+          row: '0,
+          nnz: '0
+      };
+
+  // Update ring indices, job slots and reads in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        head[q] <= '0;
+        fetch_index[q] <= '0;
+        slot_used[q] <= '0;
+        in_flight[q] <= '0;
+      end
+      drop_sticky   <= '0;
+      fault_pending <= '0;
+      was_faulted   <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic picked;
+        logic finished;
+        logic dropped;
+        logic flushed;
+        logic resumed;
+        logic [IN_FLIGHT_W-1:0] flight_next;
+        logic [JOB_SLOTS-1:0] slots_next;
+
+        picked   = pick_fire && pick_choice == qindex_t'(q);
+        finished = final_valid && final_queue == qindex_t'(q);
+        dropped  = final_drop && final_queue == qindex_t'(q);
+        flushed  = abort.release_q[q] && abort.flush[q];
+        resumed  = was_faulted[q] && abort.state[q] == QSTATE_ACTIVE;
+
+        // Move the fetch index
+        if (flushed) begin
+          fetch_index[q] <= '0;
+        end else if (resumed) begin
+          fetch_index[q] <= head[q];
+        end else begin
+          fetch_index[q] <= fetch_index[q] + DESC_IDX_W'(picked) - DESC_IDX_W'(dropped);
+        end
+
+        // Advance head
+        if (flushed) begin
+          head[q] <= '0;
+        end else if (record.done_valid && record.done_queue == QUEUE_W'(q)) begin
+          head[q] <= head[q] + 1'b1;
+        end
+
+        // Free slots before taking one, so a pick of a freed slot wins
+        slots_next = slot_used[q];
+        if (record.done_valid && record.done_queue == QUEUE_W'(q)) begin
+          slots_next[record.done_job] = 1'b0;
+        end
+        if (abort.release_q[q]) begin
+          slots_next = slots_next & ~abort.jobs[q];
+        end
+        if (flushed) begin
+          slots_next = '0;
+        end
+        if (dropped) begin
+          slots_next[final_slot] = 1'b0;
+        end
+        if (picked) begin
+          slots_next[free_slot] = 1'b1;
+        end
+        slot_used[q] <= slots_next;
+
+        flight_next = in_flight[q] + IN_FLIGHT_W'(picked) - IN_FLIGHT_W'(finished);
+        in_flight[q]   <= flight_next;
+        drop_sticky[q] <= (drop_sticky[q] || dropped) && flight_next != '0;
+
+        if (final_fault && final_queue == qindex_t'(q)) begin
+          fault_pending[q] <= 1'b1;
+        end else if (abort.state[q] != QSTATE_ACTIVE) begin
+          fault_pending[q] <= 1'b0;
+        end
+        was_faulted[q] <= abort.state[q] == QSTATE_FAULTED;
+      end
+    end
+  end
+
+  // Report quiesced once no queue holds a job slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiesced <= 1'b0;
+    end else begin
+      quiesced <= cfg.quiesce && !pick_fire;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (slot_used[q] != '0) begin
+          quiesced <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Drive status and drain
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_status
+    assign status.head[q] = head[q];
+    assign status.fetch[q] = fetch_index[q];
+    assign status.busy[q] = slot_used[q] != '0;
+    assign abort.drained[DRAIN_DESC][q] = in_flight[q] == '0;
+  end
+  assign status.quiesced = quiesced && cfg.quiesce;
+
+endmodule
