@@ -183,32 +183,56 @@ module hgm_mem_port
     end
   end
 
-  // Outstanding bursts per ID
-  logic [READ_IDS-1:0] read_outstanding;
-  logic [WRITE_IDS-1:0] write_outstanding;
+  // Outstanding bursts per ID. AXI lets a client keep several bursts on one ID,
+  // and their responses return in order, so a small count per ID is enough
+  localparam int PER_ID_W = 3;
+
+  logic [PER_ID_W-1:0] read_count[READ_IDS];
+  logic [PER_ID_W-1:0] write_count[WRITE_IDS];
+  logic [READ_IDS-1:0] read_full;
+  logic [WRITE_IDS-1:0] write_full;
   logic r_known;
   logic b_known;
+  logic ar_fire;
+  logic aw_fire;
+  logic r_retire;
+  logic b_retire;
 
-  assign r_known = read_outstanding[r_held_id];
-  assign b_known = b_held_id[MEM_ID_W-1] == 1'b0 && write_outstanding[b_held_id[MEM_TAG_W-1:0]];
+  assign r_known  = read_count[r_held_id] != '0;
+  assign b_known  = b_held_id[MEM_ID_W-1] == 1'b0 && write_count[b_held_id[MEM_TAG_W-1:0]] != '0;
+  assign ar_fire  = m_mem_arvalid && m_mem_arready;
+  assign aw_fire  = m_mem_awvalid && m_mem_awready;
+  assign r_retire = r_held && r_held_last && r_known;
+  assign b_retire = b_held && b_known;
 
-  // A new burst on an ID wins over the last beat of the previous one in the same cycle
+  always_comb begin
+    for (int id = 0; id < READ_IDS; id++) begin
+      read_full[id] = read_count[id] == '1;
+    end
+    for (int id = 0; id < WRITE_IDS; id++) begin
+      write_full[id] = write_count[id] == '1;
+    end
+  end
+
+  // Count bursts in at AR or AW and out at the last R beat or the B
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_outstanding  <= '0;
-      write_outstanding <= '0;
+      for (int id = 0; id < READ_IDS; id++) begin
+        read_count[id] <= '0;
+      end
+      for (int id = 0; id < WRITE_IDS; id++) begin
+        write_count[id] <= '0;
+      end
     end else begin
-      if (r_held && r_held_last && r_known) begin
-        read_outstanding[r_held_id] <= 1'b0;
+      for (int id = 0; id < READ_IDS; id++) begin
+        read_count[id] <= read_count[id]
+            + PER_ID_W'(ar_fire && m_mem_arid == MEM_ID_W'(id))
+            - PER_ID_W'(r_retire && r_held_id == MEM_ID_W'(id));
       end
-      if (m_mem_arvalid && m_mem_arready) begin
-        read_outstanding[m_mem_arid] <= 1'b1;
-      end
-      if (b_held && b_known) begin
-        write_outstanding[b_held_id[MEM_TAG_W-1:0]] <= 1'b0;
-      end
-      if (m_mem_awvalid && m_mem_awready) begin
-        write_outstanding[m_mem_awid[MEM_TAG_W-1:0]] <= 1'b1;
+      for (int id = 0; id < WRITE_IDS; id++) begin
+        write_count[id] <= write_count[id]
+            + PER_ID_W'(aw_fire && m_mem_awid[MEM_TAG_W-1:0] == MEM_TAG_W'(id))
+            - PER_ID_W'(b_retire && b_held_id[MEM_TAG_W-1:0] == MEM_TAG_W'(id));
       end
     end
   end

@@ -28,8 +28,8 @@ module hgm_mem_port_chk
     input logic                      csr_r_valid,
     input logic                      out_aw_ready,
     input logic                      out_w_ready,
-    input logic [ (1<<MEM_ID_W)-1:0] read_outstanding,
-    input logic [(1<<MEM_TAG_W)-1:0] write_outstanding
+    input logic [ (1<<MEM_ID_W)-1:0] read_full,
+    input logic [(1<<MEM_TAG_W)-1:0] write_full
 );
 
   // Master channels hold until taken
@@ -79,43 +79,43 @@ module hgm_mem_port_chk
   a_one_r_client :
   assert property (@(posedge clk) disable iff (!rst_n) !(desc_r_valid && csr_r_valid));
 
-  // Clients keep one burst per ID outstanding
-  a_read_id_free :
+  // Per-ID burst counts never overflow
+  a_read_id_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_arvalid && m_mem_arready |-> !read_outstanding[m_mem_arid]);
-  a_write_id_free :
+      m_mem_arvalid && m_mem_arready |-> !read_full[m_mem_arid]);
+  a_write_id_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mem_awvalid && m_mem_awready |-> m_mem_awid[MEM_ID_W-1] == 1'b0
-      && !write_outstanding[m_mem_awid[MEM_TAG_W-1:0]]);
+      && !write_full[m_mem_awid[MEM_TAG_W-1:0]]);
 
 endmodule
 
 bind hgm_mem_port hgm_mem_port_chk u_mem_port_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .m_mem_awvalid    (m_mem_awvalid),
-    .m_mem_awready    (m_mem_awready),
-    .m_mem_awid       (m_mem_awid),
-    .m_mem_awaddr     (m_mem_awaddr),
-    .m_mem_awlen      (m_mem_awlen),
-    .m_mem_wvalid     (m_mem_wvalid),
-    .m_mem_wready     (m_mem_wready),
-    .m_mem_wdata      (m_mem_wdata),
-    .m_mem_wstrb      (m_mem_wstrb),
-    .m_mem_wlast      (m_mem_wlast),
-    .m_mem_bready     (m_mem_bready),
-    .m_mem_arvalid    (m_mem_arvalid),
-    .m_mem_arready    (m_mem_arready),
-    .m_mem_arid       (m_mem_arid),
-    .m_mem_araddr     (m_mem_araddr),
-    .m_mem_arlen      (m_mem_arlen),
-    .m_mem_rready     (m_mem_rready),
-    .desc_ar_ready    (desc_rd.ar_ready),
-    .csr_ar_ready     (csr_rd.ar_ready),
-    .desc_r_valid     (desc_rd.r_valid),
-    .csr_r_valid      (csr_rd.r_valid),
-    .out_aw_ready     (out_wr.aw_ready),
-    .out_w_ready      (out_wr.w_ready),
-    .read_outstanding (read_outstanding),
-    .write_outstanding(write_outstanding)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_mem_awvalid(m_mem_awvalid),
+    .m_mem_awready(m_mem_awready),
+    .m_mem_awid   (m_mem_awid),
+    .m_mem_awaddr (m_mem_awaddr),
+    .m_mem_awlen  (m_mem_awlen),
+    .m_mem_wvalid (m_mem_wvalid),
+    .m_mem_wready (m_mem_wready),
+    .m_mem_wdata  (m_mem_wdata),
+    .m_mem_wstrb  (m_mem_wstrb),
+    .m_mem_wlast  (m_mem_wlast),
+    .m_mem_bready (m_mem_bready),
+    .m_mem_arvalid(m_mem_arvalid),
+    .m_mem_arready(m_mem_arready),
+    .m_mem_arid   (m_mem_arid),
+    .m_mem_araddr (m_mem_araddr),
+    .m_mem_arlen  (m_mem_arlen),
+    .m_mem_rready (m_mem_rready),
+    .desc_ar_ready(desc_rd.ar_ready),
+    .csr_ar_ready (csr_rd.ar_ready),
+    .desc_r_valid (desc_rd.r_valid),
+    .csr_r_valid  (csr_rd.r_valid),
+    .out_aw_ready (out_wr.aw_ready),
+    .out_w_ready  (out_wr.w_ready),
+    .read_full    (read_full),
+    .write_full   (write_full)
 );
