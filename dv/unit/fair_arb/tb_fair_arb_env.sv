@@ -1,0 +1,1106 @@
+// Fair arbiter test environment
+
+module tb_fair_arb_env
+  import hgm_pkg::*;
+#(
+    parameter string NAME = "reduced",
+    parameter int NUM_QUEUES = 4,
+    parameter int RB_SLOTS = 64,
+    parameter int NUM_TAGS = 16,
+    parameter int ACC_VECTORS = 64
+) (
+    input  logic clk,
+    input  logic start,
+    output logic done,
+    output int   errors
+);
+
+  localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
+  localparam int NO_BASE = -1;
+
+  logic rst_n;
+
+  hgm_cfg_if #(.NUM_QUEUES(NUM_QUEUES)) cfg ();
+  hgm_job_if job ();
+  hgm_req_if #(.NUM_QUEUES(NUM_QUEUES)) req ();
+  hgm_grant_if grant ();
+  hgm_free_if free ();
+  hgm_abort_if #(.NUM_QUEUES(NUM_QUEUES)) abort ();
+
+  hgm_fair_arb #(
+      .NUM_QUEUES (NUM_QUEUES),
+      .RB_SLOTS   (RB_SLOTS),
+      .NUM_TAGS   (NUM_TAGS),
+      .ACC_VECTORS(ACC_VECTORS)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg.unit),
+      .job  (job.dst),
+      .req  (req.arb),
+      .grant(grant.arb),
+      .free (free.arb),
+      .abort(abort.unit)
+  );
+
+  // Streamer profile of a queue
+  typedef struct {
+    bit enable;
+    bit script;
+    int beats_min;
+    int beats_max;
+    int nnz_min;
+    int nnz_max;
+    int empty_pct;
+    int class_max;
+    int slices_max;
+    int rows_min;
+    int rows_max;
+    int gap_pct;
+  } profile_t;
+
+  typedef struct {
+    bit dispatched;
+    bit current;
+    int rows;
+    int slices;
+    int max_beats;
+    int max_class;
+  } job_model_t;
+
+  typedef struct {
+    bit busy;
+    int job;
+    int row;
+    int slice;
+    int slices;
+    int nnz;
+    int index;
+    int acc_class;
+    bit empty;
+    int write_beats;
+    int beats_fixed;
+  } stream_t;
+
+  typedef struct {
+    int queue;
+    int job;
+    int stream;
+    int row;
+    int slice;
+    bit first;
+    bit last;
+    bit empty;
+    int beats;
+    int bursts;
+    int acc_class;
+    bit may_share;
+  } taken_t;
+
+  typedef struct {
+    int queue;
+    int beats;
+    int bursts;
+    int slot;
+    int returned;
+    int ready_time;
+  } flight_t;
+
+  typedef struct {
+    int base;
+    int acc_class;
+    int queue;
+    int job;
+    int free_time;
+  } block_t;
+
+  // Test controls
+  profile_t profile[NUM_QUEUES];
+  int latency_min;
+  int latency_max;
+  int grant_ready_pct;
+  int slot_stall_pct;
+  int free_delay_min;
+  int free_delay_max;
+  bit check_waiters;
+  int now;
+
+  // Streamer state
+  job_model_t jobs[NUM_QUEUES][JOB_SLOTS];
+  stream_t streams[NUM_QUEUES][STREAMS];
+  int stream_turn[NUM_QUEUES];
+  int current_job[NUM_QUEUES];
+  bit prefer_owned[NUM_QUEUES];
+  bit job_aborted[NUM_QUEUES][JOB_SLOTS];
+  bit releasing[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] jobs_before[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] flush_before;
+  req_t script_list[NUM_QUEUES][$];
+  int dispatch_queue[$];
+  int dispatch_slot[$];
+
+  // Return buffer, output writer and reference state
+  taken_t taken_list[$];
+  flight_t flights[$];
+  int slot_owner[RB_SLOTS];
+  bit slot_busy[RB_SLOTS];
+  bit slot_filled[RB_SLOTS];
+  bit slot_burst_end[RB_SLOTS];
+  int slot_release;
+  int slot_alloc;
+  int tag_alloc;
+  int tags_out;
+  int slots_out;
+  int tag_frees;
+  block_t live_blocks[$];
+  block_t swept_blocks[$];
+  longint sweep_deadline[$];
+  int row_base[NUM_QUEUES][STREAMS];
+  int beats_out[NUM_QUEUES];
+  int slots_held[NUM_QUEUES];
+  int acc_held[NUM_QUEUES];
+  int cap_beats_hist[NUM_QUEUES][4];
+  int cap_slots_hist[NUM_QUEUES][4];
+  int cap_acc_hist[NUM_QUEUES][4];
+  int job_floor_beats[NUM_QUEUES][JOB_SLOTS];
+  int job_floor_vectors[NUM_QUEUES][JOB_SLOTS];
+  int waiter_groups[$][$];
+  int waiting_job[NUM_QUEUES];
+  longint share_beats[NUM_QUEUES];
+  longint grants_total;
+  longint no_blocks_total;
+  longint shared_claims;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("[%s] ERROR at cycle %0d: %s", NAME, now, message);
+    end
+  endtask
+
+  function automatic int urange(input int low, input int high);
+    if (high <= low) begin
+      return low;
+    end
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  function automatic bit overlaps(input int base_a, input int class_a, input int base_b,
+                                  input int class_b);
+    int end_a;
+    int end_b;
+    end_a = base_a + (1 << class_a);
+    end_b = base_b + (1 << class_b);
+    return base_a < end_b && base_b < end_a;
+  endfunction
+
+  function automatic int max_of(input int values[4], input int floor_value);
+    int result;
+    result = floor_value;
+    foreach (values[i]) begin
+      if (values[i] > result) begin
+        result = values[i];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int job_floor(input int values[JOB_SLOTS]);
+    int result;
+    result = 0;
+    foreach (values[i]) begin
+      if (values[i] > result) begin
+        result = values[i];
+      end
+    end
+    return result;
+  endfunction
+
+  // Default profile and environment settings
+  task automatic set_defaults();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      profile[q].enable = 1'b0;
+      profile[q].script = 1'b0;
+      profile[q].beats_min = 1;
+      profile[q].beats_max = 8;
+      profile[q].nnz_min = 1;
+      profile[q].nnz_max = 12;
+      profile[q].empty_pct = 5;
+      profile[q].class_max = 3;
+      profile[q].slices_max = 2;
+      profile[q].rows_min = 2;
+      profile[q].rows_max = 8;
+      profile[q].gap_pct = 0;
+    end
+    latency_min = 20;
+    latency_max = 120;
+    grant_ready_pct = 80;
+    slot_stall_pct = 5;
+    free_delay_min = 5;
+    free_delay_max = 80;
+    check_waiters = 1'b1;
+  endtask
+
+  // Clear every model, used at each reset
+  task automatic clear_models();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        jobs[q][j] = '{default: 0};
+        job_aborted[q][j] = 1'b0;
+        job_floor_beats[q][j] = 0;
+        job_floor_vectors[q][j] = 0;
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        streams[q][s]  = '{default: 0};
+        row_base[q][s] = NO_BASE;
+      end
+      stream_turn[q]  = 0;
+      current_job[q]  = 0;
+      prefer_owned[q] = 1'b0;
+      script_list[q].delete();
+      beats_out[q] = 0;
+      slots_held[q] = 0;
+      acc_held[q] = 0;
+      waiting_job[q] = 0;
+      releasing[q] = 1'b0;
+    end
+    dispatch_queue.delete();
+    dispatch_slot.delete();
+    taken_list.delete();
+    flights.delete();
+    for (int s = 0; s < RB_SLOTS; s++) begin
+      slot_busy[s] = 1'b0;
+      slot_filled[s] = 1'b0;
+      slot_burst_end[s] = 1'b0;
+      slot_owner[s] = 0;
+    end
+    slot_release = 0;
+    slot_alloc = 0;
+    tag_alloc = 0;
+    tags_out = 0;
+    slots_out = 0;
+    tag_frees = 0;
+    live_blocks.delete();
+    swept_blocks.delete();
+    sweep_deadline.delete();
+    waiter_groups.delete();
+  endtask
+
+  // Dispatch a job into a free slot of the queue
+  task automatic new_job(input int q, input int j);
+    profile_t p;
+    p = profile[q];
+    jobs[q][j].dispatched = 1'b1;
+    jobs[q][j].current = 1'b0;
+    jobs[q][j].rows = urange(p.rows_min, p.rows_max);
+    jobs[q][j].slices = urange(1, p.slices_max);
+    jobs[q][j].max_beats = p.beats_max;
+    jobs[q][j].max_class = p.class_max;
+    job_aborted[q][j] = 1'b0;
+    dispatch_queue.push_back(q);
+    dispatch_slot.push_back(j);
+  endtask
+
+  // Open a row slice on a stream
+  task automatic open_slice(input int q, input int s);
+    streams[q][s].busy = 1'b1;
+    streams[q][s].index = 0;
+    streams[q][s].empty = (streams[q][s].nnz == 0);
+    streams[q][s].write_beats = urange(1, 33);
+    streams[q][s].acc_class = urange(0, profile[q].class_max);
+    streams[q][s].beats_fixed = urange(profile[q].beats_min, profile[q].beats_max);
+  endtask
+
+  // Move a stream to its next row
+  task automatic next_row(input int q, input int s);
+    int j;
+    j = streams[q][s].job;
+    streams[q][s].row += STREAMS;
+    if (streams[q][s].row >= jobs[q][j].rows || !jobs[q][j].current || job_aborted[q][j]) begin
+      streams[q][s].busy = 1'b0;
+      return;
+    end
+    streams[q][s].slice = 0;
+    streams[q][s].slices = jobs[q][j].slices;
+    streams[q][s].nnz = chance(profile[q].empty_pct) ? 0 :
+        urange(profile[q].nnz_min, profile[q].nnz_max);
+    open_slice(q, s);
+  endtask
+
+  // Move a stream on after the last request of a row slice
+  task automatic advance_stream(input int q, input int s);
+    if (streams[q][s].slice + 1 < streams[q][s].slices) begin
+      streams[q][s].slice++;
+      open_slice(q, s);
+    end else begin
+      next_row(q, s);
+    end
+  endtask
+
+  // Make a job current and prime its streams
+  task automatic start_job(input int q, input int j);
+    current_job[q] = j;
+    jobs[q][j].current = 1'b1;
+    for (int s = 0; s < STREAMS; s++) begin
+      streams[q][s] = '{default: 0};
+      streams[q][s].job = j;
+      streams[q][s].row = s - STREAMS;
+      next_row(q, s);
+    end
+  endtask
+
+  function automatic bit job_finished(input int q);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (streams[q][s].busy) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Keep both job slots dispatched and one job running
+  task automatic roll_jobs(input int q);
+    int j;
+    if (profile[q].script) begin
+      return;
+    end
+    j = current_job[q];
+    if (jobs[q][j].current && job_finished(q)) begin
+      jobs[q][j].current = 1'b0;
+      jobs[q][j].dispatched = 1'b0;
+    end
+    if (profile[q].enable) begin
+      for (int k = 0; k < JOB_SLOTS; k++) begin
+        if (!jobs[q][k].dispatched && !job_aborted[q][k]) begin
+          new_job(q, k);
+        end
+      end
+    end
+    if (!jobs[q][0].current && !jobs[q][1].current) begin
+      for (int i = 1; i >= 0; i--) begin
+        int k;
+        k = (i == 1) ? 1 - j : j;
+        if (jobs[q][k].dispatched && !job_aborted[q][k]) begin
+          start_job(q, k);
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Build the offer of a queue
+  function automatic bit build_offer(input int q, output req_t offer, output int stream);
+    offer  = '0;
+    stream = -1;
+    if (profile[q].script) begin
+      if (script_list[q].size() == 0) begin
+        return 1'b0;
+      end
+      offer  = script_list[q][0];
+      stream = int'(offer.stream);
+      return 1'b1;
+    end
+    if (prefer_owned[q]) begin
+      for (int i = 0; i < STREAMS; i++) begin
+        int s;
+        s = (stream_turn[q] + i) % STREAMS;
+        if (streams[q][s].busy && streams[q][s].index > 0) begin
+          stream = s;
+          break;
+        end
+      end
+    end
+    if (stream < 0) begin
+      for (int i = 0; i < STREAMS; i++) begin
+        int s;
+        s = (stream_turn[q] + i) % STREAMS;
+        if (streams[q][s].busy) begin
+          stream = s;
+          break;
+        end
+      end
+    end
+    if (stream < 0) begin
+      return 1'b0;
+    end
+    begin
+      stream_t st;
+      int beats;
+      st = streams[q][stream];
+      beats = st.empty ? 0 : st.beats_fixed;
+      offer.job = JSLOT_W'(st.job);
+      offer.stream = STREAM_W'(stream);
+      offer.empty = st.empty;
+      offer.row = ROW_W'(st.row);
+      offer.slice = SLICE_W'(st.slice);
+      offer.row_nnz = NNZ_W'(st.nnz);
+      offer.first = (st.index == 0);
+      offer.last = st.empty || (st.index == st.nnz - 1);
+      offer.column = COL_W'($urandom);
+      offer.weight = FP32_ONE;
+      offer.beats = BEATS_W'(beats);
+      offer.bursts = st.empty ? '0 :
+          BURSTS_W'(urange(1, (beats < MAX_BURSTS) ? beats : MAX_BURSTS));
+      offer.addr_low = 12'($urandom);
+      offer.acc_class = ACC_CLASS_W'(st.acc_class);
+      offer.write_beats = st.empty ? WRITE_BEATS_W'(st.write_beats) : '0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Waiter reference: a group holds queues that joined in the same cycle
+  task automatic waiter_remove(input int q);
+    for (int g = 0; g < waiter_groups.size(); g++) begin
+      for (int i = 0; i < waiter_groups[g].size(); i++) begin
+        if (waiter_groups[g][i] == q) begin
+          waiter_groups[g].delete(i);
+          break;
+        end
+      end
+    end
+    for (int g = waiter_groups.size() - 1; g >= 0; g--) begin
+      if (waiter_groups[g].size() == 0) begin
+        waiter_groups.delete(g);
+      end
+    end
+  endtask
+
+  function automatic bit waiter_member(input int q);
+    foreach (waiter_groups[g, i]) begin
+      if (waiter_groups[g][i] == q) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit waiter_in_head(input int q);
+    if (waiter_groups.size() == 0) begin
+      return 1'b1;
+    end
+    foreach (waiter_groups[0][i]) begin
+      if (waiter_groups[0][i] == q) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Check a new block against the reference map
+  task automatic claim_block(input int q, input int j, input int base, input int acc_class,
+                             input bit may_share);
+    int size;
+    size = 1 << acc_class;
+    if (base % size != 0 || base + size > ACC_VECTORS) begin
+      fail($sformatf("queue %0d block %0d class %0d misaligned or out of range", q, base, acc_class
+           ));
+    end
+    if (!(base < SHARED_VECTORS || (base >= SHARED_VECTORS + q * ACC_RESERVED_PER_QUEUE
+        && base + size <= SHARED_VECTORS + (q + 1) * ACC_RESERVED_PER_QUEUE))) begin
+      fail($sformatf("queue %0d block %0d lies in another queue's reservation", q, base));
+    end
+    for (int i = swept_blocks.size() - 1; i >= 0; i--) begin
+      if (overlaps(base, acc_class, swept_blocks[i].base, swept_blocks[i].acc_class)) begin
+        swept_blocks.delete(i);
+        sweep_deadline.delete(i);
+      end
+    end
+    foreach (live_blocks[i]) begin
+      if (overlaps(base, acc_class, live_blocks[i].base, live_blocks[i].acc_class)) begin
+        fail($sformatf(
+             "queue %0d block %0d class %0d overlaps live block %0d class %0d",
+             q,
+             base,
+             acc_class,
+             live_blocks[i].base,
+             live_blocks[i].acc_class
+             ));
+      end
+    end
+    if (base < SHARED_VECTORS) begin
+      shared_claims++;
+      if (check_waiters && !may_share) begin
+        fail($sformatf("queue %0d took shared space ahead of an older waiter", q));
+      end
+    end
+    begin
+      block_t block;
+      block.base = base;
+      block.acc_class = acc_class;
+      block.queue = q;
+      block.job = j;
+      block.free_time = -1;
+      live_blocks.push_back(block);
+    end
+  endtask
+
+  // Reset the environment and the arbiter
+  task automatic apply_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    clear_models();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      req.valid[q] <= 1'b0;
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  // Wait until every queue is idle and every resource has come back
+  task automatic drain(input int limit);
+    int waited;
+    waited = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      profile[q].enable = 1'b0;
+    end
+    while (waited < limit) begin
+      bit idle;
+      @(posedge clk);
+      waited++;
+      idle = (taken_list.size() == 0) && (flights.size() == 0) && (slots_out == 0)
+          && (tags_out == 0) && (live_blocks.size() == 0) && (swept_blocks.size() == 0);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (req.valid[q] || !job_finished(q)) begin
+          idle = 1'b0;
+        end
+      end
+      if (idle) begin
+        return;
+      end
+    end
+    fail($sformatf(
+         "drain did not finish in %0d cycles (%0d taken, %0d in flight, %0d blocks)",
+         limit,
+         taken_list.size(),
+         flights.size(),
+         live_blocks.size()
+         ));
+  endtask
+
+  // Per-queue configuration
+  task automatic set_queue(input int q, input int weight, input int quantum, input int cap_beats,
+                           input int cap_slots, input int cap_acc);
+    cfg.qcfg[q].weight <= WEIGHT_W'(weight);
+    cfg.qcfg[q].quantum <= QUANTUM_W'(quantum);
+    cfg.qcfg[q].cap_beats <= CAP_W'(cap_beats);
+    cfg.qcfg[q].cap_slots <= CAP_W'(cap_slots);
+    cfg.qcfg[q].cap_acc <= CAP_W'(cap_acc);
+  endtask
+
+  // Measure beat shares over windows against the weights
+  task automatic measure_shares(input string label, input int windows, input int window_cycles,
+                                input int weights[NUM_QUEUES], input real tolerance);
+    for (int w = 0; w < windows; w++) begin
+      longint total;
+      int weight_sum;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        share_beats[q] = 0;
+      end
+      repeat (window_cycles) @(posedge clk);
+      total = 0;
+      weight_sum = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        total += share_beats[q];
+        weight_sum += weights[q];
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        real expected;
+        real got;
+        expected = real'(weights[q]) / real'(weight_sum);
+        got = (total == 0) ? 0.0 : real'(share_beats[q]) / real'(total);
+        if (got < expected * (1.0 - tolerance) || got > expected * (1.0 + tolerance)) begin
+          fail($sformatf(
+               "%s window %0d queue %0d share %.4f, weight share %.4f", label, w, q, got, expected
+               ));
+        end
+      end
+      $display("[%s] %s window %0d: %0d beats, queue 0 share %.4f, queue %0d share %.4f", NAME,
+               label, w, total, real'(share_beats[0]) / real'(total), NUM_QUEUES - 1,
+               real'(share_beats[NUM_QUEUES-1]) / real'(total));
+    end
+  endtask
+
+  // Model of the streamer, return buffer and output writer, one step per cycle
+  always @(posedge clk) begin
+    now++;
+    if (!rst_n) begin
+      free.beat_valid <= 1'b0;
+      free.slot_valid <= 1'b0;
+      free.tag_valid <= 1'b0;
+      free.acc_valid <= 1'b0;
+      job.valid <= 1'b0;
+      grant.ready <= 1'b0;
+    end else begin
+      bit grant_fire;
+      grant_fire = grant.valid && grant.ready;
+
+      // Cap history, a write takes up to three cycles to act
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int i = 3; i > 0; i--) begin
+          cap_beats_hist[q][i] = cap_beats_hist[q][i-1];
+          cap_slots_hist[q][i] = cap_slots_hist[q][i-1];
+          cap_acc_hist[q][i]   = cap_acc_hist[q][i-1];
+        end
+        cap_beats_hist[q][0] = int'(cfg.qcfg[q].cap_beats);
+        cap_slots_hist[q][0] = int'(cfg.qcfg[q].cap_slots);
+        cap_acc_hist[q][0]   = int'(cfg.qcfg[q].cap_acc);
+      end
+
+      // Takes and no-block pulses
+      begin
+        int joined[$];
+        joined.delete();
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          req_t offer;
+          offer = req.offer[q];
+          if (req.take[q]) begin
+            int s;
+            int cost;
+            if (!req.valid[q]) begin
+              fail($sformatf("queue %0d taken without an offer", q));
+            end
+            if ((abort.jobs[q][offer.job] && jobs_before[q][offer.job])
+                || (abort.flush[q] && flush_before[q])) begin
+              fail($sformatf("queue %0d job %0d taken a cycle or more into its abort", q, offer.job
+                   ));
+            end
+            if (!offer.empty) begin
+              int floor_beats;
+              floor_beats = job_floor(job_floor_beats[q]);
+              if (beats_out[q] + int'(offer.beats) > max_of(cap_beats_hist[q], floor_beats)) begin
+                fail($sformatf(
+                     "queue %0d beats %0d + %0d over cap %0d",
+                     q,
+                     beats_out[q],
+                     offer.beats,
+                     max_of(
+                         cap_beats_hist[q], floor_beats
+                     )
+                     ));
+              end
+              if (slots_held[q] + int'(offer.beats) > max_of(cap_slots_hist[q], floor_beats)) begin
+                fail($sformatf("queue %0d slots %0d + %0d over cap", q, slots_held[q], offer.beats
+                     ));
+              end
+              if (offer.first && acc_held[q] + (1 << offer.acc_class) > max_of(
+                      cap_acc_hist[q], job_floor(job_floor_vectors[q])
+                  )) begin
+                fail($sformatf(
+                     "queue %0d vectors %0d + %0d over cap", q, acc_held[q], 1 << offer.acc_class));
+              end
+              if (tags_out + int'(offer.bursts) > NUM_TAGS
+                  || slots_out + int'(offer.beats) > RB_SLOTS) begin
+                fail($sformatf("queue %0d request overfills the tag or slot ring", q));
+              end
+              beats_out[q] += int'(offer.beats);
+              slots_held[q] += int'(offer.beats);
+              tags_out += int'(offer.bursts);
+              slots_out += int'(offer.beats);
+              if (offer.first) begin
+                acc_held[q] += 1 << offer.acc_class;
+              end
+            end
+            cost = offer.empty ? int'(offer.write_beats) : int'(offer.beats);
+            share_beats[q] += cost;
+            grants_total++;
+            s = int'(offer.stream);
+            begin
+              taken_t entry;
+              entry.queue = q;
+              entry.job = int'(offer.job);
+              entry.stream = s;
+              entry.row = int'(offer.row);
+              entry.slice = int'(offer.slice);
+              entry.first = offer.first;
+              entry.last = offer.last;
+              entry.empty = offer.empty;
+              entry.beats = int'(offer.beats);
+              entry.bursts = int'(offer.bursts);
+              entry.acc_class = int'(offer.acc_class);
+              entry.may_share = waiter_in_head(q);
+              taken_list.push_back(entry);
+            end
+            if (offer.first && !offer.empty) begin
+              waiter_remove(q);
+            end
+            prefer_owned[q] = 1'b0;
+            if (profile[q].script) begin
+              void'(script_list[q].pop_front());
+            end else begin
+              streams[q][s].index++;
+              if (offer.last) begin
+                advance_stream(q, s);
+              end
+              stream_turn[q] = (s + 1) % STREAMS;
+              roll_jobs(q);
+            end
+          end
+          if (req.no_block[q]) begin
+            no_blocks_total++;
+            if (!req.valid[q] || !offer.first || offer.empty) begin
+              fail($sformatf("queue %0d no_block on an offer that needs no block", q));
+            end
+            if (!waiter_member(q)) begin
+              joined.push_back(q);
+            end
+            waiting_job[q]  = int'(offer.job);
+            prefer_owned[q] = 1'b1;
+          end
+        end
+        if (joined.size() != 0) begin
+          waiter_groups.push_back(joined);
+        end
+      end
+
+      // Aborted waiters leave
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (abort.jobs[q][waiting_job[q]] || abort.flush[q]) begin
+          waiter_remove(q);
+        end
+      end
+
+      // Abort state as the arbiter last registered it
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        jobs_before[q]  = abort.jobs[q];
+        flush_before[q] = abort.flush[q];
+      end
+
+      // Grant port
+      if (grant_fire) begin
+        grant_t info;
+        taken_t expected;
+        info = grant.info;
+        if (taken_list.size() == 0) begin
+          fail("grant without a take");
+        end else begin
+          expected = taken_list.pop_front();
+          if (int'(info.qid) != expected.queue || int'(info.req.job) != expected.job
+              || int'(info.req.stream) != expected.stream || int'(info.req.row) != expected.row
+              || info.req.first != expected.first || info.req.last != expected.last
+              || int'(info.req.beats) != expected.beats) begin
+            fail($sformatf(
+                 "grant of queue %0d does not match the taken request of queue %0d",
+                 info.qid,
+                 expected.queue
+                 ));
+          end
+          if (!expected.empty) begin
+            if (int'(info.tag) != tag_alloc || int'(info.slot) != slot_alloc) begin
+              fail($sformatf(
+                   "grant tag %0d slot %0d, expected %0d and %0d",
+                   info.tag,
+                   info.slot,
+                   tag_alloc,
+                   slot_alloc
+                   ));
+            end
+            for (int b = 0; b < expected.beats; b++) begin
+              int slot;
+              slot = (slot_alloc + b) % RB_SLOTS;
+              if (slot_busy[slot]) begin
+                fail($sformatf("slot %0d granted twice", slot));
+              end
+              slot_busy[slot] = 1'b1;
+              slot_filled[slot] = 1'b0;
+              slot_owner[slot] = expected.queue;
+              slot_burst_end[slot] = (b < expected.bursts - 1) || (b == expected.beats - 1);
+            end
+            begin
+              flight_t entry;
+              entry.queue = expected.queue;
+              entry.beats = expected.beats;
+              entry.bursts = expected.bursts;
+              entry.slot = slot_alloc;
+              entry.returned = 0;
+              entry.ready_time = now + urange(latency_min, latency_max);
+              flights.push_back(entry);
+            end
+            tag_alloc  = (tag_alloc + expected.bursts) % NUM_TAGS;
+            slot_alloc = (slot_alloc + expected.beats) % RB_SLOTS;
+            if (expected.first) begin
+              claim_block(expected.queue, expected.job, int'(info.acc_base), expected.acc_class,
+                          expected.may_share);
+              row_base[expected.queue][expected.stream] = int'(info.acc_base);
+            end else if (int'(info.acc_base) != row_base[expected.queue][expected.stream]) begin
+              fail($sformatf(
+                   "queue %0d stream %0d grant base %0d, row slice owns %0d",
+                   expected.queue,
+                   expected.stream,
+                   info.acc_base,
+                   row_base[expected.queue][expected.stream]
+                   ));
+            end
+            if (expected.last) begin
+              foreach (live_blocks[i]) begin
+                if (live_blocks[i].base == row_base[expected.queue][expected.stream]) begin
+                  live_blocks[i].free_time = now + urange(free_delay_min, free_delay_max);
+                end
+              end
+            end
+          end
+        end
+      end
+      grant.ready <= chance(grant_ready_pct);
+
+      // Return one beat
+      free.beat_valid <= 1'b0;
+      begin
+        int ready_list[$];
+        ready_list.delete();
+        foreach (flights[i]) begin
+          if (flights[i].ready_time <= now && flights[i].returned < flights[i].beats) begin
+            ready_list.push_back(i);
+          end
+        end
+        if (ready_list.size() != 0) begin
+          int pick;
+          int slot;
+          pick = ready_list[$urandom%ready_list.size()];
+          slot = (flights[pick].slot + flights[pick].returned) % RB_SLOTS;
+          slot_filled[slot] = 1'b1;
+          flights[pick].returned++;
+          free.beat_valid <= 1'b1;
+          free.beat_queue <= QUEUE_W'(flights[pick].queue);
+          beats_out[flights[pick].queue]--;
+          if (flights[pick].returned == flights[pick].beats) begin
+            flights.delete(pick);
+          end
+        end
+      end
+
+      // Release one slot in ring order
+      free.slot_valid <= 1'b0;
+      if (slot_busy[slot_release] && slot_filled[slot_release] && !chance(slot_stall_pct)) begin
+        free.slot_valid <= 1'b1;
+        free.slot_queue <= QUEUE_W'(slot_owner[slot_release]);
+        slots_held[slot_owner[slot_release]]--;
+        slots_out--;
+        slot_busy[slot_release] = 1'b0;
+        if (slot_burst_end[slot_release]) begin
+          tag_frees++;
+        end
+        slot_release = (slot_release + 1) % RB_SLOTS;
+      end
+
+      // Free one tag
+      free.tag_valid <= 1'b0;
+      if (tag_frees > 0) begin
+        free.tag_valid <= 1'b1;
+        tag_frees--;
+        tags_out--;
+      end
+
+      // Output writer frees one block
+      free.acc_valid <= 1'b0;
+      foreach (live_blocks[i]) begin
+        if (live_blocks[i].free_time >= 0 && live_blocks[i].free_time <= now
+            && !(releasing[live_blocks[i].queue]
+                 && job_aborted[live_blocks[i].queue][live_blocks[i].job])) begin
+          free.acc_valid <= 1'b1;
+          free.acc_base  <= ACC_W'(live_blocks[i].base);
+          free.acc_class <= ACC_CLASS_W'(live_blocks[i].acc_class);
+          acc_held[live_blocks[i].queue] -= 1 << live_blocks[i].acc_class;
+          live_blocks.delete(i);
+          break;
+        end
+      end
+
+      // Swept blocks are surely free after one pass of the owner table
+      for (int i = swept_blocks.size() - 1; i >= 0; i--) begin
+        if (sweep_deadline[i] <= now) begin
+          swept_blocks.delete(i);
+          sweep_deadline.delete(i);
+        end
+      end
+
+      // Job dispatch
+      job.valid <= 1'b0;
+      if (dispatch_queue.size() != 0) begin
+        int q;
+        int j;
+        q = dispatch_queue.pop_front();
+        j = dispatch_slot.pop_front();
+        job.valid <= 1'b1;
+        job.qid <= QUEUE_W'(q);
+        job.slot <= JSLOT_W'(j);
+        job.fields <= '0;
+        job.fields.max_beats <= BEATS_W'(jobs[q][j].max_beats);
+        job.fields.max_acc_class <= ACC_CLASS_W'(jobs[q][j].max_class);
+        job_floor_beats[q][j]   = jobs[q][j].max_beats;
+        job_floor_vectors[q][j] = 1 << jobs[q][j].max_class;
+      end
+
+      // Next offers
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        req_t offer;
+        int   stream;
+        if (!profile[q].script) begin
+          roll_jobs(q);
+        end
+        if (req.take[q] && profile[q].gap_pct > 0 && chance(profile[q].gap_pct)) begin
+          req.valid[q] <= 1'b0;
+        end else if (req.take[q] || req.no_block[q] || !req.valid[q]) begin
+          if (build_offer(q, offer, stream)) begin
+            req.valid[q] <= 1'b1;
+            req.offer[q] <= offer;
+          end else begin
+            req.valid[q] <= 1'b0;
+          end
+        end else if (!profile[q].script && job_aborted[q][req.offer[q].job] && chance(30)) begin
+          req.valid[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Abort a queue's jobs, or reset the queue, and release once the arbiter has drained
+  task automatic abort_queue(input int q, input logic [JOB_SLOTS-1:0] mask, input bit flush);
+    int waited;
+    abort.jobs[q]  <= mask;
+    abort.flush[q] <= flush;
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      if (mask[j]) begin
+        job_aborted[q][j] = 1'b1;
+      end
+    end
+    @(posedge clk);
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      if (mask[j]) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          if (streams[q][s].job == j) begin
+            streams[q][s].busy = 1'b0;
+          end
+        end
+        if (jobs[q][j].current) begin
+          jobs[q][j].current = 1'b0;
+        end
+        jobs[q][j].dispatched = 1'b0;
+      end
+    end
+    waited = 0;
+    while (!abort.drained[DRAIN_ARB][q] || (req.valid[q] && job_aborted[q][req.offer[q].job])) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 200) begin
+        fail($sformatf("queue %0d did not drain", q));
+        break;
+      end
+    end
+    repeat (urange(1, 30)) @(posedge clk);
+    releasing[q] = 1'b1;
+    repeat (2) @(posedge clk);
+    abort.release_q[q] <= 1'b1;
+    @(posedge clk);
+    abort.release_q[q] <= 1'b0;
+    abort.jobs[q] <= '0;
+    abort.flush[q] <= 1'b0;
+    for (int i = live_blocks.size() - 1; i >= 0; i--) begin
+      if (live_blocks[i].queue == q && mask[live_blocks[i].job]) begin
+        acc_held[q] -= 1 << live_blocks[i].acc_class;
+        swept_blocks.push_back(live_blocks[i]);
+        sweep_deadline.push_back(now + ACC_VECTORS + 4);
+        live_blocks.delete(i);
+      end
+    end
+    releasing[q] = 1'b0;
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      if (mask[j]) begin
+        job_aborted[q][j] = 1'b0;
+        if (flush) begin
+          job_floor_beats[q][j]   = 0;
+          job_floor_vectors[q][j] = 0;
+        end
+      end
+    end
+  endtask
+
+  // Fill the whole accumulator with largest blocks to find leaks
+  task automatic leak_check();
+    int granted;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      profile[q].script = 1'b1;
+      for (int s = 0; s < STREAMS; s++) begin
+        for (int r = 0; r < ACC_VECTORS / 8; r++) begin
+          req_t offer;
+          offer = '0;
+          offer.stream = STREAM_W'(s);
+          offer.row = ROW_W'(r);
+          offer.first = 1'b1;
+          offer.row_nnz = 2;
+          offer.beats = 1;
+          offer.bursts = 1;
+          offer.acc_class = 3;
+          script_list[q].push_back(offer);
+        end
+      end
+    end
+    check_waiters = 1'b0;
+    repeat (3000) @(posedge clk);
+    granted = live_blocks.size();
+    if (granted != ACC_VECTORS / 8) begin
+      fail($sformatf(
+           "leak check holds %0d eight-vector blocks, expected %0d", granted, ACC_VECTORS / 8));
+    end
+    $display("[%s] leak check: %0d of %0d eight-vector blocks granted", NAME, granted,
+             ACC_VECTORS / 8);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      script_list[q].delete();
+    end
+    repeat (20) @(posedge clk);
+    foreach (live_blocks[i]) begin
+      live_blocks[i].free_time = now + 2 + i;
+    end
+    drain(4000);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      profile[q].script = 1'b0;
+    end
+    check_waiters = 1'b1;
+  endtask
+
+  `include "tb_fair_arb_tests.svh"
+
+  initial begin
+    done = 1'b0;
+    errors = 0;
+    now = 0;
+    rst_n = 1'b0;
+    cfg.quiesce = 1'b0;
+    cfg.resume = '0;
+    cfg.queue_reset = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cfg.qcfg[q] = '0;
+      cfg.qcfg[q].weight = 1;
+      cfg.qcfg[q].quantum = DEFAULT_QUANTUM;
+      cfg.qcfg[q].cap_beats = '1;
+      cfg.qcfg[q].cap_slots = '1;
+      cfg.qcfg[q].cap_acc = '1;
+      cfg.qcfg[q].cap_chunks = '1;
+      abort.jobs[q] = '0;
+      req.valid[q] = 1'b0;
+      req.offer[q] = '0;
+    end
+    abort.flush = '0;
+    abort.release_q = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      abort.state[q] = QSTATE_ACTIVE;
+    end
+    free.beat_valid = 1'b0;
+    free.slot_valid = 1'b0;
+    free.tag_valid = 1'b0;
+    free.acc_valid = 1'b0;
+    grant.ready = 1'b0;
+    job.valid = 1'b0;
+    set_defaults();
+    clear_models();
+    repeat (2) @(posedge clk);
+    wait (start === 1'b1);
+    run_tests();
+    $display("[%s] %0d grants, %0d no-block pulses, %0d shared blocks, %0d errors", NAME,
+             grants_total, no_blocks_total, shared_claims, errors);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,377 @@
+// Fair arbiter test sequences
+
+// Scripted request of a row slice
+function automatic req_t scripted(input int stream, input int row, input bit first, input bit last,
+                                  input int acc_class, input int beats);
+  req_t offer;
+  offer = '0;
+  offer.stream = STREAM_W'(stream);
+  offer.row = ROW_W'(row);
+  offer.row_nnz = 2;
+  offer.first = first;
+  offer.last = last;
+  offer.beats = BEATS_W'(beats);
+  offer.bursts = 1;
+  offer.acc_class = ACC_CLASS_W'(acc_class);
+  offer.weight = FP32_ONE;
+  return offer;
+endfunction
+
+task automatic enable_all(input int count);
+  for (int q = 0; q < count; q++) begin
+    profile[q].enable = 1'b1;
+  end
+endtask
+
+task automatic begin_test(input string label);
+  set_defaults();
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    set_queue(q, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  end
+  apply_reset(4);
+  $display("[%s] test %s: start", NAME, label);
+endtask
+
+task automatic end_test(input string label, input int errors_before);
+  string verdict;
+  verdict = (errors == errors_before) ? "done" : "FAILED";
+  $display("[%s] test %s: %s", NAME, label, verdict);
+endtask
+
+// One queue, random traffic
+task automatic test_smoke();
+  int errors_before;
+  longint grants_before;
+  errors_before = errors;
+  begin_test("smoke");
+  grants_before = grants_total;
+  profile[0].enable = 1'b1;
+  repeat (4000) @(posedge clk);
+  drain(40000);
+  if (grants_total - grants_before < 100) begin
+    fail($sformatf("one queue got only %0d grants", grants_total - grants_before));
+  end
+  end_test("smoke", errors_before);
+endtask
+
+// Offer held through reset, taken right after
+task automatic test_reset_in_traffic();
+  int errors_before;
+  longint grants_before;
+  longint released;
+  errors_before = errors;
+  begin_test("reset_in_traffic");
+  enable_all(NUM_QUEUES);
+  repeat (1500) @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (3) @(posedge clk);
+  clear_models();
+  profile[0].script = 1'b1;
+  script_list[0].push_back(scripted(0, 0, 1'b1, 1'b0, 2, 3));
+  script_list[0].push_back(scripted(0, 0, 1'b0, 1'b1, 2, 2));
+  for (int q = 1; q < NUM_QUEUES; q++) begin
+    profile[q].enable = 1'b0;
+    req.valid[q] <= 1'b0;
+  end
+  req.valid[0] <= 1'b1;
+  req.offer[0] <= script_list[0][0];
+  @(posedge clk);
+  grants_before = grants_total;
+  rst_n <= 1'b1;
+  released = now;
+  while (grants_total == grants_before && now - released < 20) begin
+    @(posedge clk);
+  end
+  if (grants_total == grants_before) begin
+    fail("offer present at reset release was not taken within 20 cycles");
+  end else begin
+    $display("[%s] offer present at reset release taken after %0d cycles", NAME, now - released);
+  end
+  repeat (50) @(posedge clk);
+  profile[0].script = 1'b0;
+  enable_all(NUM_QUEUES);
+  repeat (1500) @(posedge clk);
+  drain(40000);
+  end_test("reset_in_traffic", errors_before);
+endtask
+
+// Shares against unequal weights
+task automatic test_weighted_shares();
+  int errors_before;
+  int weights[NUM_QUEUES];
+  errors_before = errors;
+  begin_test("weighted_shares");
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    weights[q] = q + 1;
+    set_queue(q, weights[q], DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+    profile[q].nnz_min = 4;
+    profile[q].nnz_max = 20;
+    profile[q].class_max = 1;
+    profile[q].enable = 1'b1;
+  end
+  repeat (3000) @(posedge clk);
+  measure_shares("weighted", 3, 20000, weights, 0.05);
+  drain(40000);
+  end_test("weighted_shares", errors_before);
+endtask
+
+// A small block taken from the top, then a large block asked for
+task automatic test_overlap(input int small_queue, input int large_queue);
+  int errors_before;
+  longint grants_before;
+  longint no_blocks_before;
+  errors_before = errors;
+  begin_test($sformatf("overlap_%0d_%0d", small_queue, large_queue));
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    profile[q].script = 1'b1;
+  end
+
+  // Fill queue 0's reservation and all but the top eight shared vectors
+  for (int s = 0; s < STREAMS; s++) begin
+    script_list[0].push_back(scripted(s, s, 1'b1, 1'b0, 3, 1));
+  end
+  script_list[small_queue].push_back(scripted(0, 0, 1'b1, 1'b0, 3, 1));
+  script_list[large_queue].push_back(scripted(0, 0, 1'b1, 1'b0, 3, 1));
+  repeat (60) @(posedge clk);
+  if (live_blocks.size() != 6) begin
+    fail($sformatf("fill phase holds %0d blocks, expected 6", live_blocks.size()));
+  end
+
+  // Ask for both at once
+  grants_before = grants_total;
+  no_blocks_before = no_blocks_total;
+  script_list[small_queue].push_back(scripted(1, 1, 1'b1, 1'b0, 0, 1));
+  script_list[large_queue].push_back(scripted(1, 1, 1'b1, 1'b0, 3, 1));
+  repeat (100) @(posedge clk);
+  if (grants_total - grants_before != 1 || no_blocks_total == no_blocks_before) begin
+    fail($sformatf(
+         "overlap phase gave %0d grants and %0d no-block pulses, expected 1 and some",
+         grants_total - grants_before,
+         no_blocks_total - no_blocks_before
+         ));
+  end
+  $display("[%s] overlap phase: %0d grant, %0d no-block pulses", NAME,
+           grants_total - grants_before, no_blocks_total - no_blocks_before);
+
+  // Free queue 0's rows, then the waiter gets its block
+  for (int s = 0; s < STREAMS; s++) begin
+    script_list[0].push_back(scripted(s, s, 1'b0, 1'b1, 3, 1));
+  end
+  repeat (400) @(posedge clk);
+  if (script_list[small_queue].size() != 0 || script_list[large_queue].size() != 0) begin
+    fail("waiting first request not served after space came back");
+  end
+  script_list[small_queue].push_back(scripted(0, 0, 1'b0, 1'b1, 3, 1));
+  script_list[small_queue].push_back(scripted(1, 1, 1'b0, 1'b1, 0, 1));
+  script_list[large_queue].push_back(scripted(0, 0, 1'b0, 1'b1, 3, 1));
+  script_list[large_queue].push_back(scripted(1, 1, 1'b0, 1'b1, 3, 1));
+  repeat (100) @(posedge clk);
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    profile[q].script = 1'b0;
+  end
+  drain(40000);
+  end_test($sformatf("overlap_%0d_%0d", small_queue, large_queue), errors_before);
+endtask
+
+// Waiter order under pressure for large blocks
+task automatic test_waiters();
+  int errors_before;
+  longint no_blocks_before;
+  longint shared_before;
+  errors_before = errors;
+  begin_test("waiters");
+  no_blocks_before = no_blocks_total;
+  shared_before = shared_claims;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    profile[q].nnz_min = 10;
+    profile[q].nnz_max = 60;
+    profile[q].class_max = 3;
+    profile[q].empty_pct = 2;
+    profile[q].enable = 1'b1;
+  end
+  free_delay_max = 300;
+  repeat (20000) @(posedge clk);
+  drain(40000);
+  $display("[%s] waiters: %0d no-block pulses, %0d shared blocks", NAME,
+           no_blocks_total - no_blocks_before, shared_claims - shared_before);
+  if (no_blocks_total - no_blocks_before < 20 || shared_claims - shared_before < 20) begin
+    fail("waiter test did not run out of accumulator space");
+  end
+  end_test("waiters", errors_before);
+endtask
+
+// Random caps, rewritten in mid-stream, down to zero
+task automatic test_caps();
+  int errors_before;
+  longint grants_before;
+  errors_before = errors;
+  begin_test("caps");
+  check_waiters = 1'b0;
+  enable_all(NUM_QUEUES);
+  for (int round = 0; round < 10; round++) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int low;
+      low = chance(30) ? 0 : 1;
+      set_queue(q, 1 + q % 2, DEFAULT_QUANTUM, low * urange(0, 40), low * urange(0, 40),
+                low * urange(0, 24));
+    end
+    grants_before = grants_total;
+    repeat (2000) @(posedge clk);
+    if (grants_total == grants_before) begin
+      fail($sformatf("no grant in cap round %0d", round));
+    end
+  end
+  $display("[%s] caps: ten rounds of cap writes", NAME);
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    set_queue(q, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  end
+  drain(40000);
+  end_test("caps", errors_before);
+endtask
+
+// Every cap at zero from the start, so only the largest-request floor applies
+task automatic test_min_caps();
+  int errors_before;
+  longint grants_before;
+  errors_before = errors;
+  begin_test("min_caps");
+  check_waiters = 1'b0;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    set_queue(q, 1, DEFAULT_QUANTUM, 0, 0, 0);
+  end
+  enable_all(NUM_QUEUES);
+  grants_before = grants_total;
+  repeat (6000) @(posedge clk);
+  drain(40000);
+  if (grants_total - grants_before < 200) begin
+    fail($sformatf("zero caps allowed only %0d grants", grants_total - grants_before));
+  end
+  $display("[%s] min_caps: %0d grants with every cap at zero", NAME, grants_total - grants_before);
+  end_test("min_caps", errors_before);
+endtask
+
+// Weight 0 is never served until raised
+task automatic test_weight_zero();
+  int errors_before;
+  longint beats_before;
+  errors_before = errors;
+  begin_test("weight_zero");
+  set_queue(1, 0, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  enable_all(NUM_QUEUES);
+  repeat (20) @(posedge clk);
+  beats_before = share_beats[1];
+  repeat (5000) @(posedge clk);
+  if (share_beats[1] != beats_before) begin
+    fail("queue with weight 0 was granted");
+  end
+  set_queue(1, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  repeat (3000) @(posedge clk);
+  if (share_beats[1] == beats_before) begin
+    fail("queue not served after its weight was raised");
+  end
+  drain(40000);
+  end_test("weight_zero", errors_before);
+endtask
+
+// Aborts and queue resets under traffic
+task automatic test_abort();
+  int errors_before;
+  errors_before = errors;
+  begin_test("abort");
+  check_waiters = 1'b1;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    profile[q].nnz_max = 30;
+    profile[q].enable  = 1'b1;
+  end
+  for (int round = 0; round < 16; round++) begin
+    int q;
+    int mode;
+    string kind;
+    logic [JOB_SLOTS-1:0] mask;
+    repeat (urange(300, 1500)) @(posedge clk);
+    q = urange(0, NUM_QUEUES - 1);
+    mode = urange(0, 2);
+    mask = (mode == 0) ? JOB_SLOTS'(1) << current_job[q] : '1;
+    kind = (mode == 2) ? "queue reset" : ((mode == 0) ? "current job" : "both jobs");
+    $display("[%s] abort round %0d: queue %0d, %s", NAME, round, q, kind);
+    abort_queue(q, mask, mode == 2);
+  end
+  repeat (1000) @(posedge clk);
+  drain(40000);
+  leak_check();
+  end_test("abort", errors_before);
+endtask
+
+// Equal weights, one queue of 17-beat requests, the rest of 1-beat requests
+task automatic test_shares_mixed();
+  int errors_before;
+  int weights[NUM_QUEUES];
+  errors_before = errors;
+  begin_test("shares_mixed");
+  latency_min = 100;
+  latency_max = 250;
+  grant_ready_pct = 95;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    weights[q] = 1;
+    profile[q].beats_min = (q == 0) ? 17 : 1;
+    profile[q].beats_max = (q == 0) ? 17 : 1;
+    profile[q].nnz_min = 8;
+    profile[q].nnz_max = 40;
+    profile[q].empty_pct = 0;
+    profile[q].class_max = 2;
+    profile[q].enable = 1'b1;
+  end
+  repeat (5000) @(posedge clk);
+  measure_shares("mixed", 3, 20000, weights, 0.05);
+  drain(40000);
+  end_test("shares_mixed", errors_before);
+endtask
+
+// A plusarg fair_arb_test=NAME runs one test only
+function automatic bit selected(input string label);
+  string only;
+  if (!$value$plusargs("fair_arb_test=%s", only)) begin
+    return 1'b1;
+  end
+  return only == label;
+endfunction
+
+task automatic run_tests();
+  if (NUM_QUEUES >= 16) begin
+    if (selected("shares_mixed")) begin
+      test_shares_mixed();
+    end
+    if (selected("abort_full")) begin
+      test_abort();
+    end
+  end else begin
+    if (selected("smoke")) begin
+      test_smoke();
+    end
+    if (selected("reset_in_traffic")) begin
+      test_reset_in_traffic();
+    end
+    if (selected("weighted_shares")) begin
+      test_weighted_shares();
+    end
+    if (selected("overlap")) begin
+      test_overlap(1, 2);
+      test_overlap(2, 1);
+    end
+    if (selected("waiters")) begin
+      test_waiters();
+    end
+    if (selected("caps")) begin
+      test_caps();
+    end
+    if (selected("min_caps")) begin
+      test_min_caps();
+    end
+    if (selected("weight_zero")) begin
+      test_weight_zero();
+    end
+    if (selected("abort")) begin
+      test_abort();
+    end
+  end
+endtask

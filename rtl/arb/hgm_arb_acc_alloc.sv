@@ -1,0 +1,298 @@
+// Accumulator block allocator
+
+module hgm_arb_acc_alloc
+  import hgm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 16,
+    parameter int ACC_VECTORS = 256,
+    localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
+    localparam int ACC_BITS = $clog2(ACC_VECTORS),
+    localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE,
+    localparam int SWEEP_W = ACC_BITS + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Own reservation of every queue, for the class of its offer
+    input  logic [ACC_CLASS_W-1:0] query_class[NUM_QUEUES],
+    output logic [ NUM_QUEUES-1:0] own_fit,
+    output logic [   ACC_BITS-1:0] own_base   [NUM_QUEUES],
+
+    // Shared candidates, one per class
+    output logic [ACC_CLASSES-1:0] cand_ok,
+    output logic [ACC_CLASSES-1:0] cand_pending,
+    output logic [   ACC_BITS-1:0] cand_base   [ACC_CLASSES],
+
+    // Block taken by a grant
+    input logic                   claim_valid,
+    input logic [   ACC_BITS-1:0] claim_base,
+    input logic [ACC_CLASS_W-1:0] claim_class,
+    input logic [ QUEUE_BITS-1:0] claim_queue,
+    input logic [    JSLOT_W-1:0] claim_job,
+
+    // Block returned by the output writer
+    input logic                   free_valid,
+    input logic [   ACC_BITS-1:0] free_base,
+    input logic [ACC_CLASS_W-1:0] free_class,
+
+    // Sweep of the blocks of aborted jobs
+    input  logic [NUM_QUEUES-1:0] sweep_start,
+    input  logic [ JOB_SLOTS-1:0] sweep_jobs [NUM_QUEUES],
+    output logic [ JOB_SLOTS-1:0] sweep_busy [NUM_QUEUES],
+
+    // Vectors handed back, for the per-queue counts
+    output logic                   freed_valid,
+    output logic [ QUEUE_BITS-1:0] freed_queue,
+    output logic [ACC_CLASS_W-1:0] freed_class,
+    output logic                   swept_valid,
+    output logic [   ACC_BITS-1:0] swept_base,
+    output logic [ QUEUE_BITS-1:0] swept_queue,
+    output logic [ACC_CLASS_W-1:0] swept_class
+);
+
+  localparam int SMALL_CLASSES = 2;
+
+  logic [ACC_VECTORS-1:0] free_map;
+
+  // Owner of every allocated block, at its base vector
+  logic [ACC_VECTORS-1:0] owner_valid;
+  logic [QUEUE_BITS-1:0] owner_queue[ACC_VECTORS];
+  logic [JSLOT_W-1:0] owner_job[ACC_VECTORS];
+  logic [ACC_CLASS_W-1:0] owner_class[ACC_VECTORS];
+
+  logic claim_last_valid;
+  logic [ACC_BITS-1:0] claim_last_base;
+  logic [ACC_CLASS_W-1:0] claim_last_class;
+
+  logic writer_valid;
+  logic [ACC_BITS-1:0] writer_base;
+  logic [ACC_CLASS_W-1:0] writer_class;
+
+  logic [ACC_BITS-1:0] sweep_pointer;
+  logic [SWEEP_W-1:0] sweep_left[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] sweep_mask[NUM_QUEUES];
+  logic sweep_active;
+  logic sweep_hit;
+
+  logic [ACC_CLASSES-1:0] search_found;
+  logic [ACC_BITS-1:0] search_base[ACC_CLASSES];
+  logic [ACC_CLASSES-1:0] cand_valid;
+  logic [ACC_CLASSES-1:0] cand_discarded;
+
+  initial begin
+    if (SHARED_VECTORS < ACC_RESERVED_PER_QUEUE || (ACC_VECTORS & (ACC_VECTORS - 1)) != 0) begin
+      $error(
+          "ACC_VECTORS must be a power of two with room for the reservations and one shared block");
+    end
+  end
+
+  // Aligned blocks overlap when they agree above the larger size
+  function automatic logic overlaps(
+      input logic [ACC_BITS-1:0] base_a, input logic [ACC_CLASS_W-1:0] class_a,
+      input logic [ACC_BITS-1:0] base_b, input logic [ACC_CLASS_W-1:0] class_b);
+    logic [ACC_CLASS_W-1:0] larger;
+    logic [ACC_BITS-1:0] mask;
+    larger = (class_a > class_b) ? class_a : class_b;
+    mask   = ~((ACC_BITS'(1) << larger) - 1'b1);
+    return ((base_a ^ base_b) & mask) == '0;
+  endfunction
+
+  function automatic logic covers(input logic [ACC_BITS-1:0] vector,
+                                  input logic [ACC_BITS-1:0] base,
+                                  input logic [ACC_CLASS_W-1:0] acc_class);
+    return overlaps(vector, '0, base, acc_class);
+  endfunction
+
+  // Best fit inside each queue's own eight vectors
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [ACC_RESERVED_PER_QUEUE-1:0] bits;
+      logic fit;
+      int best;
+      int size;
+      int blocks;
+      bits = free_map[SHARED_VECTORS+q*ACC_RESERVED_PER_QUEUE+:ACC_RESERVED_PER_QUEUE];
+      size = 1 << query_class[q];
+      blocks = ACC_RESERVED_PER_QUEUE >> query_class[q];
+      fit = 1'b0;
+      best = 0;
+      for (int i = 0; i < ACC_RESERVED_PER_QUEUE; i++) begin
+        int   block;
+        logic all_free;
+        block = (int'(query_class[q]) < SMALL_CLASSES) ? i : ACC_RESERVED_PER_QUEUE - 1 - i;
+        all_free = 1'b1;
+        for (int k = 0; k < ACC_RESERVED_PER_QUEUE; k++) begin
+          if (k >= block * size && k < (block + 1) * size && !bits[k]) begin
+            all_free = 1'b0;
+          end
+        end
+        if (block < blocks && all_free) begin
+          fit  = 1'b1;
+          best = block;
+        end
+      end
+      own_fit[q]  = fit;
+      own_base[q] = ACC_BITS'(SHARED_VECTORS + q * ACC_RESERVED_PER_QUEUE + best * size);
+    end
+  end
+
+  // Pipelined search of the shared space, small blocks from the top
+  for (genvar c = 0; c < ACC_CLASSES; c++) begin : g_class
+    localparam int Blocks = SHARED_VECTORS >> c;
+    localparam int BlockBits = (Blocks > 1) ? $clog2(Blocks) : 1;
+    logic [Blocks-1:0] block_free;
+    logic [BlockBits-1:0] block_index;
+
+    always_comb begin
+      for (int b = 0; b < Blocks; b++) begin
+        block_free[b] = &free_map[b*(1<<c)+:(1<<c)];
+      end
+    end
+
+    hgm_arb_block_search #(
+        .NUM_BLOCKS(Blocks),
+        .FROM_TOP  (c < SMALL_CLASSES)
+    ) u_search (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .block_free(block_free),
+        .found     (search_found[c]),
+        .index     (block_index)
+    );
+
+    assign search_base[c] = ACC_BITS'(block_index) << c;
+  end
+
+  // Candidates, dropped when they meet a block granted during the search
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid <= '0;
+      cand_discarded <= '0;
+      claim_last_valid <= 1'b0;
+    end else begin
+      for (int c = 0; c < ACC_CLASSES; c++) begin
+        logic hit;
+        hit = claim_last_valid &&
+            overlaps(search_base[c], ACC_CLASS_W'(c), claim_last_base, claim_last_class);
+        cand_valid[c] <= search_found[c] && !hit;
+        cand_discarded[c] <= search_found[c] && hit;
+      end
+      claim_last_valid <= claim_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cand_base <= search_base;
+    claim_last_base <= claim_base;
+    claim_last_class <= claim_class;
+  end
+
+  always_comb begin
+    for (int c = 0; c < ACC_CLASSES; c++) begin
+      logic hit;
+      hit = claim_last_valid &&
+          overlaps(cand_base[c], ACC_CLASS_W'(c), claim_last_base, claim_last_class);
+      cand_ok[c] = cand_valid[c] && !hit;
+      cand_pending[c] = cand_discarded[c] || (cand_valid[c] && hit);
+    end
+  end
+
+  // Register writer returns
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writer_valid <= 1'b0;
+    end else begin
+      writer_valid <= free_valid;
+    end
+    writer_base  <= free_base;
+    writer_class <= free_class;
+  end
+
+  assign freed_valid = writer_valid;
+  assign freed_queue = owner_queue[writer_base];
+  assign freed_class = writer_class;
+
+  // Sweep one owner entry per cycle after a release
+  always_comb begin
+    sweep_active = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      sweep_busy[q] = (sweep_left[q] != '0) ? sweep_mask[q] : '0;
+      if (sweep_left[q] != '0) begin
+        sweep_active = 1'b1;
+      end
+    end
+    swept_queue = owner_queue[sweep_pointer];
+    swept_class = owner_class[sweep_pointer];
+    sweep_hit = sweep_active && owner_valid[sweep_pointer]
+        && sweep_busy[swept_queue][owner_job[sweep_pointer]]
+        && !(writer_valid && writer_base == sweep_pointer);
+    swept_valid = sweep_hit;
+    swept_base = sweep_pointer;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_pointer <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        sweep_left[q] <= '0;
+        sweep_mask[q] <= '0;
+      end
+    end else begin
+      if (sweep_active) begin
+        sweep_pointer <= sweep_pointer + 1'b1;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (sweep_start[q]) begin
+          sweep_left[q] <= SWEEP_W'(ACC_VECTORS);
+          sweep_mask[q] <= sweep_busy[q] | sweep_jobs[q];
+        end else if (sweep_left[q] != '0) begin
+          sweep_left[q] <= sweep_left[q] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Free map
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_map <= '1;
+    end else begin
+      for (int v = 0; v < ACC_VECTORS; v++) begin
+        if (claim_valid && covers(ACC_BITS'(v), claim_base, claim_class)) begin
+          free_map[v] <= 1'b0;
+        end else if ((writer_valid && covers(
+                ACC_BITS'(v), writer_base, writer_class
+            )) || (sweep_hit && covers(
+                ACC_BITS'(v), sweep_pointer, swept_class
+            ))) begin
+          free_map[v] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Owner table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_valid <= '0;
+    end else begin
+      for (int v = 0; v < ACC_VECTORS; v++) begin
+        if (claim_valid && claim_base == ACC_BITS'(v)) begin
+          owner_valid[v] <= 1'b1;
+        end else if ((writer_valid && writer_base == ACC_BITS'(v))
+            || (sweep_hit && sweep_pointer == ACC_BITS'(v))) begin
+          owner_valid[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (claim_valid) begin
+      owner_queue[claim_base] <= claim_queue;
+      owner_job[claim_base]   <= claim_job;
+      owner_class[claim_base] <= claim_class;
+    end
+  end
+
+endmodule
