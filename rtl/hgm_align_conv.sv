@@ -2,11 +2,12 @@
 
 module hgm_align_conv
   import hgm_pkg::*;
-  import hgm_dp_pkg::FMA_LATENCY;
-  import hgm_dp_pkg::FMA_ADDEND_STAGE;
-  import hgm_dp_pkg::FP32_NEG_ZERO;
+  import hgm_dp_pkg::DQ_LATENCY;
+  import hgm_dp_pkg::dq_scale_t;
+  import hgm_dp_pkg::dq_addend_t;
+  import hgm_dp_pkg::dq_norm_t;
   import hgm_dp_pkg::widen_fp16;
-  import hgm_dp_pkg::int8_to_fp32;
+  import hgm_dp_pkg::canonical_nan;
 (
     input logic             clk,
     input logic             rst_n,
@@ -25,9 +26,7 @@ module hgm_align_conv
   localparam int VEC_COUNT_W = VEC_IN_SLICE_W + 1;
   localparam int LANE_COUNT_W = 6;
   localparam int EXTRACT_STAGE = 1;
-  localparam int CONVERT_STAGE = 2;
-  localparam int LAST_STAGE = CONVERT_STAGE + FMA_LATENCY;
-  localparam int ADDEND_CTRL_STAGE = CONVERT_STAGE + FMA_ADDEND_STAGE;
+  localparam int LAST_STAGE = EXTRACT_STAGE + DQ_LATENCY;
   localparam int HDR_SPLIT_OFF = 60;
   localparam int HDR_LATE_OFF = 56;
 
@@ -37,11 +36,21 @@ module hgm_align_conv
     logic [LANES-1:0] lane_mask;
   } ctrl_t;
 
+  // Stall copies: one per lane, one for the extract stage and the scale
+  // preparation
+  localparam int LANE_COPY = 0;
+  localparam int EXTRACT_COPY = LANES;
+  localparam int STALL_COPIES = LANES + 1;
+
   ctrl_t ctrl[1:LAST_STAGE];
   logic [LAST_STAGE:1] stage_valid;
-  logic [31:0] bias_q[1:ADDEND_CTRL_STAGE];
   logic [31:0] scale_x;
+  logic [31:0] bias_x;
+  logic [STALL_COPIES-1:0] advance_copy;
   logic advance;
+  logic extract_advance;
+
+  assign extract_advance = advance_copy[EXTRACT_COPY];
 
   // Jobs under abort, as a packed table
   logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] abort_jobs;
@@ -63,6 +72,33 @@ module hgm_align_conv
     return hit;
   endfunction
 
+  // Input register, so that the due logic and the realignment start from
+  // flops and beat.ready does not depend on beat.info
+
+  logic in_full;
+  meta_t in_meta;
+  logic [BEATS_W-1:0] in_index;
+  logic [GATHER_DATA_W-1:0] in_data;
+  logic consume;
+
+  assign beat.ready = rst_n && (!in_full || consume);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_full <= 1'b0;
+    end else if (!in_full || consume) begin
+      in_full <= beat.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat.valid && beat.ready) begin
+      in_meta  <= beat.info.meta;
+      in_index <= beat.info.index;
+      in_data  <= beat.data;
+    end
+  end
+
   // Vectors that end in this beat
 
   meta_t meta;
@@ -82,10 +118,9 @@ module hgm_align_conv
   logic more_due;
   logic beat_aborted;
   logic emit;
-  logic consume;
 
-  assign meta = beat.info.meta;
-  assign last_beat = beat.info.index == meta.beats - BEATS_W'(1);
+  assign meta = in_meta;
+  assign last_beat = in_index == meta.beats - BEATS_W'(1);
 
   // Vector size in bytes is 128, 64 or 32
   always_comb begin
@@ -108,24 +143,24 @@ module hgm_align_conv
     end
   end
 
-  assign header_beat = beat.info.index < BEATS_W'(elem_beat0);
-  assign elem_beat = beat.info.index - BEATS_W'(elem_beat0);
+  assign header_beat = in_index < BEATS_W'(elem_beat0);
+  assign elem_beat = in_index - BEATS_W'(elem_beat0);
   assign beat_end = BYTE_POS_W'(elem_beat + BEATS_W'(1)) << 6;
   assign vec_count = VEC_COUNT_W'((meta.elems + SLICE_ELEMS_W'(LANES - 1)) >> 5);
 
   // A new request restarts the vector count even if an earlier one
   // lost beats to a gather error
-  assign next_vec = (!holding_q && beat.info.index == '0) ? '0 : next_vec_q;
+  assign next_vec = (!holding_q && in_index == '0) ? '0 : next_vec_q;
 
   assign vec_end = BYTE_POS_W'(meta.elem_off) + (BYTE_POS_W'(next_vec + 1'b1) << vec_bytes_log);
-  assign vec_after_end = vec_end + (BYTE_POS_W'(1) << vec_bytes_log);
+  assign vec_after_end = BYTE_POS_W'(meta.elem_off) +
+      (BYTE_POS_W'(next_vec + 2'd2) << vec_bytes_log);
   assign due = !header_beat && next_vec < vec_count && (last_beat || vec_end <= beat_end);
   assign more_due = next_vec + 1'b1 < vec_count && (last_beat || vec_after_end <= beat_end);
 
   assign beat_aborted = job_aborted(meta.qid, meta.job);
-  assign emit = beat.valid && !beat_aborted && due && advance;
-  assign consume = beat.valid && (beat_aborted || !due || (advance && !more_due));
-  assign beat.ready = rst_n && consume;
+  assign emit = in_full && !beat_aborted && due && advance;
+  assign consume = in_full && (beat_aborted || !due || (advance && !more_due));
 
   // Request progress
   always_ff @(posedge clk) begin
@@ -153,12 +188,12 @@ module hgm_align_conv
 
   always_ff @(posedge clk) begin
     if (consume) begin
-      prev_beat_q  <= beat.data;
+      prev_beat_q  <= in_data;
       older_beat_q <= prev_beat_q;
     end
   end
 
-  assign window = {beat.data, prev_beat_q, older_beat_q};
+  assign window = {in_data, prev_beat_q, older_beat_q};
 
   // The window starts two beats before this one
   assign start_word = WORD_SHIFT_W'(meta.elem_off >> 2) +
@@ -185,13 +220,13 @@ module hgm_align_conv
   always_comb begin
     scale_now = scale_q;
     bias_now  = bias_q_hdr;
-    if (beat.info.index == '0) begin
-      scale_now = beat.data[hdr_word*WORD_BITS+:WORD_BITS];
+    if (in_index == '0) begin
+      scale_now = in_data[hdr_word*WORD_BITS+:WORD_BITS];
       if (meta.hdr_off != 6'(HDR_SPLIT_OFF)) begin
-        bias_now = beat.data[bias_word*WORD_BITS+:WORD_BITS];
+        bias_now = in_data[bias_word*WORD_BITS+:WORD_BITS];
       end
-    end else if (beat.info.index == BEATS_W'(1) && meta.hdr_off == 6'(HDR_SPLIT_OFF)) begin
-      bias_now = beat.data[WORD_BITS-1:0];
+    end else if (in_index == BEATS_W'(1) && meta.hdr_off == 6'(HDR_SPLIT_OFF)) begin
+      bias_now = in_data[WORD_BITS-1:0];
     end
   end
 
@@ -216,40 +251,36 @@ module hgm_align_conv
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      raw_x <= extracted;
       ctrl[EXTRACT_STAGE].info.meta <= meta;
       ctrl[EXTRACT_STAGE].info.vec_index <= VEC_IN_SLICE_W'(next_vec);
       ctrl[EXTRACT_STAGE].info.last_vec <= next_vec + 1'b1 == vec_count;
       ctrl[EXTRACT_STAGE].lane_mask <= (lane_count == LANE_COUNT_W'(LANES)) ? '1 :
           (LANES'(1) << lane_count) - LANES'(1);
-      scale_x <= scale_now;
-      bias_q[EXTRACT_STAGE] <= bias_now;
     end
   end
 
-  // Convert stage
+  always_ff @(posedge clk) begin
+    if (extract_advance) begin
+      raw_x   <= extracted;
+      scale_x <= scale_now;
+      bias_x  <= bias_now;
+    end
+  end
 
+  // Widen 16-bit and pass FP32 elements
+
+  logic pass;
   logic [LANES-1:0][31:0] element;
-  logic [LANES-1:0][31:0] element_v;
-  logic [31:0] multiplier_v;
+
+  assign pass = ctrl[EXTRACT_STAGE].info.meta.fmt != ELEM_INT8;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       unique case (ctrl[EXTRACT_STAGE].info.meta.fmt)
-        ELEM_FP32: element[lane] = raw_x[lane*32+:32];
-        ELEM_BF16: element[lane] = {raw_x[lane*16+:16], 16'd0};
+        ELEM_BF16: element[lane] = canonical_nan({raw_x[lane*16+:16], 16'd0});
         ELEM_FP16: element[lane] = widen_fp16(raw_x[lane*16+:16]);
-        default:   element[lane] = int8_to_fp32(raw_x[lane*8+:8]);
+        default:   element[lane] = canonical_nan(raw_x[lane*32+:32]);
       endcase
-    end
-  end
-
-  // Formats other than INT8 pass the lanes as x * 1.0 + (-0), which is
-  // exact and makes NaN canonical
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      element_v <= element;
-      multiplier_v <= (ctrl[EXTRACT_STAGE].info.meta.fmt == ELEM_INT8) ? scale_x : FP32_ONE;
     end
   end
 
@@ -259,7 +290,7 @@ module hgm_align_conv
     end
   end
 
-  // Control and bias follow the data
+  // Control follows the data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = EXTRACT_STAGE + 1; stage <= LAST_STAGE; stage++) begin
@@ -278,17 +309,25 @@ module hgm_align_conv
         ctrl[stage].info <= ctrl[stage-1].info;
         ctrl[stage].lane_mask <= ctrl[stage-1].lane_mask;
       end
-      for (int stage = EXTRACT_STAGE + 1; stage <= ADDEND_CTRL_STAGE; stage++) begin
-        bias_q[stage] <= (stage == CONVERT_STAGE &&
-                          ctrl[EXTRACT_STAGE].info.meta.fmt != ELEM_INT8) ?
-            FP32_NEG_ZERO : bias_q[stage-1];
-      end
     end
   end
 
-  // Dequant and pass-through lanes
+  // Dequant lanes, which every format passes at the same latency
 
+  dq_scale_t scale_op;
+  dq_addend_t addend_op;
+  dq_norm_t norm_op;
   logic [LANES-1:0][31:0] lane_result;
+
+  hgm_dequant_prep u_prep (
+      .clk      (clk),
+      .advance  (extract_advance),
+      .scale    (scale_x),
+      .bias     (bias_x),
+      .scale_op (scale_op),
+      .addend_op(addend_op),
+      .norm_op  (norm_op)
+  );
 
   // The lane valid copies repeat ctrl valid and are compared by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -296,17 +335,19 @@ module hgm_align_conv
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    hgm_fma32 u_fma (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .advance  (advance),
-        .in_valid (ctrl[CONVERT_STAGE].valid),
-        .op_max   (1'b0),
-        .a        (multiplier_v),
-        .b        (element_v[lane]),
-        .addend   (bias_q[ADDEND_CTRL_STAGE]),
-        .out_valid(lane_valid[lane]),
-        .result   (lane_result[lane])
+    hgm_dequant u_dequant (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .advance   (advance_copy[LANE_COPY+lane]),
+        .in_valid  (ctrl[EXTRACT_STAGE].valid),
+        .pass      (pass),
+        .pass_value(element[lane]),
+        .q         (raw_x[lane*8+:8]),
+        .scale_op  (scale_op),
+        .addend_op (addend_op),
+        .norm_op   (norm_op),
+        .out_valid (lane_valid[lane]),
+        .result    (lane_result[lane])
     );
   end
 
@@ -337,12 +378,13 @@ module hgm_align_conv
   // free, so the stall is a register and not a path from vec.ready
   hgm_dp_skid #(
       .WIDTH       ($bits(vec_t) + $bits(vec_info_t)),
-      .SPARE_VIEW_W($bits(vec_info_t))
+      .SPARE_VIEW_W($bits(vec_info_t)),
+      .READY_COPIES(STALL_COPIES + 1)
   ) u_out_skid (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (out_push && advance),
-      .in_ready   (advance),
+      .in_ready   ({advance_copy, advance}),
       .in_data    ({out_data, ctrl[LAST_STAGE].info}),
       .out_valid  (skid_valid),
       .out_ready  (vec.ready),
@@ -363,7 +405,11 @@ module hgm_align_conv
   always_comb begin
     holds_aborted = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (beat.valid && meta.qid == QUEUE_W'(q) && abort_jobs[q][meta.job]) begin
+      if (beat.valid && beat.info.meta.qid == QUEUE_W'(q) &&
+          abort_jobs[q][beat.info.meta.job]) begin
+        holds_aborted[q] = 1'b1;
+      end
+      if (in_full && meta.qid == QUEUE_W'(q) && abort_jobs[q][meta.job]) begin
         holds_aborted[q] = 1'b1;
       end
       for (int stage = 1; stage <= LAST_STAGE; stage++) begin

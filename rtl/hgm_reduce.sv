@@ -33,8 +33,16 @@ module hgm_reduce
     vec_info_t info;
   } ctrl_t;
 
+  // Stall copies: one per lane, one for the control pipeline, one for the
+  // forwarding register
+  localparam int LANE_COPY = 0;
+  localparam int CTRL_COPY = LANES;
+  localparam int LATE_COPY = LANES + 1;
+  localparam int STALL_COPIES = LANES + 2;
+
   ctrl_t ctrl[1:LAST_STAGE];
   logic advance;
+  logic [STALL_COPIES-1:0] advance_copy;
 
   // Stage views for the interlock
   logic [LAST_STAGE:1] stage_valid;
@@ -141,7 +149,7 @@ module hgm_reduce
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance_copy[CTRL_COPY]) begin
       ctrl[1].first <= in_info.meta.first;
       ctrl[1].writes <= !in_info.meta.last;
       ctrl[1].max_mode <= in_info.meta.mode == MODE_MAX;
@@ -171,7 +179,7 @@ module hgm_reduce
 
   // Keep the result one advance after it leaves the lanes, for forwarding
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance_copy[LATE_COPY]) begin
       result_late_q <= lane_result;
     end
   end
@@ -237,7 +245,7 @@ module hgm_reduce
     hgm_fma32 u_fma (
         .clk      (clk),
         .rst_n    (rst_n),
-        .advance  (advance),
+        .advance  (advance_copy[LANE_COPY+lane]),
         .in_valid (accept),
         .op_max   (in_info.meta.mode == MODE_MAX),
         .a        (weight),
@@ -271,12 +279,13 @@ module hgm_reduce
   // free, so the stall is a register and not a path from final_vec.ready
   hgm_dp_skid #(
       .WIDTH       (VEC_BITS + INFO_BITS),
-      .SPARE_VIEW_W(INFO_BITS)
+      .SPARE_VIEW_W(INFO_BITS),
+      .READY_COPIES(STALL_COPIES + 1)
   ) u_out_skid (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (final_push),
-      .in_ready   (advance),
+      .in_ready   ({advance_copy, advance}),
       .in_data    ({lane_result, ctrl[LAST_STAGE].info}),
       .out_valid  (out_valid),
       .out_ready  (final_vec.ready),

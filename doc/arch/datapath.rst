@@ -1,10 +1,10 @@
 FMA lane
 ~~~~~~~~
 
-Every arithmetic result of the block comes from one lane design,
-``hgm_fma32``. It computes ``a * b + c`` in binary32 with a single
-round-to-nearest-even, keeps subnormals on input and output, and returns the
-canonical quiet NaN ``0x7FC00000`` for every NaN result. With ``op_max`` set it
+The reduction runs on 32 lanes of ``hgm_fma32``. The lane computes
+``a * b + c`` in binary32 with a single round-to-nearest-even, keeps
+subnormals on input and output, and returns the canonical quiet NaN
+``0x7FC00000`` for every NaN result. With ``op_max`` set it
 returns ``max(b, c)`` at the same latency. In that operation ``+0`` is above
 ``-0``, any NaN operand gives the canonical NaN, and ``a`` is ignored.
 
@@ -62,18 +62,82 @@ An exact zero sum is ``+0`` unless both terms are zeros of the same sign. A
 product below a quarter of the smallest subnormal, added to a zero, rounds to
 a zero of the product's sign.
 
+Dequant lane
+~~~~~~~~~~~~
+
+``hgm_dequant`` computes ``fma(scale, q, bias)`` for one INT8 element ``q``
+(signed two's complement) and binary32 ``scale`` and ``bias``, with a single
+round-to-nearest-even. Subnormals are kept, every NaN result is
+``0x7FC00000``, and infinities and NaNs of ``scale`` and ``bias`` give the
+result a fused multiply-add of ``binary32(q)`` gives. The product of the
+24-bit significand and the 8-bit magnitude of ``q`` is exact, so the lane
+holds one small multiply, an alignment add, a normalization and a rounding.
+
+The work on ``scale`` and ``bias`` is the same for every element of a vector.
+It is done once per vector in ``hgm_dequant_prep``, whose outputs
+``scale_op``, ``addend_op`` and ``norm_op`` reach the lanes at the stages that
+use them. You give ``scale`` and ``bias`` to the preparation at the same
+advance as ``q`` to the lanes. Both move only when ``advance`` is asserted,
+like the FMA lane. A lane with ``pass`` set returns ``pass_value`` unchanged
+at the same latency.
+
+.. list-table:: Dequant lane stages
+   :header-rows: 1
+
+   * - Stage
+     - Lane
+     - Preparation (once per vector)
+   * - 0
+     - Sign and magnitude of ``q``
+     - Unpack ``scale`` and ``bias``, alignment shift, window exponent and
+       normalization limit
+   * - 1
+     - 24 x 8 product, special results
+     - Align the bias with a sticky bit, upper part plus and minus one
+   * - 2
+     - Add or subtract the bias in a 60-bit window, non-negative result and
+       its sign
+     -
+   * - 3
+     - Leading-zero count, normalization limited at the subnormal boundary,
+       guard and sticky
+     -
+   * - 4
+     - Round, pack, overflow to infinity, exact zero
+     -
+
+From ``q`` to ``result`` takes 5 advances (``DQ_LATENCY``).
+
+The window holds, from bit 0, a sticky bit, two spare bits, the 31-bit
+product and a two-bit gap below the 24-bit bias field at the top. The bias is
+shifted right from the top. When it is more than 33 binades above the
+product LSB, it stays at the top and the product only acts as a sticky term.
+Because the product fills only the low 34 bits, the upper 26 bits of the sum
+are the bias bits plus a carry, less a borrow, or zero. The preparation
+computes those bits plus and minus one once per vector, so a lane needs only
+two 34-bit adders.
+
+A zero product (``scale`` or ``q`` zero) returns ``bias``, or, when ``bias``
+is a zero too, ``-0`` only if both zeros are negative. An exact cancellation
+gives ``+0``. Special results and pass-through values ride in the datapath
+registers with a one-bit flag, so a lane carries no separate 32-bit value
+through its stages.
+
 Aligner and converter
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``hgm_align_conv`` turns the beats of each request into vectors of 32
 binary32 elements. Vector ``i`` of a slice holds elements ``32*i`` to
-``32*i+31``, and lanes past ``meta.elems`` are zero. The unit keeps the last
-two beats of the request in registers, so the current beat and those two form
-a 192-byte window. For each beat it emits every vector whose last byte lies in
-that beat, or every remaining vector on the last beat, one vector per cycle.
-It cuts the vector out of the window at a 4-byte granularity from
-``meta.elem_off``. A beat that ends more than one vector is held (``ready``
-low) until the last of them has been emitted.
+``32*i+31``, and lanes past ``meta.elems`` are zero. A beat first enters a
+one-entry input register, so the vector selection and the realignment start
+from flops and ``beat.ready`` does not depend on ``beat.info``. The register
+is reloaded in the cycle its beat is consumed, so it costs no throughput.
+The unit keeps the last two beats of the request in registers, so the
+registered beat and those two form a 192-byte window. For each beat it emits
+every vector whose last byte lies in that beat, or every remaining vector on
+the last beat, one vector per cycle. It cuts the vector out of the window at
+a 4-byte granularity from ``meta.elem_off``. A beat that ends more than one
+vector is held until the last of them has been emitted.
 
 INT8 elements start after the 8-byte header. For slice 0 they follow the
 header in the same burst, in the first beat or, when ``meta.hdr_off`` is 56 or
@@ -82,43 +146,49 @@ header beats. The scale is taken at ``meta.hdr_off`` of the first beat, and the
 bias follows it or, when ``meta.hdr_off`` is 60, is the first word of the
 second beat. Both travel with every vector of the request.
 
-Every format passes through 32 ``hgm_fma32`` lanes after widening, so all
-formats have the same latency and leave in order.
+The extract stage is followed by 32 dequant lanes and one scale preparation.
+INT8 vectors use them for ``fma(scale, q, bias)``. FP32, BF16 and FP16
+elements are widened in the cycle after extraction, which is exact and needs
+no arithmetic, and pass the lanes with ``pass`` set. Every format therefore
+has the same latency, and vectors leave in order.
 
 .. list-table:: Conversion per format
    :header-rows: 1
 
    * - Format
-     - Lane operation
+     - Conversion
      - Beats per vector
    * - FP32
-     - ``fma(1.0, x, -0)``, which returns ``x`` exactly and makes NaN
-       canonical
+     - Passed through, NaN made canonical
      - 2
    * - BF16
-     - Exact widening, then as FP32
+     - Exact widening, NaN made canonical
      - 1
    * - FP16
-     - Exact widening with subnormals made normal, then as FP32
+     - Exact widening with subnormals made normal, NaN made canonical
      - 1
    * - INT8
-     - ``fma(scale, q, bias)`` with ``q`` converted exactly, one rounding
+     - ``fma(scale, q, bias)`` in a dequant lane, one rounding
      - 0.5 (the ring is read at half rate)
 
 A request whose elements end shortly into its last beat can end two vectors
 (three for INT8) in that beat. It then takes one extra cycle.
 
-From a beat handshake to the vector being offered takes 12 cycles: extract,
-convert, ten lane stages and the output skid. The pipeline advances while the
-spare entry of the two-entry output skid is free. That condition is a
-register, so ``vec.ready`` has no path into the pipeline.
+A vector is offered at least 7 cycles after the handshake of its beat: extract,
+five lane stages and the output skid. The pipeline advances while the spare
+entry of the two-entry output skid is free. That condition is a register, so
+``vec.ready`` has no path into the pipeline. The skid keeps one copy of that
+register per lane and one for the extract stage and the preparation, so that
+no single net drives every pipeline register. The copies carry a ``keep``
+attribute, because synthesis would otherwise merge them into one flop.
 
 Beats of a job under abort (``abort.jobs[qid][job]``) are taken and
 discarded. Vectors of such a job are dropped when they leave the lanes.
 Vectors already in the output skid are still offered, because a valid vector
 is never withdrawn, and the reduction unit drops them.
-``abort.drained[DRAIN_ALIGN][q]`` is high when no beat at the input, no
-pipeline stage and no skid entry belongs to an aborted job of queue ``q``.
+``abort.drained[DRAIN_ALIGN][q]`` is high when no beat at the input or in the
+input register, no pipeline stage and no skid entry belongs to an aborted job
+of queue ``q``.
 
 Reduction
 ~~~~~~~~~
@@ -169,7 +239,10 @@ Output, abort and drain
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 Final vectors leave in input order through a two-entry skid. As in the
-aligner, the lanes advance while its spare entry is free. From the vector
+aligner, the lanes advance while its spare entry is free. The skid keeps one
+copy of that register per FMA lane, one for the control pipeline and one for
+the forwarding register, and the input acceptance and accumulator read use
+the original. From the vector
 handshake to the final vector being offered takes at least 11 cycles. A vector
 of a job under abort is dropped at the input skid, or when it leaves the lanes
 without write-back. The interlock still counts it while it is in flight.
@@ -216,6 +289,14 @@ order), ml-dtypes and NumPy, never from the design.
        and 1,000,000 random vectors over exponent ranges, including near
        cancellation and subnormals, with random bubbles and stalls and a
        reset in mid-traffic
+   * - ``dequant``
+     - The preparation and 32 lanes. Every ``q`` from -128 to 127 against
+       900 crossed pairs of special ``scale`` and ``bias`` values (zeros of
+       both signs, subnormals, infinities, quiet and signaling NaNs, values
+       near the largest normal) and 1,500 random pairs aimed at alignment
+       past the window, exact and near cancellation, ties, overflow and the
+       subnormal boundary, 614,400 results in all. 400 pass-through vectors
+       are mixed in. Random bubbles and stalls and a reset in mid-traffic
    * - ``align_conv``
      - 1,000 random requests over all formats, slices, start offsets and
        lengths, with bubbles, backpressure, an abort and a reset in
@@ -228,13 +309,46 @@ order), ml-dtypes and NumPy, never from the design.
 
 The bound checkers assert the handshakes, the interlock (no older write to the
 address of a reading operation between stage 3 and the lane output),
-correct forwarding, chain order per accumulator address and canonical NaN
-results.
+correct forwarding, chain order per accumulator address, canonical NaN
+results, unchanged pass-through values in the dequant lanes and equal stall
+copies.
 
-``hgm_fma32`` alone was synthesized with ``syn/unit_timing.sh`` and timed at
-the slow corner before placement. Its worst setup slack is +628 ps at
-2.083 ns, and the worst register-to-register path (the stage 1 partial
-product) has +869 ps. That run does not buffer the ``advance`` net, which
-fans out to every register of the lanes. The aligner and the reduction unit
-have been elaborated in Yosys at the reduced size without latches or loops,
-but not synthesized or timed.
+Synthesis and timing
+~~~~~~~~~~~~~~~~~~~~
+
+The units were synthesized one at a time with ``syn/unit_timing.sh`` at the
+full size and timed at the slow corner before placement, at 2,083 ps, on data
+pins only (``rst_n`` is left out until it is buffered). High-fanout nets are
+buffered by ``repair_design`` first, as the floorplan step does. In the
+reduction unit the FMA lanes are black boxes in synthesis and their own
+netlist is stitched in for timing, so its cell count is the unit's own cells
+plus 32 times those of ``hgm_fma32``. The aligner and converter is
+synthesized flat.
+
+.. list-table:: Cells and worst setup slack before placement
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Worst path
+   * - ``hgm_fma32``
+     - 11,092
+     - +628 ps
+     - ``addend`` input to the stage 3 window exponent
+   * - ``hgm_align_conv``
+     - 155,097
+     - +223 ps
+     - Shared scale significand to the dequant product
+   * - ``hgm_reduce``
+     - 398,461
+     - +510 ps
+     - ``abort.jobs`` input to ``abort.drained``
+
+In the aligner, ``beat.ready`` has +265 ps (from the ``abort.jobs`` input) and
+the word shifter +1,172 ps. Each bit of the shared scale significand drives
+256 multiplier inputs, and synthesis buffers it as a chain. The stall register
+copies are kept in both netlists (33 in the aligner, 34 in the reduction
+unit). None of these figures includes placement or wires, so the high-fanout
+nets (the stall copies, the shared scale operands and ``clk``) must be
+checked again after placement.

@@ -2,24 +2,28 @@
 
 module hgm_align_conv_chk
   import hgm_pkg::*;
-  import hgm_dp_pkg::FMA_LATENCY;
+  import hgm_dp_pkg::DQ_LATENCY;
 #(
-    localparam int LAST_STAGE = FMA_LATENCY + 2
+    parameter  int NUM_QUEUES = MAX_QUEUES,
+    localparam int LAST_STAGE = DQ_LATENCY + 1
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      advance,
-    input logic                      emit,
-    input logic                      consume,
-    input logic       [LAST_STAGE:1] stage_valid,
-    input logic       [   LANES-1:0] lane_valid,
-    input logic                      beat_valid,
-    input logic                      beat_ready,
-    input beat_info_t                beat_info,
-    input logic                      vec_valid,
-    input logic                      vec_ready,
-    input vec_info_t                 vec_info,
-    input vec_t                      vec_data
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       advance,
+    input logic       [ LANES + 1-1:0]                advance_copy,
+    input logic                                       emit,
+    input logic                                       consume,
+    input logic                                       in_full,
+    input logic       [  LAST_STAGE:1]                stage_valid,
+    input logic       [     LANES-1:0]                lane_valid,
+    input logic                                       beat_valid,
+    input logic                                       beat_ready,
+    input beat_info_t                                 beat_info,
+    input logic                                       vec_valid,
+    input logic                                       vec_ready,
+    input vec_info_t                                  vec_info,
+    input vec_t                                       vec_data,
+    input logic       [NUM_QUEUES-1:0][JOB_SLOTS-1:0] abort_jobs
 );
 
   // Lane valid copies agree with the control pipeline
@@ -27,28 +31,40 @@ module hgm_align_conv_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid == {LANES{stage_valid[LAST_STAGE]}});
 
+  // Every stall copy agrees with the master
+  a_stall_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) advance_copy == {(LANES + 1) {advance}});
+
   // A vector is emitted only while the pipeline advances, from a beat
   // that is present
   a_emit_advances :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> advance && beat_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> advance && in_full);
 
-  // A beat is taken only with valid
-  a_consume_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) consume |-> beat_valid);
+  // Only a registered beat is consumed
+  a_consume_full :
+  assert property (@(posedge clk) disable iff (!rst_n) consume |-> in_full);
 
-  // Vectors of one request leave in index order
+  // A beat is taken whenever the input register is empty
+  a_ready_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_full |-> beat_ready);
+
+  // Vectors of one request leave in index order. A request of an aborted
+  // job may stop short, so any vector can follow one of its vectors.
   logic last_vec_seen;
+  logic cut_short;
   logic [VEC_IN_SLICE_W-1:0] next_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_index <= '0;
+      cut_short  <= 1'b0;
     end else if (vec_valid && vec_ready) begin
       next_index <= vec_info.last_vec ? '0 : vec_info.vec_index + 1'b1;
+      cut_short  <= abort_jobs[vec_info.meta.qid][vec_info.meta.job];
     end
   end
 
-  assign last_vec_seen = next_index == '0;
+  assign last_vec_seen = next_index == '0 || cut_short;
 
   a_vector_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -81,19 +97,24 @@ module hgm_align_conv_chk
 
 endmodule
 
-bind hgm_align_conv hgm_align_conv_chk u_align_conv_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .advance    (advance),
-    .emit       (emit),
-    .consume    (consume),
-    .stage_valid(stage_valid),
-    .lane_valid (lane_valid),
-    .beat_valid (beat.valid),
-    .beat_ready (beat.ready),
-    .beat_info  (beat.info),
-    .vec_valid  (vec.valid),
-    .vec_ready  (vec.ready),
-    .vec_info   (vec.info),
-    .vec_data   (vec.data)
+bind hgm_align_conv hgm_align_conv_chk #(
+    .NUM_QUEUES(NUM_QUEUES)
+) u_align_conv_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .advance     (advance),
+    .advance_copy(advance_copy),
+    .emit        (emit),
+    .consume     (consume),
+    .in_full     (in_full),
+    .stage_valid (stage_valid),
+    .lane_valid  (lane_valid),
+    .beat_valid  (beat.valid),
+    .beat_ready  (beat.ready),
+    .beat_info   (beat.info),
+    .vec_valid   (vec.valid),
+    .vec_ready   (vec.ready),
+    .vec_info    (vec.info),
+    .vec_data    (vec.data),
+    .abort_jobs  (abort_jobs)
 );

@@ -12,6 +12,7 @@ module hgm_reduce_chk
     input logic                                     clk,
     input logic                                     rst_n,
     input logic                                     advance,
+    input logic      [LANES + 2-1:0]                advance_copy,
     input logic                                     accept,
     input logic      [ADDR_BITS-1:0]                in_addr,
     input logic      [ LAST_STAGE:1]                stage_valid,
@@ -38,6 +39,10 @@ module hgm_reduce_chk
   logic [LAST_STAGE-1:READER+1] missed_hit;
   logic now_hit;
   logic late_hit;
+
+  // Every stall copy agrees with the master
+  a_stall_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) advance_copy == {(LANES + 2) {advance}});
 
   // Model the write one advance after it leaves the lanes
   always_ff @(posedge clk) begin
@@ -141,6 +146,7 @@ bind hgm_reduce hgm_reduce_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .advance     (advance),
+    .advance_copy(advance_copy),
     .accept      (accept),
     .in_addr     (in_addr),
     .stage_valid (stage_valid),
