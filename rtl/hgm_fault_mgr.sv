@@ -16,6 +16,8 @@ module hgm_fault_mgr
           hgm_status_if.fault_src status
 );
 
+  localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+
   typedef enum logic [2:0] {
     PHASE_NONE,
     PHASE_HOLD,
@@ -357,7 +359,7 @@ module hgm_fault_mgr
 
   always_ff @(posedge clk) begin
     if (!offer_valid && pick_valid) begin
-      offer_record <= queue_record[pick];
+      offer_record <= queue_record[QUEUE_BITS'(pick)];
     end
   end
 

@@ -22,6 +22,8 @@ module hgm_out_writer
           hgm_status_if.out_src status
 );
 
+  localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+
   localparam int WTAG_BITS = $clog2(WR_TAGS);
   localparam int CLOSED_W = $clog2(ITEM_DEPTH) + 2;
   localparam int ITEM_W = $bits(item_t);
@@ -68,11 +70,11 @@ module hgm_out_writer
 
   assign vec_meta = final_vec.info.meta;
   assign vec_first = (final_vec.info.vec_index == '0);
-  assign vec_aborted = abort.jobs[vec_meta.qid][vec_meta.job];
-  assign empty_aborted = abort.jobs[empty.meta.qid][empty.meta.job];
+  assign vec_aborted = abort.jobs[QUEUE_BITS'(vec_meta.qid)][vec_meta.job];
+  assign empty_aborted = abort.jobs[QUEUE_BITS'(empty.meta.qid)][empty.meta.job];
 
   // Close an open request whose job was aborted, so that its slice can be dropped whole
-  assign abandon_now = in_open && abort.jobs[in_qid][in_job];
+  assign abandon_now = in_open && abort.jobs[QUEUE_BITS'(in_qid)][in_job];
   assign take_empty = !in_open && empty.valid && (prefer_empty || !final_vec.valid);
 
   assign final_vec.ready = rst_n && item_in_ready && !abandon_now && !take_empty;
@@ -306,7 +308,7 @@ module hgm_out_writer
 
   assign room = aw_cmd_ready && order_ready;
   assign slice_available = slice_valid && (closed != '0);
-  assign slice_drop = !slice.row_ok || abort.jobs[slice.req.qid][slice.req.job];
+  assign slice_drop = !slice.row_ok || abort.jobs[QUEUE_BITS'(slice.req.qid)][slice.req.job];
   assign record_go = (sched_state == SCHED_IDLE) && record_pending && room && tag_one_free;
   assign drop_go = (sched_state == SCHED_IDLE) && !record_go && slice_available && slice_drop;
 
@@ -599,7 +601,7 @@ module hgm_out_writer
       record.done_valid <= b_valid && (b_entry.kind != WKIND_ROW);
       status.complete_event <= '0;
       if (b_valid && b_entry.kind == WKIND_CPL) begin
-        status.complete_event[b_entry.qid] <= 1'b1;
+        status.complete_event[QUEUE_BITS'(b_entry.qid)] <= 1'b1;
       end
     end
   end

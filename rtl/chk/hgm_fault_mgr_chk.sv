@@ -1,5 +1,7 @@
 // Fault manager checker
 
+// A checker takes whole buses and looks only at the fields it checks
+/* verilator lint_off UNUSEDSIGNAL */
 module hgm_fault_mgr_chk
   import hgm_pkg::*;
 #(
@@ -25,6 +27,9 @@ module hgm_fault_mgr_chk
     input logic    [   JSLOT_W-1:0] job_slot
 );
 
+  localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Record request handshake
   a_record_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -49,10 +54,10 @@ module hgm_fault_mgr_chk
         end
       end
       if (done_valid) begin
-        live[done_queue][done_job] <= 1'b0;
+        live[QUEUE_BITS'(done_queue)][done_job] <= 1'b0;
       end
       if (job_valid || job_bad_valid) begin
-        live[job_qid][job_slot] <= 1'b1;
+        live[QUEUE_BITS'(job_qid)][job_slot] <= 1'b1;
       end
     end
   end

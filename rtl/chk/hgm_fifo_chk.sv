@@ -16,8 +16,11 @@ module hgm_fifo_chk #(
 );
 
   // Occupancy stays in range and follows the handshakes
+  // The range check is constant when DEPTH is one less than a power of two
+  /* verilator lint_off CMPCONST */
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_BITS'(DEPTH));
+  /* verilator lint_on CMPCONST */
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
       count

@@ -1,5 +1,7 @@
 // Output writer checker
 
+// A checker takes whole buses and looks only at the fields it checks
+/* verilator lint_off UNUSEDSIGNAL */
 module hgm_out_writer_chk
   import hgm_pkg::*;
   import hgm_out_pkg::*;
@@ -42,6 +44,9 @@ module hgm_out_writer_chk
     input logic                        prep_valid,
     input logic                        slice_in_ready
 );
+
+  localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int LEN_FIFO = 64;
   localparam int LEN_INDEX_W = $clog2(LEN_FIFO);
@@ -143,14 +148,14 @@ module hgm_out_writer_chk
         end
       end
       if (done_valid) begin
-        live[done_queue][done_job] <= 1'b0;
+        live[QUEUE_BITS'(done_queue)][done_job] <= 1'b0;
       end
       if (job_valid) begin
-        live[job_qid][job_slot] <= 1'b1;
-        sequence_number[job_qid][job_slot] <= next_sequence[job_qid];
-        next_sequence[job_qid] <= next_sequence[job_qid] + 1'b1;
-        window_low[job_qid][job_slot] <= job_fields.out_addr;
-        window_high[job_qid][job_slot] <= job_fields.out_addr
+        live[QUEUE_BITS'(job_qid)][job_slot] <= 1'b1;
+        sequence_number[QUEUE_BITS'(job_qid)][job_slot] <= next_sequence[QUEUE_BITS'(job_qid)];
+        next_sequence[QUEUE_BITS'(job_qid)] <= next_sequence[QUEUE_BITS'(job_qid)] + 1'b1;
+        window_low[QUEUE_BITS'(job_qid)][job_slot] <= job_fields.out_addr;
+        window_high[QUEUE_BITS'(job_qid)][job_slot] <= job_fields.out_addr
                                         + ADDR_W'(job_fields.rows) * ADDR_W'(job_fields.out_stride);
       end
     end
@@ -159,28 +164,28 @@ module hgm_out_writer_chk
   // Row slices are written inside their job's output rows
   a_slice_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_go |-> live[slice.req.qid][slice.req.job]
-      && slice.addr >= window_low[slice.req.qid][slice.req.job]
-      && slice.addr + ADDR_W'(slice.bytes) <= window_high[slice.req.qid][slice.req.job]);
+      commit_go |-> live[QUEUE_BITS'(slice.req.qid)][slice.req.job]
+      && slice.addr >= window_low[QUEUE_BITS'(slice.req.qid)][slice.req.job]
+      && slice.addr + ADDR_W'(slice.bytes) <= window_high[QUEUE_BITS'(slice.req.qid)][slice.req.job]);
 
   // Records are written inside their completion ring
   a_record_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_go |-> record_addr >= qcfg[record_qid].cpl_base
+      record_go |-> record_addr >= qcfg[QUEUE_BITS'(record_qid)].cpl_base
       && record_addr + ADDR_W'(CPL_BYTES)
-         <= qcfg[record_qid].cpl_base + (ADDR_W'(CPL_BYTES) << qcfg[record_qid].ring_log));
+         <= qcfg[QUEUE_BITS'(record_qid)].cpl_base + (ADDR_W'(CPL_BYTES) << qcfg[QUEUE_BITS'(record_qid)].ring_log));
 
   // Aborted jobs are never committed
   a_no_commit_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_go |-> !abort_jobs[slice.req.qid][slice.req.job]);
+      commit_go |-> !abort_jobs[QUEUE_BITS'(slice.req.qid)][slice.req.job]);
 
   // Jobs of one queue complete in dispatch order
   a_completion_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_fault |-> live[done_queue][done_job]
-      && !(live[done_queue][~done_job]
-           && (sequence_number[done_queue][~done_job] - sequence_number[done_queue][done_job]) >= 16'h8000));
+      done_valid && !done_fault |-> live[QUEUE_BITS'(done_queue)][done_job]
+      && !(live[QUEUE_BITS'(done_queue)][~done_job]
+           && (sequence_number[QUEUE_BITS'(done_queue)][~done_job] - sequence_number[QUEUE_BITS'(done_queue)][done_job]) >= 16'h8000));
 
   // The slice queue never refuses the prepared slice
   a_slice_queue_room :
@@ -188,7 +193,10 @@ module hgm_out_writer_chk
 
   // Vectors of one request arrive in order and together
   logic in_request;
+  // Only the request fields of the previous vector are compared
+  /* verilator lint_off UNUSEDSIGNAL */
   vec_info_t last_info;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

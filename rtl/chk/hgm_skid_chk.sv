@@ -1,5 +1,7 @@
 // Skid buffer checker
 
+// A checker takes whole buses and looks only at the fields it checks
+/* verilator lint_off UNUSEDSIGNAL */
 module hgm_skid_chk #(
     parameter int WIDTH = 32
 ) (
@@ -12,6 +14,7 @@ module hgm_skid_chk #(
     input logic             out_ready,
     input logic [WIDTH-1:0] out_data
 );
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output side keeps valid and data until taken
   a_out_held :

@@ -18,7 +18,10 @@ interface hgm_mem_wr_if;
   // The writer always accepts B
   logic b_valid;
   logic [1:0] b_resp;
+  // The output writer uses fewer tags than the port can carry
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [MEM_TAG_W-1:0] b_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport client(
       output aw_valid, aw_addr, aw_len, aw_tag, w_valid, w_data, w_strb, w_last,

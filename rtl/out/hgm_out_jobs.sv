@@ -27,13 +27,18 @@ module hgm_out_jobs
     input  logic                           done_valid,
     input  logic          [   QUEUE_W-1:0] done_qid,
     input  logic          [   JSLOT_W-1:0] done_job,
+    // Queue IDs have the package width, and a reduced build reads only their low bits
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [   QUEUE_W-1:0] prep_qid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [   JSLOT_W-1:0] prep_job,
     output logic          [    ADDR_W-1:0] prep_out_addr,
     output logic          [          31:0] prep_out_stride,
     output logic          [     ROW_W-1:0] prep_rows,
     output logic          [   SLICE_W-1:0] prep_last_slice,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [   QUEUE_W-1:0] record_qid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [   JSLOT_W-1:0] record_job,
     output logic          [DESC_IDX_W-1:0] record_desc_index,
     output logic          [ JOB_TAG_W-1:0] record_job_tag,
@@ -41,6 +46,8 @@ module hgm_out_jobs
     output logic          [   JSLOT_W-1:0] cpl_job          [NUM_QUEUES],
     output logic          [ JOB_SLOTS-1:0] pending_zero     [NUM_QUEUES]
 );
+
+  localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
   logic [     ADDR_W-1:0] out_addr_all    [NUM_QUEUES][JOB_SLOTS];
   logic [           31:0] stride_all      [NUM_QUEUES][JOB_SLOTS];
@@ -179,11 +186,11 @@ module hgm_out_jobs
   end
 
   // Read ports
-  assign prep_out_addr = out_addr_all[prep_qid][prep_job];
-  assign prep_out_stride = stride_all[prep_qid][prep_job];
-  assign prep_rows = rows_all[prep_qid][prep_job];
-  assign prep_last_slice = last_slice_all[prep_qid][prep_job];
-  assign record_desc_index = desc_index_all[record_qid][record_job];
-  assign record_job_tag = job_tag_all[record_qid][record_job];
+  assign prep_out_addr = out_addr_all[QUEUE_BITS'(prep_qid)][prep_job];
+  assign prep_out_stride = stride_all[QUEUE_BITS'(prep_qid)][prep_job];
+  assign prep_rows = rows_all[QUEUE_BITS'(prep_qid)][prep_job];
+  assign prep_last_slice = last_slice_all[QUEUE_BITS'(prep_qid)][prep_job];
+  assign record_desc_index = desc_index_all[QUEUE_BITS'(record_qid)][record_job];
+  assign record_job_tag = job_tag_all[QUEUE_BITS'(record_qid)][record_job];
 
 endmodule

@@ -32,6 +32,8 @@ module hgm_out_record
     input  logic                        sent
 );
 
+  localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+
   typedef enum logic [2:0] {
     REC_IDLE,
     REC_LOOKUP,
@@ -115,7 +117,13 @@ module hgm_out_record
         request <= fault_record;
         request_fault <= 1'b1;
       end else begin
-        request <= '{qid: pick, job: cpl_job[pick], code: FAULT_NONE, row: '0, nnz: '0};
+        request <= '{
+            qid: pick,
+            job: cpl_job[QUEUE_BITS'(pick)],
+            code: FAULT_NONE,
+            row: '0,
+            nnz: '0
+        };
         request_fault <= 1'b0;
       end
     end
@@ -123,14 +131,14 @@ module hgm_out_record
 
   assign lookup_qid = request.qid;
   assign lookup_job = request.job;
-  assign ring_mask  = ~(DESC_IDX_W'('1) << qcfg[request.qid].ring_log);
+  assign ring_mask  = ~(DESC_IDX_W'('1) << qcfg[QUEUE_BITS'(request.qid)].ring_log);
 
   // Read the job and ring fields
   always_ff @(posedge clk) begin
     if (state == REC_LOOKUP) begin
       desc_index <= lookup_desc_index;
       job_tag <= lookup_job_tag;
-      ring_base <= qcfg[request.qid].cpl_base;
+      ring_base <= qcfg[QUEUE_BITS'(request.qid)].cpl_base;
       ring_offset <= {lookup_desc_index & ring_mask, 4'd0};
     end
   end
