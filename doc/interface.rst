@@ -312,8 +312,8 @@ writes.
    * - ``m_mem_awid``
      - out
      - 8
-     - Bit 7 is 0. Bits 6:0 are the output writer's tag. No ID is reused
-       while outstanding
+     - Bit 7 is 0. Bits 6:0 are the output writer's tag. Several bursts of one
+       ID may be outstanding, and their B responses must return in issue order
    * - ``m_mem_awaddr``
      - out
      - 64
@@ -391,7 +391,8 @@ writes.
      - out
      - 8
      - Bit 7 names the read client (0 descriptor fetch, 1 CSR streamer).
-       Bits 6:0 are the client's own tag. No ID is reused while outstanding
+       Bits 6:0 are the client's own tag. Several bursts of one ID may be
+       outstanding, and their responses must return in issue order
    * - ``m_mem_araddr``
      - out
      - 64
@@ -452,8 +453,11 @@ it is aborted. R and B responses of different IDs may return in any order.
 
 A descriptor read is one 2-beat burst at a 64-byte aligned address. CSR reads
 fetch the row pointer, column and value arrays in bursts of any length that
-the CSR streamer chooses. A completion record write is one beat with 16 bytes
-enabled.
+the CSR streamer chooses. They touch only 32-byte beats that hold at least one
+byte of the arrays a dispatched job uses: row pointer entries 0 to ``rows``,
+and column and value entries from ``rowptr[0]`` to ``rowptr[rows] - 1``. The
+value array is not read for unweighted jobs or max mode. A completion record
+write is one beat with 16 bytes enabled.
 
 Unexpected responses
 ~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,335 @@
+// AXI4 memory model port
+
+#include "axi_slave.h"
+
+#include <cstdio>
+
+AxiSlave::AxiSlave(const PortConfig& config, SparseMemory& memory, PortHooks hooks, uint64_t seed)
+    : config_(config), memory_(memory), hooks_(std::move(hooks)), rng_(seed) {}
+
+void AxiSlave::reset() {
+  out_ = SlaveOutputs{};
+  ar_fire_ = r_fire_ = aw_fire_ = w_fire_ = b_fire_ = false;
+  ar_waiting_ = aw_waiting_ = w_waiting_ = false;
+  reads_.clear();
+  write_order_.clear();
+  write_beats_.clear();
+  responses_.clear();
+  current_read_id_ = ~0u;
+}
+
+size_t AxiSlave::reads_outstanding() const {
+  size_t count = 0;
+  for (const auto& entry : reads_) count += entry.second.size();
+  return count;
+}
+
+uint64_t AxiSlave::beats_outstanding() const {
+  uint64_t count = 0;
+  for (const auto& entry : reads_) {
+    for (const ReadBurst& burst : entry.second) count += burst.len + 1 - burst.next;
+  }
+  return count;
+}
+
+size_t AxiSlave::writes_outstanding() const {
+  size_t count = write_order_.size();
+  for (const auto& entry : responses_) count += entry.second.size();
+  return count;
+}
+
+uint64_t AxiSlave::beat_address(uint64_t addr, uint32_t index) const {
+  uint64_t aligned = addr & ~static_cast<uint64_t>(config_.beat_bytes - 1);
+  return aligned + static_cast<uint64_t>(index) * config_.beat_bytes;
+}
+
+void AxiSlave::sample(const ReadPins& read, const WritePins& write, bool in_reset, uint64_t cycle) {
+  char text[200];
+  ar_fire_ = r_fire_ = aw_fire_ = w_fire_ = b_fire_ = false;
+
+  // Reset: no request may be valid once the reset has been seen for a cycle
+  if (in_reset) {
+    ++reset_cycles_;
+    if (reset_cycles_ > 1 && (read.arvalid || (config_.has_write && (write.awvalid || write.wvalid)))) {
+      std::snprintf(text, sizeof text, "request valid while rst_n is low at cycle %llu",
+                    static_cast<unsigned long long>(cycle));
+      fail(text);
+    }
+    ar_waiting_ = aw_waiting_ = w_waiting_ = false;
+    return;
+  }
+  reset_cycles_ = 0;
+
+  // Hold rules for requests not yet accepted
+  if (ar_waiting_ && (!read.arvalid || read.arid != last_read_.arid || read.araddr != last_read_.araddr ||
+                      read.arlen != last_read_.arlen || read.arsize != last_read_.arsize ||
+                      read.arburst != last_read_.arburst)) {
+    std::snprintf(text, sizeof text, "AR dropped or changed before ARREADY at cycle %llu",
+                  static_cast<unsigned long long>(cycle));
+    fail(text);
+  }
+  if (config_.has_write) {
+    if (aw_waiting_ && (!write.awvalid || write.awid != last_write_.awid || write.awaddr != last_write_.awaddr ||
+                        write.awlen != last_write_.awlen || write.awsize != last_write_.awsize ||
+                        write.awburst != last_write_.awburst)) {
+      std::snprintf(text, sizeof text, "AW dropped or changed before AWREADY at cycle %llu",
+                    static_cast<unsigned long long>(cycle));
+      fail(text);
+    }
+    if (w_waiting_ && (!write.wvalid || write.wstrb != last_write_.wstrb || write.wlast != last_write_.wlast ||
+                       std::memcmp(write.wdata, last_write_.wdata, config_.beat_bytes) != 0)) {
+      std::snprintf(text, sizeof text, "W dropped or changed before WREADY at cycle %llu",
+                    static_cast<unsigned long long>(cycle));
+      fail(text);
+    }
+  }
+
+  // Handshakes of this cycle
+  ar_fire_ = read.arvalid && out_.arready;
+  r_fire_ = out_.rvalid && read.rready;
+  if (out_.rvalid && !read.rready && config_.rready_always) {
+    std::snprintf(text, sizeof text, "RREADY low with a beat offered at cycle %llu",
+                  static_cast<unsigned long long>(cycle));
+    fail(text);
+  }
+  if (config_.has_write) {
+    aw_fire_ = write.awvalid && out_.awready;
+    w_fire_ = write.wvalid && out_.wready;
+    b_fire_ = out_.bvalid && write.bready;
+  }
+  ar_waiting_ = read.arvalid && !out_.arready;
+  aw_waiting_ = config_.has_write && write.awvalid && !out_.awready;
+  w_waiting_ = config_.has_write && write.wvalid && !out_.wready;
+  read_in_ = read;
+  write_in_ = write;
+  last_read_ = read;
+  last_write_ = write;
+}
+
+void AxiSlave::check_burst(const char* channel, uint64_t addr, uint32_t len, uint32_t size, uint32_t burst,
+                           uint32_t lock, uint32_t cache, uint32_t prot) {
+  char text[240];
+  uint64_t last = beat_address(addr, len) + config_.beat_bytes - 1;
+  if (size != config_.expected_size || burst != 1 || lock != 0 || len > config_.max_len ||
+      cache != config_.cache || prot != 0 || (addr & 3) != 0) {
+    std::snprintf(text, sizeof text, "%s burst at %#llx has len %u size %u burst %u lock %u cache %u prot %u",
+                  channel, static_cast<unsigned long long>(addr), len, size, burst, lock, cache, prot);
+    fail(text);
+  }
+  if ((addr >> 12) != (last >> 12)) {
+    std::snprintf(text, sizeof text, "%s burst at %#llx len %u crosses a 4 KB boundary", channel,
+                  static_cast<unsigned long long>(addr), len);
+    fail(text);
+  }
+}
+
+std::vector<uint8_t> AxiSlave::pick_responses(bool write, uint64_t lo, uint64_t hi, uint32_t beats) {
+  std::vector<uint8_t> resp(beats, kRespOkay);
+  for (ErrorRule& rule : rules_) {
+    if (rule.write != write || hi <= rule.lo || lo >= rule.hi) continue;
+    if (rule.count >= 0 && rule.hits >= rule.count) continue;
+    if (rule.skip > 0) {
+      --rule.skip;
+      continue;
+    }
+    ++rule.hits;
+    if (rule.beat == -1) {
+      for (auto& r : resp) r = rule.resp;
+    } else if (rule.beat == -2 || rule.beat >= static_cast<int>(beats)) {
+      resp.back() = rule.resp;
+    } else {
+      resp[rule.beat] = rule.resp;
+    }
+    break;
+  }
+  return resp;
+}
+
+void AxiSlave::drain_write_beats(uint64_t cycle) {
+  char text[200];
+  while (!write_order_.empty() && !write_beats_.empty()) {
+    WriteBurst& burst = write_order_.front();
+    WriteBeat beat = write_beats_.front();
+    write_beats_.pop_front();
+    uint32_t index = burst.received++;
+    if (beat.last != (index == burst.len)) {
+      std::snprintf(text, sizeof text, "WLAST %d on beat %u of a burst with AWLEN %u at %#llx", beat.last, index,
+                    burst.len, static_cast<unsigned long long>(burst.addr));
+      fail(text);
+    }
+
+    // Strobed bytes
+    uint64_t base = beat_address(burst.addr, index);
+    uint64_t lo = ~0ull;
+    uint64_t hi = 0;
+    for (unsigned lane = 0; lane < config_.beat_bytes; ++lane) {
+      if (!((beat.strb >> lane) & 1)) continue;
+      uint64_t addr = base + lane;
+      if (addr < burst.addr) {
+        std::snprintf(text, sizeof text, "write strobe below the burst start %#llx",
+                      static_cast<unsigned long long>(burst.addr));
+        fail(text);
+      }
+      if (!hooks_.may_write(addr)) {
+        std::snprintf(text, sizeof text, "write to %#llx outside every open output window and record slot",
+                      static_cast<unsigned long long>(addr));
+        fail(text);
+      }
+      if (burst.resp == kRespOkay) memory_.write8(addr, beat.data[lane]);
+      if (addr < lo) lo = addr;
+      if (addr + 1 > hi) hi = addr + 1;
+    }
+    if (hi > lo) {
+      if (lo < burst.lo) burst.lo = lo;
+      if (hi > burst.hi) burst.hi = hi;
+      if (hooks_.on_write_data) hooks_.on_write_data(lo, hi, index == 0, cycle);
+    }
+
+    if (index == burst.len) {
+      burst.ready_cycle = cycle + latency(config_.write_latency_min, config_.write_latency_max);
+      responses_[burst.id].push_back(burst);
+      write_order_.pop_front();
+    }
+  }
+}
+
+void AxiSlave::choose_read_beat(uint64_t cycle) {
+  out_.rvalid = false;
+  if (chance(config_.r_gap)) return;
+
+  // Heads of every ID whose data is due
+  std::vector<uint32_t> ready;
+  bool current_ready = false;
+  for (const auto& entry : reads_) {
+    if (entry.second.empty() || entry.second.front().ready_cycle > cycle) continue;
+    ready.push_back(entry.first);
+    if (entry.first == current_read_id_) current_ready = true;
+  }
+  if (ready.empty()) return;
+  uint32_t id = current_ready && !chance(config_.interleave)
+                    ? current_read_id_
+                    : ready[std::uniform_int_distribution<size_t>(0, ready.size() - 1)(rng_)];
+  current_read_id_ = id;
+  ReadBurst& burst = reads_[id].front();
+
+  // Lanes below the start address of the first beat carry noise
+  uint64_t base = beat_address(burst.addr, burst.next);
+  memory_.read(base, out_.rdata, config_.beat_bytes);
+  if (burst.next == 0) {
+    for (uint64_t lane = 0; lane < burst.addr - base; ++lane) out_.rdata[lane] = static_cast<uint8_t>(rng_());
+  }
+  out_.rvalid = true;
+  out_.rid = id;
+  out_.rresp = burst.resp[burst.next];
+  out_.rlast = burst.next == burst.len;
+}
+
+void AxiSlave::choose_write_response(uint64_t cycle) {
+  out_.bvalid = false;
+  if (chance(config_.b_gap)) return;
+  std::vector<uint32_t> ready;
+  for (const auto& entry : responses_) {
+    if (!entry.second.empty() && entry.second.front().ready_cycle <= cycle) ready.push_back(entry.first);
+  }
+  if (ready.empty()) return;
+  uint32_t id = ready[std::uniform_int_distribution<size_t>(0, ready.size() - 1)(rng_)];
+  out_.bvalid = true;
+  out_.bid = id;
+  out_.bresp = responses_[id].front().resp;
+}
+
+void AxiSlave::advance(uint64_t cycle) {
+  char text[200];
+
+  // Read address
+  if (ar_fire_) {
+    const ReadPins& p = read_in_;
+    check_burst("AR", p.araddr, p.arlen, p.arsize, p.arburst, p.arlock, p.arcache, p.arprot);
+    uint64_t end = beat_address(p.araddr, p.arlen) + config_.beat_bytes;
+    if (!hooks_.may_read(p.araddr, end)) {
+      std::snprintf(text, sizeof text, "read of %#llx..%#llx outside the memory given to the block",
+                    static_cast<unsigned long long>(p.araddr), static_cast<unsigned long long>(end));
+      fail(text);
+    }
+    if (p.arid >= config_.id_limit) {
+      std::snprintf(text, sizeof text, "ARID %u not below %u", p.arid, config_.id_limit);
+      fail(text);
+    }
+    if (config_.unique_ids && !reads_[p.arid].empty()) {
+      const ReadBurst& old = reads_[p.arid].front();
+      std::snprintf(text, sizeof text,
+                    "ARID %u reused for %#llx len %u while its burst at %#llx len %u still has %u beats to return",
+                    p.arid, static_cast<unsigned long long>(p.araddr), p.arlen,
+                    static_cast<unsigned long long>(old.addr), old.len, old.len + 1 - old.next);
+      fail(text);
+    }
+    ReadBurst burst;
+    burst.id = p.arid;
+    burst.addr = p.araddr;
+    burst.len = p.arlen;
+    burst.ready_cycle = cycle + latency(config_.read_latency_min, config_.read_latency_max);
+    burst.resp = pick_responses(false, p.araddr, end, p.arlen + 1);
+    reads_[p.arid].push_back(burst);
+    ++read_bursts_;
+  }
+
+  // Read data
+  if (r_fire_) {
+    auto& queue = reads_[out_.rid];
+    ReadBurst& burst = queue.front();
+    if (hooks_.on_read_beat) hooks_.on_read_beat(burst.addr, burst.id, out_.rresp, cycle);
+    ++read_beats_;
+    if (burst.next++ == burst.len) queue.pop_front();
+  }
+
+  // Write address and data
+  if (aw_fire_) {
+    const WritePins& p = write_in_;
+    check_burst("AW", p.awaddr, p.awlen, p.awsize, p.awburst, p.awlock, p.awcache, p.awprot);
+    bool reused = !responses_[p.awid].empty();
+    for (const WriteBurst& pending : write_order_) reused = reused || pending.id == p.awid;
+    if (p.awid >= config_.id_limit || (config_.unique_ids && reused)) {
+      std::snprintf(text, sizeof text, "AWID %u out of range or still outstanding", p.awid);
+      fail(text);
+    }
+    WriteBurst burst;
+    burst.id = p.awid;
+    burst.addr = p.awaddr;
+    burst.len = p.awlen;
+    uint64_t end = beat_address(p.awaddr, p.awlen) + config_.beat_bytes;
+    burst.resp = pick_responses(true, p.awaddr, end, 1)[0];
+    burst.lo = ~0ull;
+    burst.hi = 0;
+    write_order_.push_back(burst);
+    ++write_bursts_;
+    if (hooks_.on_write_address) hooks_.on_write_address(p.awaddr, end, cycle);
+  }
+  if (w_fire_) {
+    WriteBeat beat;
+    std::memcpy(beat.data, write_in_.wdata, sizeof beat.data);
+    beat.strb = write_in_.wstrb;
+    beat.last = write_in_.wlast;
+    write_beats_.push_back(beat);
+  }
+  drain_write_beats(cycle);
+
+  // Write response
+  if (b_fire_) {
+    auto& queue = responses_[out_.bid];
+    const WriteBurst& burst = queue.front();
+    if (hooks_.on_write_done) {
+      WriteDone done{burst.id, burst.addr, burst.lo, burst.hi, burst.resp, cycle};
+      hooks_.on_write_done(done);
+    }
+    queue.pop_front();
+  }
+
+  // Outputs for the next cycle
+  out_.arready = chance(config_.ar_ready);
+  if (config_.has_write) {
+    out_.awready = chance(config_.aw_ready);
+    out_.wready = chance(config_.w_ready);
+  }
+  if (!out_.rvalid || r_fire_) choose_read_beat(cycle);
+  if (config_.has_write && (!out_.bvalid || b_fire_)) choose_write_response(cycle);
+}

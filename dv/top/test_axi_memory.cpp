@@ -1,0 +1,285 @@
+// Memory model self-test
+
+#include <cstdio>
+#include <map>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "axi_slave.h"
+
+namespace {
+
+struct Violation : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+int failures = 0;
+
+void check(bool ok, const std::string& what) {
+  if (!ok) {
+    ++failures;
+    std::printf("  mismatch: %s\n", what.c_str());
+  }
+}
+
+struct Bench {
+  SparseMemory memory;
+  std::vector<std::string> violations;
+  std::vector<WriteDone> writes;
+  AxiSlave port;
+  uint64_t cycle = 0;
+
+  explicit Bench(PortConfig config)
+      : port(config, memory,
+             PortHooks{[this](const std::string& m) { violations.push_back(m); },
+                       [](uint64_t lo, uint64_t hi) { return lo >= 0x10000 && hi <= 0x40000; },
+                       [](uint64_t addr) { return addr >= 0x20000 && addr < 0x30000; }, nullptr, nullptr,
+                       nullptr, [this](const WriteDone& d) { writes.push_back(d); }},
+             7) {
+    step(ReadPins{}, WritePins{});
+  }
+
+  void step(const ReadPins& read, const WritePins& write) {
+    port.sample(read, write, false, cycle);
+    ++cycle;
+    port.advance(cycle);
+  }
+};
+
+struct Burst {
+  uint32_t id;
+  uint64_t addr;
+  uint32_t len;
+};
+
+void test_reads() {
+  std::printf("reads: 64 bursts on 8 IDs, latency 20 to 60, rready always high\n");
+  PortConfig config;
+  config.name = "gather";
+  config.read_latency_min = 20;
+  config.read_latency_max = 60;
+  config.r_gap = 0;
+  config.rready_always = true;
+  Bench bench(config);
+  for (uint64_t a = 0x10000; a < 0x20000; a += 4) bench.memory.write32(a, static_cast<uint32_t>(a * 2654435761u));
+
+  std::vector<Burst> bursts;
+  for (uint32_t i = 0; i < 64; ++i) bursts.push_back({i % 8, 0x10000 + 0x100 * i + 4 * (i % 16), i % 5});
+  bench.port.config().unique_ids = false;
+  size_t issued = 0;
+  std::map<uint32_t, std::vector<size_t>> order;
+  std::map<uint32_t, uint32_t> beat_of;
+  std::map<uint32_t, size_t> next_of;
+  std::vector<uint32_t> ids_seen;
+  uint64_t first_cycle[64] = {};
+  uint64_t issue_cycle[64] = {};
+  size_t beats = 0;
+  size_t total = 0;
+  for (auto& b : bursts) total += b.len + 1;
+
+  while (beats < total && bench.cycle < 5000) {
+    ReadPins pins;
+    pins.rready = true;
+    if (issued < bursts.size()) {
+      const Burst& b = bursts[issued];
+      pins.arvalid = true;
+      pins.arid = b.id;
+      pins.araddr = b.addr;
+      pins.arlen = b.len;
+      pins.arsize = 6;
+      pins.arburst = 1;
+  pins.arcache = 2;
+      pins.arcache = 2;
+    }
+    bool ar = pins.arvalid && bench.port.outputs().arready;
+    const SlaveOutputs out = bench.port.outputs();
+    bench.step(pins, WritePins{});
+    if (ar) {
+      order[bursts[issued].id].push_back(issued);
+      issue_cycle[issued] = bench.cycle;
+      ++issued;
+    }
+    if (out.rvalid) {
+      size_t index = order[out.rid][next_of[out.rid]];
+      const Burst& b = bursts[index];
+      uint32_t beat = beat_of[out.rid]++;
+      if (beat == 0) first_cycle[index] = bench.cycle;
+      uint64_t base = (b.addr & ~63ull) + 64ull * beat;
+      for (unsigned lane = (beat == 0 ? b.addr & 63 : 0); lane < 64; lane += 4) {
+        uint32_t word;
+        std::memcpy(&word, out.rdata + lane, 4);
+        check(word == bench.memory.read32(base + lane), "read data");
+      }
+      check(out.rlast == (beat == b.len), "RLAST placement");
+      if (beat == b.len) {
+        beat_of[out.rid] = 0;
+        ++next_of[out.rid];
+      }
+      if (ids_seen.empty() || ids_seen.back() != out.rid) ids_seen.push_back(out.rid);
+      ++beats;
+    }
+  }
+  check(beats == total, "every beat returned");
+  bool reordered = false;
+  for (size_t i = 1; i < bursts.size(); ++i) {
+    if (first_cycle[i] < first_cycle[i - 1]) reordered = true;
+  }
+  check(reordered, "bursts of different IDs return out of issue order");
+  check(ids_seen.size() > 64, "beats of different IDs interleave");
+  for (size_t i = 0; i < bursts.size(); ++i) {
+    check(first_cycle[i] >= issue_cycle[i] + 20, "latency at least the minimum");
+  }
+  check(bench.violations.empty(), "no violation on legal traffic");
+}
+
+void test_errors_and_rules() {
+  std::printf("reads: error injection on the last beat, 4 KB crossing, unstable AR, stalled R\n");
+  PortConfig config;
+  config.name = "mem";
+  config.beat_bytes = 32;
+  config.expected_size = 5;
+  config.read_latency_min = 2;
+  config.read_latency_max = 4;
+  config.r_gap = 0;
+  config.ar_ready = 1.0;
+  config.rready_always = true;
+  Bench bench(config);
+  ErrorRule rule;
+  rule.lo = 0x11000;
+  rule.hi = 0x11040;
+  rule.resp = kRespDecerr;
+  rule.beat = -2;
+  bench.port.rules().push_back(rule);
+
+  ReadPins pins;
+  pins.arvalid = true;
+  pins.araddr = 0x11000;
+  pins.arlen = 2;
+  pins.arsize = 5;
+  pins.arburst = 1;
+  pins.arcache = 2;
+  pins.rready = true;
+  bench.step(pins, WritePins{});
+  pins.arvalid = false;
+  std::vector<uint8_t> resp;
+  for (int i = 0; i < 20; ++i) {
+    if (bench.port.outputs().rvalid) resp.push_back(bench.port.outputs().rresp);
+    bench.step(pins, WritePins{});
+  }
+  check(resp.size() == 3 && resp[0] == 0 && resp[1] == 0 && resp[2] == kRespDecerr, "DECERR on the last beat only");
+  check(bench.violations.empty(), "no violation on a legal read");
+  check(bench.port.rules()[0].hits == 1, "rule fired once");
+
+  // Burst that crosses 4 KB
+  pins.arvalid = true;
+  pins.araddr = 0x11FE0;
+  pins.arlen = 1;
+  bench.step(pins, WritePins{});
+  check(!bench.violations.empty(), "4 KB crossing flagged");
+  bench.violations.clear();
+
+  // Read outside the given memory
+  pins.araddr = 0x50000;
+  pins.arlen = 0;
+  bench.step(pins, WritePins{});
+  check(!bench.violations.empty(), "read outside the given memory flagged");
+  bench.violations.clear();
+
+  // AR changed while waiting
+  bench.port.config().ar_ready = 0.0;
+  for (int i = 0; i < 4; ++i) bench.step(pins, WritePins{});
+  pins.araddr = 0x11100;
+  pins.arvalid = true;
+  bench.step(pins, WritePins{});
+  bench.step(pins, WritePins{});
+  pins.araddr = 0x11200;
+  bench.step(pins, WritePins{});
+  check(!bench.violations.empty(), "AR change before ARREADY flagged");
+  bench.violations.clear();
+
+  // R stalled on a port that must take every beat
+  bench.violations.clear();
+  bench.port.config().ar_ready = 1.0;
+  pins.arid = 3;
+  pins.arvalid = true;
+  pins.araddr = 0x11300;
+  bench.step(pins, WritePins{});
+  pins.arvalid = false;
+  pins.rready = false;
+  for (int i = 0; i < 10; ++i) bench.step(pins, WritePins{});
+  bool stalled = false;
+  for (const auto& v : bench.violations) stalled = stalled || v.find("RREADY") != std::string::npos;
+  check(stalled, "RREADY low with a beat offered flagged");
+}
+
+void test_writes() {
+  std::printf("writes: W ahead of AW, strobes, WLAST, write window, B latency\n");
+  PortConfig config;
+  config.name = "mem";
+  config.beat_bytes = 32;
+  config.expected_size = 5;
+  config.has_write = true;
+  config.aw_ready = 1.0;
+  config.w_ready = 1.0;
+  config.b_gap = 0;
+  config.write_latency_min = 5;
+  config.write_latency_max = 5;
+  Bench bench(config);
+
+  // Two W beats first, then their AW
+  WritePins pins;
+  pins.bready = true;
+  pins.wvalid = true;
+  for (int i = 0; i < 32; ++i) pins.wdata[i] = static_cast<uint8_t>(i + 1);
+  pins.wstrb = 0xFFFFFFF0ull;
+  bench.step(ReadPins{}, pins);
+  pins.wstrb = 0x0000000Full;
+  pins.wlast = true;
+  bench.step(ReadPins{}, pins);
+  pins.wvalid = false;
+  pins.awvalid = true;
+  pins.awaddr = 0x20004;
+  pins.awlen = 1;
+  pins.awsize = 5;
+  pins.awburst = 1;
+  pins.awcache = 2;
+  bench.step(ReadPins{}, pins);
+  pins.awvalid = false;
+  for (int i = 0; i < 10; ++i) bench.step(ReadPins{}, pins);
+  check(bench.violations.empty(), "legal write raised no violation");
+  check(bench.memory.read8(0x20004) == 5 && bench.memory.read8(0x2001F) == 32, "first beat bytes");
+  check(bench.memory.read8(0x20020) == 1 && bench.memory.read8(0x20024) == 0, "second beat strobes");
+  check(bench.memory.read8(0x20003) == 0, "unstrobed byte kept");
+  check(bench.writes.size() == 1 && bench.writes[0].lo == 0x20004 && bench.writes[0].hi == 0x20024, "B reported");
+
+  // WLAST early, and a write outside the window
+  pins.awvalid = true;
+  pins.awaddr = 0x20100;
+  pins.awlen = 1;
+  pins.wvalid = true;
+  pins.wlast = true;
+  pins.wstrb = 0xF;
+  bench.step(ReadPins{}, pins);
+  check(!bench.violations.empty(), "early WLAST flagged");
+  bench.violations.clear();
+  pins.awaddr = 0x30000;
+  pins.awlen = 0;
+  bench.step(ReadPins{}, pins);
+  bench.step(ReadPins{}, pins);
+  check(!bench.violations.empty(), "write outside the window flagged");
+}
+
+}  // namespace
+
+int main() {
+  test_reads();
+  test_errors_and_rules();
+  test_writes();
+  if (failures) {
+    std::printf("FAIL: axi_memory_selftest %d mismatches\n", failures);
+    return 1;
+  }
+  std::printf("PASS: axi_memory_selftest\n");
+  return 0;
+}

@@ -1,0 +1,1170 @@
+// Top-level tests
+
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "harness.h"
+
+namespace {
+
+using hgm_model::Caps;
+using hgm_model::Window;
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+std::string format(const char* pattern, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+unsigned queues() { return HGM_NUM_QUEUES; }
+
+// Wait for the queue to fault, check the fault registers against the record, resume
+const Job& expect_fault(Harness& h, unsigned q, uint64_t id, uint8_t code) {
+  h.wait_until([&] { return h.job(id).done; }, 200000, "fault record of queue " + std::to_string(q));
+  const Job& job = h.job(id);
+  if (!job.faulted || (code != 0 && job.code != code)) {
+    h.fail(format("queue %u index %u: expected fault %#x, record code %#x", q, job.index, code, job.code));
+  }
+  h.wait_state(q, HGM_QSTATE_FAULTED);
+  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_CODE), job.code | (static_cast<uint32_t>(job.index) << 16), ~0u, "FAULT_CODE");
+  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_ROW), job.fault_row, ~0u, "FAULT_ROW");
+  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_NNZ), job.fault_nnz, ~0u, "FAULT_NNZ");
+  h.expect_reg(HGM_Q(q, HGM_Q_INT_STATUS), HGM_INT_FAULT, HGM_INT_FAULT, "INT_STATUS.FAULT");
+  h.expect_reg(HGM_Q(q, HGM_Q_HEAD), static_cast<uint16_t>(job.index + 1), 0xFFFF, "HEAD after a fault");
+  return job;
+}
+
+void report_abort(Harness& h, unsigned q, uint64_t limit) {
+  const auto& cycles = h.queue(q).abort_cycles;
+  if (cycles.empty()) h.fail("no abort time was measured");
+  uint64_t worst = *std::max_element(cycles.begin(), cycles.end());
+  h.note(format("abort time: %zu aborts, worst %" PRIu64 " cycles from the last gather beat to the record B", cycles.size(),
+                worst));
+  if (worst > limit) h.fail(format("abort took %" PRIu64 " cycles, limit %" PRIu64, worst, limit));
+}
+
+// Memory timing profiles
+void target_memory(Harness& h) {
+  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
+    PortConfig& c = port->config();
+    c.read_latency_min = 192;
+    c.read_latency_max = 384;
+    c.write_latency_min = 192;
+    c.write_latency_max = 384;
+    c.ar_ready = c.aw_ready = c.w_ready = 1.0;
+    c.r_gap = 0.0;
+    c.b_gap = 0.0;
+    c.interleave = 0.5;
+  }
+}
+
+void stress_memory(Harness& h) {
+  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
+    PortConfig& c = port->config();
+    c.read_latency_min = 4;
+    c.read_latency_max = 900;
+    c.write_latency_min = 2;
+    c.write_latency_max = 600;
+    c.ar_ready = c.aw_ready = c.w_ready = 0.4;
+    c.r_gap = 0.3;
+    c.b_gap = 0.4;
+    c.interleave = 0.8;
+  }
+}
+
+void fast_memory(Harness& h) {
+  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
+    PortConfig& c = port->config();
+    c.read_latency_min = 10;
+    c.read_latency_max = 60;
+    c.write_latency_min = 5;
+    c.write_latency_max = 40;
+  }
+}
+
+TableSpec table(uint32_t rows, uint32_t dim, uint32_t fmt, Values values = Values::kNormal, int owner = -1) {
+  TableSpec spec;
+  spec.rows = rows;
+  spec.dim = dim;
+  spec.fmt = fmt;
+  spec.values = values;
+  spec.owner = owner;
+  return spec;
+}
+
+CsrSpec csr(uint32_t rows, uint32_t nnz_min, uint32_t nnz_max, uint16_t tag) {
+  CsrSpec spec;
+  spec.rows = rows;
+  spec.nnz_min = nnz_min;
+  spec.nnz_max = nnz_max;
+  spec.tag = tag;
+  return spec;
+}
+
+// Single nonzero FP32 sum, with the completion interrupt and counters
+void test_fp32_single(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(16, 16, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  h.write_reg(HGM_Q(0, HGM_Q_INT_ENABLE), HGM_INT_COMPLETE | HGM_INT_FAULT);
+  h.expect_reg(HGM_Q(0, HGM_Q_STATE), HGM_QSTATE_ACTIVE | HGM_Q_STATE_IDLE, 0x107, "state after enable");
+  if (h.irq()) h.fail("irq high before any job");
+
+  CsrSpec spec = csr(1, 1, 1, 0x1234);
+  spec.columns = {5};
+  uint64_t id = h.submit(0, spec);
+  h.note("submitted one row with one nonzero");
+  h.wait_done(0, false, 20000);
+  const Job& job = h.job(id);
+  h.note(format("job latency %" PRIu64 " cycles", job.record_cycle - job.submit_cycle));
+
+  // Interrupt follows the record's B, then clears with its cause
+  h.run(4);
+  if (!h.irq() || h.irq_rise_cycle < job.record_cycle) h.fail("irq did not rise after the completion record");
+  h.note(format("irq rose %" PRIu64 " cycles after the record B", h.irq_rise_cycle - job.record_cycle));
+  h.expect_reg(HGM_IRQ_SUMMARY, 1, 0xFFFF, "IRQ_SUMMARY");
+  h.write_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_COMPLETE);
+  h.run(3);
+  if (h.irq()) h.fail("irq stayed high after INT_STATUS was cleared");
+  h.check_counters(0);
+  h.expect_reg(HGM_Q(0, HGM_Q_FETCH), 1, 0xFFFF, "FETCH");
+  h.expect_reg(HGM_STATUS, HGM_STATUS_IDLE, 0x3, "STATUS idle");
+}
+
+// Reset values, refused writes, unmapped space and the interrupt summary
+void test_registers(Harness& h) {
+  h.expect_reg(HGM_CTRL, 0, ~0u, "CTRL reset");
+  h.expect_reg(HGM_STATUS, HGM_STATUS_IDLE, ~0u, "STATUS reset");
+  h.expect_reg(HGM_ERR_STATUS, 0, ~0u, "ERR_STATUS reset");
+  h.expect_reg(HGM_IRQ_SUMMARY, 0, ~0u, "IRQ_SUMMARY reset");
+  for (unsigned q = 0; q < queues(); q += 3) {
+    h.expect_reg(HGM_Q(q, HGM_Q_STATE), HGM_Q_STATE_IDLE, ~0u, "Q_STATE reset");
+    h.expect_reg(HGM_Q(q, HGM_Q_WEIGHT), 1, ~0u, "WEIGHT reset");
+    h.expect_reg(HGM_Q(q, HGM_Q_QUANTUM), 8, ~0u, "QUANTUM reset");
+    h.expect_reg(HGM_Q(q, HGM_Q_CAP_CHUNKS), 0xFFFF, ~0u, "CAP_CHUNKS reset");
+    h.expect_reg(HGM_Q(q, HGM_Q_INT_ENABLE), 0, ~0u, "INT_ENABLE reset");
+  }
+
+  // Unmapped pages and offsets read 0 and ignore writes
+  if (h.write_reg(HGM_Q(queues(), HGM_Q_WEIGHT), 7) != kRespOkay) h.fail("unmapped write not answered OKAY");
+  h.expect_reg(HGM_Q(queues(), HGM_Q_WEIGHT), 0, ~0u, "queue page past NUM_QUEUES");
+  h.expect_reg(0x0F00, 0, ~0u, "unmapped global offset");
+  h.expect_reg(HGM_Q(0, 0x7C), 0, ~0u, "unmapped queue offset");
+  if (h.write_reg(HGM_Q(0, HGM_Q_HEAD), 9) != kRespOkay) h.fail("RO write not answered OKAY");
+  h.expect_reg(HGM_Q(0, HGM_Q_HEAD), 0, ~0u, "HEAD ignores writes");
+
+  // Field masks and byte strobes
+  h.write_reg(HGM_Q(1, HGM_Q_RING_BASE_LO), 0xFFFFFFFFu);
+  h.expect_reg(HGM_Q(1, HGM_Q_RING_BASE_LO), 0xFFFFFFC0u, ~0u, "RING_BASE_LO low bits");
+  h.write_reg(HGM_Q(1, HGM_Q_WINDOW(2, HGM_W_STRIDE)), 0xFFFFFFFFu);
+  h.expect_reg(HGM_Q(1, HGM_Q_WINDOW(2, HGM_W_STRIDE)), 0x00FFFFFCu, ~0u, "W_STRIDE field");
+  h.write_reg(HGM_Q(1, HGM_Q_WEIGHT), 0x55, 0x2);
+  h.expect_reg(HGM_Q(1, HGM_Q_WEIGHT), 1, ~0u, "WEIGHT with its byte strobe low");
+  h.write_reg(HGM_Q(1, HGM_Q_WEIGHT), 0x1F3, 0x1);
+  h.expect_reg(HGM_Q(1, HGM_Q_WEIGHT), 0xF3, ~0u, "WEIGHT field");
+
+  // Queue configuration is refused while the queue is enabled
+  h.make_table(0, 0, table(16, 16, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  uint32_t ring = h.read_reg(HGM_Q(0, HGM_Q_RING_SIZE));
+  if (h.write_reg(HGM_Q(0, HGM_Q_RING_SIZE), 7) != kRespSlverr) h.fail("RW* write to an active queue not refused");
+  h.expect_reg(HGM_Q(0, HGM_Q_RING_SIZE), ring, ~0u, "RING_SIZE kept after a refused write");
+  if (h.write_reg(HGM_Q(0, HGM_Q_WINDOW(0, HGM_W_ROWS)), 1) != kRespSlverr) h.fail("window write not refused");
+
+  // Doorbell overflow sets a cause, and irq follows the enabled causes
+  h.write_reg(HGM_Q(0, HGM_Q_INT_ENABLE), 0);
+  h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), 17);
+  h.expect_reg(HGM_Q(0, HGM_Q_DOORBELL), 0, 0xFFFF, "DOORBELL after an overflowing write");
+  h.expect_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL, ~0u, "INT_STATUS after a dropped doorbell");
+  h.run(3);
+  if (h.irq()) h.fail("irq high with the cause disabled");
+  h.write_reg(HGM_Q(0, HGM_Q_INT_ENABLE), HGM_INT_DOORBELL);
+  h.run(3);
+  if (!h.irq()) h.fail("irq low with an enabled cause pending");
+  h.expect_reg(HGM_IRQ_SUMMARY, 1, ~0u, "IRQ_SUMMARY");
+  h.write_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL);
+  h.run(3);
+  if (h.irq()) h.fail("irq high after the cause was cleared");
+  h.expect_reg(HGM_Q(0, HGM_Q_STATE), HGM_QSTATE_ACTIVE | HGM_Q_STATE_IDLE, ~0u, "Q_STATE active and idle");
+
+  // Disable, reconfigure and run one job
+  h.enable_queue(0, false);
+  h.wait_state(0, HGM_QSTATE_DISABLED);
+  if (h.write_reg(HGM_Q(0, HGM_Q_RING_SIZE), 4) != kRespOkay) h.fail("RW* write to a disabled queue refused");
+  h.enable_queue(0, true);
+  h.submit(0, csr(2, 1, 3, 1));
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// Global quiesce stops fetch while dispatched jobs finish
+void test_quiesce(Harness& h) {
+  fast_memory(h);
+  for (unsigned q = 0; q < 2; ++q) {
+    h.make_table(q, 0, table(200, 64, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
+    h.configure_queue(q, 4);
+  }
+  h.write_reg(HGM_CTRL, HGM_CTRL_QUIESCE);
+  for (unsigned q = 0; q < 2; ++q) {
+    for (int j = 0; j < 4; ++j) h.add_job(q, h.make_descriptor(q, csr(4, 2, 8, static_cast<uint16_t>(j))));
+    h.ring_doorbell(q);
+  }
+  h.run(3000);
+  if (h.records_seen() != 0) h.fail("a job ran while quiesced");
+  h.expect_reg(HGM_Q(0, HGM_Q_FETCH), 0, 0xFFFF, "FETCH while quiesced");
+  h.expect_reg(HGM_STATUS, HGM_STATUS_QUIESCED | HGM_STATUS_IDLE, 0x3, "STATUS while quiesced");
+  h.note("no fetch while quiesced; releasing");
+
+  // Release, then quiesce again in mid-traffic
+  h.write_reg(HGM_CTRL, 0);
+  h.run(600);
+  h.write_reg(HGM_CTRL, HGM_CTRL_QUIESCE);
+  uint64_t start = h.cycle;
+  while (!(h.read_reg(HGM_STATUS) & HGM_STATUS_QUIESCED)) {
+    if (h.cycle - start > 100000) h.fail("QUIESCED never set");
+    h.run(32);
+  }
+  uint32_t fetch = h.read_reg(HGM_Q(0, HGM_Q_FETCH)) & 0xFFFF;
+  h.note(format("quiesced again with queue 0 fetch at %u", fetch));
+  if (static_cast<uint16_t>(fetch - h.queue(0).head) != 0) h.fail("dispatched jobs not finished when QUIESCED");
+  h.write_reg(HGM_CTRL, 0);
+  h.wait_done();
+  h.expect_reg(HGM_STATUS, HGM_STATUS_IDLE, 0x3, "STATUS after release");
+  h.check_counters(0);
+  h.check_counters(1);
+}
+
+// Empty rows in every mode and output format
+void test_empty_row(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(64, 40, HGM_FMT_FP32, Values::kNormal, 0));
+  h.make_table(0, 1, table(64, 300, HGM_FMT_BF16, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  uint16_t tag = 1;
+  for (uint32_t mode : {HGM_MODE_SUM, HGM_MODE_MEAN, HGM_MODE_MAX}) {
+    for (bool bf16 : {false, true}) {
+      for (uint32_t window : {0u, 1u}) {
+        CsrSpec spec = csr(6, 1, 4, tag++);
+        spec.mode = mode;
+        spec.out_bf16 = bf16;
+        spec.window = window;
+        spec.row_nnz = {0, 3, 0, 0, 1, 0};
+        h.add_job(0, h.make_descriptor(0, spec));
+      }
+    }
+    h.ring_doorbell(0);
+    h.note(format("mode %u: four jobs with four empty rows of six", mode));
+    h.wait_done(0);
+  }
+  CsrSpec all_empty = csr(9, 0, 0, 99);
+  h.submit(0, all_empty);
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// A job of zero rows between ordinary jobs
+void test_empty_job(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(32, 8, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 3);
+  h.add_job(0, h.make_descriptor(0, csr(0, 0, 0, 1)));
+  h.add_job(0, h.make_descriptor(0, csr(3, 1, 5, 2)));
+  h.add_job(0, h.make_descriptor(0, csr(0, 0, 0, 3)));
+  h.add_job(0, h.make_descriptor(0, csr(0, 0, 0, 4)));
+  h.ring_doorbell(0);
+  h.note("four jobs, three with zero rows");
+  h.wait_done(0, true, 40000);
+  h.submit(0, csr(0, 0, 0, 5));
+  h.wait_done(0, true, 20000);
+  h.check_counters(0);
+}
+
+// Random weighted sums on one queue under heavy reordering and backpressure
+void test_fp32_random(Harness& h) {
+  stress_memory(h);
+  h.make_table(0, 0, table(1000, 48, HGM_FMT_FP32, Values::kNormal, 0));
+  h.make_table(0, 1, table(300, 20, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 5);
+  for (int batch = 0; batch < 6; ++batch) {
+    for (int j = 0; j < 4; ++j) {
+      CsrSpec spec = csr(1 + h.rng() % 12, 0, 20, static_cast<uint16_t>(batch * 4 + j));
+      spec.window = h.rng() % 2;
+      spec.first_offset = (j == 1) ? 1000 + h.rng() % 50 : 0;
+      spec.out_pad = 4 * (h.rng() % 3);
+      spec.empty_rows = 0.1;
+      h.add_job(0, h.make_descriptor(0, spec));
+    }
+    h.ring_doorbell(0);
+    h.note(format("batch %d: four jobs submitted", batch));
+    if (batch % 2 == 1) h.wait_done(0);
+  }
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// Table rows and output rows at every 4-byte alignment, across 4 KB boundaries
+void test_align_4k(Harness& h) {
+  h.gather->config().read_latency_min = 20;
+  h.gather->config().read_latency_max = 200;
+  struct Shape {
+    uint32_t dim, fmt, pad;
+  } shapes[4] = {{20, HGM_FMT_FP32, 4}, {70, HGM_FMT_BF16, 8}, {300, HGM_FMT_INT8, 12}, {260, HGM_FMT_FP32, 4}};
+  for (unsigned w = 0; w < 4; ++w) {
+    TableSpec spec = table(64, shapes[w].dim, shapes[w].fmt, Values::kNormal, 0);
+    spec.pad = shapes[w].pad;
+    spec.offset = 4 * (h.rng() % 16) + 4;
+    h.make_table(0, w, spec);
+  }
+  h.configure_queue(0, 4);
+
+  // Every row of every table, so rows straddle 4 KB at every phase
+  uint16_t tag = 0;
+  for (unsigned w = 0; w < 4; ++w) {
+    const Window& window = h.queue(0).windows[w];
+    uint32_t straddles = 0;
+    for (uint32_t c = 0; c < window.rows; ++c) {
+      uint64_t start = window.base + static_cast<uint64_t>(c) * window.stride;
+      uint64_t end = start + window.dim * hgm_model::element_bytes(window.fmt) + (window.fmt == HGM_FMT_INT8 ? 8 : 0);
+      if ((start >> 12) != ((end - 1) >> 12)) ++straddles;
+    }
+    for (int j = 0; j < 2; ++j) {
+      CsrSpec spec = csr(16, 4, 4, tag++);
+      spec.window = w;
+      spec.out_bf16 = j == 1;
+      spec.out_pad = 4 * (1 + h.rng() % 40);
+      for (uint32_t c = 0; c < 64; ++c) spec.columns.push_back(c);
+      h.add_job(0, h.make_descriptor(0, spec));
+    }
+    h.ring_doorbell(0);
+    h.note(format("window %u: dim %u format %u stride %u base %#" PRIx64 ", %u rows straddle 4 KB", w, window.dim,
+                  window.fmt, window.stride, window.base, straddles));
+    h.wait_done(0);
+  }
+
+  // Output rows that straddle 4 KB
+  CsrSpec spec = csr(24, 1, 3, tag++);
+  spec.window = 3;
+  spec.out_pad = 4 * 37;
+  h.submit(0, spec);
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// Column index equal to the table row count
+void test_index_fault(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(100, 32, HGM_FMT_FP32, Values::kNormal, 0));
+  h.make_table(1, 0, table(100, 32, HGM_FMT_FP32, Values::kNormal, 1));
+  h.configure_queue(0, 4);
+  h.configure_queue(1, 4);
+
+  CsrSpec good = csr(4, 1, 6, 10);
+  CsrSpec bad = csr(4, 3, 3, 11);
+  bad.first_offset = 7;
+  bad.columns = {1, 2, 3, 4, 5, 6, 7, 100, 8, 9, 10, 11};
+  h.add_job(0, h.make_descriptor(0, good));
+  uint64_t faulty = h.add_job(0, h.make_descriptor(0, bad));
+  good.tag = 12;
+  uint64_t after = h.add_job(0, h.make_descriptor(0, good));
+  h.ring_doorbell(0);
+  for (int j = 0; j < 3; ++j) h.submit(1, csr(6, 1, 8, static_cast<uint16_t>(20 + j)));
+  h.note("queue 0: good, bad index at row 2 nonzero 14, good; queue 1: three good jobs");
+
+  const Job& job = expect_fault(h, 0, faulty, HGM_FAULT_INDEX_RANGE);
+  if (job.fault_row != 2 || job.fault_nnz != 14) h.fail("fault record names the wrong row or nonzero");
+  if (h.job(after).done) h.fail("the job after the fault completed before resume");
+  h.wait_done(1);
+  h.note("queue 1 finished unaffected; resuming queue 0");
+  h.resume(0);
+  h.wait_done(0);
+  h.check_counters(0);
+  h.check_counters(1);
+}
+
+// Infinite, NaN and subnormal weights and table values
+void test_special_values(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(64, 24, HGM_FMT_FP32, Values::kSpecial, 0));
+  h.make_table(0, 1, table(64, 40, HGM_FMT_BF16, Values::kSpecial, 0));
+  h.make_table(0, 2, table(64, 33, HGM_FMT_FP16, Values::kSpecial, 0));
+  h.make_table(0, 3, table(64, 20, HGM_FMT_INT8, Values::kSpecial, 0));
+  h.configure_queue(0, 5);
+  uint16_t tag = 0;
+  for (unsigned w = 0; w < 4; ++w) {
+    for (uint32_t mode : {HGM_MODE_SUM, HGM_MODE_MEAN, HGM_MODE_MAX}) {
+      CsrSpec spec = csr(6, 1, 6, tag++);
+      spec.window = w;
+      spec.mode = mode;
+      spec.weights = Values::kSpecial;
+      spec.out_bf16 = (tag % 2) == 0;
+      h.add_job(0, h.make_descriptor(0, spec));
+    }
+    h.ring_doorbell(0);
+    h.note(format("window %u: sum, mean and max over special values", w));
+  }
+  h.wait_done(0);
+
+  // Small magnitudes whose chains go subnormal
+  TableSpec tiny = table(32, 16, HGM_FMT_FP32, Values::kNormal, 0);
+  h.enable_queue(0, false);
+  h.wait_state(0, HGM_QSTATE_DISABLED);
+  uint64_t base = h.make_table(0, 3, tiny);
+  for (uint32_t r = 0; r < 32; ++r) {
+    for (uint32_t j = 0; j < 16; ++j) {
+      h.memory.write32(base + 64ull * r + 4 * j, (static_cast<uint32_t>(h.rng()) & 0x807FFFFFu) | (1u << 23));
+    }
+  }
+  h.enable_queue(0, true);
+  CsrSpec spec = csr(8, 2, 8, 100);
+  spec.window = 3;
+  h.add_job(0, h.make_descriptor(0, spec));
+  spec.weights = Values::kSpecial;
+  spec.tag = 101;
+  h.add_job(0, h.make_descriptor(0, spec));
+  h.ring_doorbell(0);
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// Gather beats with SLVERR and DECERR on the first, a middle and the last beat
+void test_err_gather(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(64, 48, HGM_FMT_FP32, Values::kNormal, 0));
+  h.make_table(1, 0, table(64, 48, HGM_FMT_FP32, Values::kNormal, 1));
+  h.configure_queue(1, 4);
+  struct Case {
+    uint8_t resp;
+    int beat;
+  } cases[] = {{kRespSlverr, 0}, {kRespDecerr, -2}, {kRespSlverr, 1}, {kRespDecerr, 0}};
+  for (unsigned w = 1; w < 4; ++w) h.make_table(0, w, table(8, 48, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+
+  int number = 0;
+  for (const Case& c : cases) {
+    unsigned w = 1 + number % 3;
+    const Window& window = h.queue(0).windows[w];
+    ErrorRule rule;
+    rule.lo = window.base;
+    rule.hi = window.base + window.rows * window.stride;
+    rule.resp = c.resp;
+    rule.beat = c.beat;
+    h.gather->rules().push_back(rule);
+
+    h.add_job(0, h.make_descriptor(0, csr(3, 2, 5, 1)));
+    CsrSpec bad = csr(4, 2, 4, 2);
+    bad.window = w;
+    hgm_model::Descriptor desc = h.make_descriptor(0, bad);
+    uint64_t faulty = h.add_job(0, desc);
+    uint8_t code = c.resp == kRespSlverr ? HGM_FAULT_GATHER_SLVERR : HGM_FAULT_GATHER_DECERR;
+    h.job(faulty).allowed_codes = {code};
+    h.job(faulty).may_succeed = false;
+    h.add_job(0, h.make_descriptor(0, csr(3, 2, 5, 3)));
+    h.ring_doorbell(0);
+    h.submit(1, csr(5, 1, 6, static_cast<uint16_t>(40 + number)));
+    h.note(format("case %d: %s on beat %d of the first gather burst of window %u", number,
+                  c.resp == kRespSlverr ? "SLVERR" : "DECERR", c.beat, w));
+    expect_fault(h, 0, faulty, 0);
+    h.resume(0);
+    h.wait_done();
+    h.gather->rules().clear();
+    ++number;
+  }
+  h.check_counters(0);
+  h.check_counters(1);
+}
+
+// Descriptor read errors
+void test_err_desc(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(64, 16, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 3);
+  for (uint8_t resp : {kRespSlverr, kRespDecerr}) {
+    QueueSoft& soft = h.queue(0);
+    h.add_job(0, h.make_descriptor(0, csr(2, 1, 4, 1)));
+    uint64_t slot = soft.ring_base + 64ull * (soft.tail & 7);
+    ErrorRule rule;
+    rule.lo = slot;
+    rule.hi = slot + 64;
+    rule.resp = resp;
+    rule.beat = resp == kRespSlverr ? 0 : -2;
+    h.mem_port->rules().push_back(rule);
+    uint64_t faulty = h.add_job(0, h.make_descriptor(0, csr(2, 1, 4, 2)));
+    h.job(faulty).allowed_codes = {HGM_FAULT_DESC_READ};
+    h.job(faulty).may_succeed = false;
+    h.add_job(0, h.make_descriptor(0, csr(2, 1, 4, 3)));
+    h.ring_doorbell(0);
+    h.note(format("descriptor read of index %u answers %s", h.job(faulty).index, resp == kRespSlverr ? "SLVERR" : "DECERR"));
+    expect_fault(h, 0, faulty, HGM_FAULT_DESC_READ);
+    h.resume(0);
+    h.wait_done(0);
+    h.mem_port->rules().clear();
+  }
+  h.check_counters(0);
+}
+
+// Row pointer, column and value read errors
+void test_err_csr(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(64, 16, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 3);
+  const char* names[3] = {"row pointer", "column", "value"};
+  for (int array = 0; array < 3; ++array) {
+    h.add_job(0, h.make_descriptor(0, csr(2, 1, 4, 1)));
+    hgm_model::Descriptor desc = h.make_descriptor(0, csr(6, 2, 6, 2));
+    uint32_t first = h.memory.read32(desc.rowptr_addr);
+    uint64_t lo = array == 0 ? desc.rowptr_addr : (array == 1 ? desc.col_addr : desc.val_addr) + 4ull * first;
+    ErrorRule rule;
+    rule.lo = lo;
+    rule.hi = lo + 8;
+    rule.resp = array == 1 ? kRespDecerr : kRespSlverr;
+    h.mem_port->rules().push_back(rule);
+    uint64_t faulty = h.add_job(0, desc);
+    h.job(faulty).allowed_codes = {HGM_FAULT_CSR_READ};
+    h.job(faulty).may_succeed = false;
+    h.add_job(0, h.make_descriptor(0, csr(2, 1, 4, 3)));
+    h.ring_doorbell(0);
+    h.note(format("%s read of the second job answers an error", names[array]));
+    expect_fault(h, 0, faulty, HGM_FAULT_CSR_READ);
+    h.resume(0);
+    h.wait_done(0);
+    h.mem_port->rules().clear();
+  }
+  h.check_counters(0);
+}
+
+// Error responses to output row writes
+void test_err_write(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(64, 16, HGM_FMT_FP32, Values::kNormal, 0));
+  h.make_table(1, 0, table(64, 16, HGM_FMT_FP32, Values::kNormal, 1));
+  h.configure_queue(0, 3);
+  h.configure_queue(1, 3);
+  for (uint8_t resp : {kRespSlverr, kRespDecerr}) {
+    h.add_job(0, h.make_descriptor(0, csr(3, 1, 4, 1)));
+    hgm_model::Descriptor desc = h.make_descriptor(0, csr(5, 1, 4, 2));
+    ErrorRule rule;
+    rule.write = true;
+    rule.lo = desc.out_addr + 2ull * desc.out_stride;
+    rule.hi = rule.lo + 4;
+    rule.resp = resp;
+    h.mem_port->rules().push_back(rule);
+    uint64_t faulty = h.add_job(0, desc);
+    h.job(faulty).allowed_codes = {HGM_FAULT_WRITE_RESP};
+    h.job(faulty).may_succeed = false;
+    h.add_job(0, h.make_descriptor(0, csr(3, 1, 4, 3)));
+    h.ring_doorbell(0);
+    h.submit(1, csr(4, 1, 4, 9));
+    h.note(format("write of row 2 of the second job answers %s", resp == kRespSlverr ? "SLVERR" : "DECERR"));
+    expect_fault(h, 0, faulty, HGM_FAULT_WRITE_RESP);
+    h.resume(0);
+    h.wait_done();
+    h.mem_port->rules().clear();
+  }
+  h.check_counters(0);
+  h.check_counters(1);
+}
+
+// Abort while the queue holds return slots with beats outstanding
+void test_abort_outstanding(Harness& h) {
+  target_memory(h);
+  h.make_table(0, 0, table(2000, 256, HGM_FMT_BF16, Values::kNormal, 0));
+  h.make_table(0, 1, table(64, 256, HGM_FMT_BF16, Values::kNormal, 0));
+  h.make_table(1, 0, table(500, 64, HGM_FMT_FP32, Values::kNormal, 1));
+  h.configure_queue(0, 4);
+  h.configure_queue(1, 4);
+  h.write_reg(HGM_Q(0, HGM_Q_INT_ENABLE), HGM_INT_FAULT);
+
+  // Bad index deep in a long job
+  CsrSpec spec = csr(48, 20, 20, 1);
+  for (uint32_t i = 0; i < 48 * 20; ++i) spec.columns.push_back(i == 700 ? 2000 : h.rng() % 2000);
+  uint64_t faulty = h.submit(0, spec);
+  for (int j = 0; j < 4; ++j) h.submit(1, csr(8, 4, 12, static_cast<uint16_t>(10 + j)));
+  h.note("queue 0: 48 rows of 20 nonzeros, dim 256 BF16, bad index at nonzero 700");
+  uint64_t peak = 0;
+  h.wait_until(
+      [&] {
+        peak = std::max(peak, h.gather->beats_outstanding());
+        return h.job(faulty).done;
+      },
+      400000, "index fault record");
+  const Job& job = expect_fault(h, 0, faulty, HGM_FAULT_INDEX_RANGE);
+  h.note(format("up to %" PRIu64 " gather beats were outstanding; irq rose %" PRIu64 " cycles after the record B", peak,
+                h.irq_rise_cycle - job.record_cycle));
+  report_abort(h, 0, 2000);
+  if (!h.irq()) h.fail("irq not raised for the fault");
+
+  // Same with SLVERR in the middle of a long job
+  h.resume(0);
+  const Window& small = h.queue(0).windows[1];
+  ErrorRule rule;
+  rule.lo = small.base;
+  rule.hi = small.base + small.rows * small.stride;
+  rule.resp = kRespSlverr;
+  rule.beat = 2;
+  h.gather->rules().push_back(rule);
+  CsrSpec mixed = csr(40, 20, 20, 2);
+  for (uint32_t i = 0; i < 800; ++i) mixed.columns.push_back(h.rng() % 2000);
+  hgm_model::Descriptor desc = h.make_descriptor(0, mixed);
+  uint64_t second = h.add_job(0, desc);
+  h.ring_doorbell(0);
+  h.run(3000);
+  CsrSpec hit = csr(2, 4, 4, 3);
+  hit.window = 1;
+  uint64_t third = h.add_job(0, h.make_descriptor(0, hit));
+  h.job(third).allowed_codes = {HGM_FAULT_GATHER_SLVERR};
+  h.job(third).may_succeed = false;
+  h.ring_doorbell(0);
+  h.note("queue 0: long job running, then a job whose gather beat answers SLVERR");
+  h.wait_until([&] { return h.job(third).done; }, 400000, "SLVERR fault record");
+  if (!h.job(second).done || h.job(second).faulted) h.fail("the older job did not complete first");
+  expect_fault(h, 0, third, HGM_FAULT_GATHER_SLVERR);
+  report_abort(h, 0, 2000);
+  h.resume(0);
+  h.gather->rules().clear();
+
+  // The queue must have its slots back: a full-size job runs
+  CsrSpec after = csr(16, 30, 30, 4);
+  h.submit(0, after);
+  h.wait_done();
+  h.check_counters(0);
+  h.check_counters(1);
+}
+
+// Fault in job n+1 while n drains, and in job n while n+1 issues
+void test_two_job_faults(Harness& h) {
+  h.gather->config().read_latency_min = 100;
+  h.gather->config().read_latency_max = 300;
+  h.make_table(0, 0, table(500, 128, HGM_FMT_BF16, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+
+  // Case 1: job n+1 names a window that is not valid
+  uint64_t n = h.submit(0, csr(24, 16, 16, 1));
+  CsrSpec bad = csr(2, 1, 2, 2);
+  hgm_model::Descriptor desc = h.make_descriptor(0, bad);
+  desc.control |= 3u << HGM_DESC_WINDOW_SHIFT;
+  uint64_t next = h.add_job(0, desc);
+  uint64_t third = h.add_job(0, h.make_descriptor(0, csr(4, 2, 6, 3)));
+  h.ring_doorbell(0);
+  h.note("case 1: long job n, job n+1 with an invalid window, job n+2");
+  expect_fault(h, 0, next, HGM_FAULT_DESC_WINDOW);
+  const Job& older = h.job(n);
+  if (!older.done || older.faulted || older.record_index > h.job(next).record_index) {
+    h.fail("job n did not complete ahead of the fault record of n+1");
+  }
+  if (h.job(third).done) h.fail("job n+2 ran before resume");
+  h.resume(0);
+  h.wait_done(0);
+
+  // Case 2: job n faults on its last row while n+1 is issuing
+  CsrSpec late = csr(12, 10, 10, 4);
+  for (uint32_t i = 0; i < 120; ++i) late.columns.push_back(i == 115 ? 777 : h.rng() % 500);
+  uint64_t faulty = h.add_job(0, h.make_descriptor(0, late));
+  uint64_t younger = h.add_job(0, h.make_descriptor(0, csr(20, 10, 10, 5)));
+  h.ring_doorbell(0);
+  h.note("case 2: job n with a bad index in its last row, job n+1 long");
+  expect_fault(h, 0, faulty, HGM_FAULT_INDEX_RANGE);
+  if (h.job(younger).done) h.fail("job n+1 got a record although it was aborted");
+  uint32_t fetch = h.read_reg(HGM_Q(0, HGM_Q_FETCH)) & 0xFFFF;
+  h.note(format("FETCH reads %u before resume", fetch));
+  h.resume(0);
+  h.run(4);
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// Every table format, mode and output format
+void test_formats(Harness& h) {
+  h.gather->config().read_latency_min = 40;
+  h.gather->config().read_latency_max = 300;
+  h.make_table(0, 0, table(200, 96, HGM_FMT_BF16, Values::kNormal, 0));
+  h.make_table(0, 1, table(200, 50, HGM_FMT_FP16, Values::kNormal, 0));
+  h.make_table(0, 2, table(200, 200, HGM_FMT_INT8, Values::kNormal, 0));
+  h.make_table(0, 3, table(100, 1024, HGM_FMT_FP32, Values::kNormal, 0));
+  h.make_table(1, 0, table(100, 300, HGM_FMT_INT8, Values::kNormal, 1));
+  h.make_table(1, 1, table(100, 1000, HGM_FMT_BF16, Values::kNormal, 1));
+  h.make_table(1, 2, table(100, 4, HGM_FMT_FP16, Values::kNormal, 1));
+  h.configure_queue(0, 5);
+  h.configure_queue(1, 5);
+  uint16_t tag = 0;
+  for (unsigned q = 0; q < 2; ++q) {
+    for (unsigned w = 0; w < (q == 0 ? 4u : 3u); ++w) {
+      for (uint32_t mode : {HGM_MODE_SUM, HGM_MODE_MEAN, HGM_MODE_MAX}) {
+        for (bool weighted : {false, true}) {
+          CsrSpec spec = csr(w == 3 ? 2 : 5, 0, 7, tag++);
+          spec.window = w;
+          spec.mode = mode;
+          spec.weighted = weighted;
+          spec.out_bf16 = (tag % 3) == 0;
+          spec.empty_rows = 0.1;
+          h.add_job(q, h.make_descriptor(q, spec));
+        }
+      }
+      h.ring_doorbell(q);
+      h.note(format("queue %u window %u: six jobs over modes and weighting", q, w));
+      h.wait_done(q);
+    }
+  }
+  h.check_counters(0);
+  h.check_counters(1);
+}
+
+// Every queue with its own random tables and jobs
+void test_many_queues(Harness& h) {
+  h.gather->config().read_latency_min = 20;
+  h.gather->config().read_latency_max = 500;
+  h.gather->config().ar_ready = 0.6;
+  const uint32_t formats[4] = {HGM_FMT_FP32, HGM_FMT_BF16, HGM_FMT_FP16, HGM_FMT_INT8};
+  for (unsigned q = 0; q < queues(); ++q) {
+    for (unsigned w = 0; w < 2; ++w) {
+      TableSpec spec = table(200, 4 + h.rng() % 300, formats[h.rng() % 4], Values::kNormal, static_cast<int>(q));
+      spec.offset = 4 * (h.rng() % 1024);
+      h.make_table(q, w, spec);
+    }
+    h.configure_queue(q, 4);
+    h.write_reg(HGM_Q(q, HGM_Q_WEIGHT), 1 + h.rng() % 4);
+  }
+  for (int round = 0; round < 3; ++round) {
+    for (unsigned q = 0; q < queues(); ++q) {
+      for (int j = 0; j < 2; ++j) {
+        CsrSpec spec = csr(1 + h.rng() % 6, 0, 10, static_cast<uint16_t>(round * 100 + q * 4 + j));
+        spec.window = h.rng() % 2;
+        spec.mode = h.rng() % 3;
+        spec.out_bf16 = h.rng() % 2;
+        h.add_job(q, h.make_descriptor(q, spec));
+      }
+      h.ring_doorbell(q);
+    }
+    h.note(format("round %d: two jobs on each of %u queues", round, queues()));
+    h.wait_done();
+  }
+  for (unsigned q = 0; q < queues(); ++q) h.check_counters(q);
+}
+
+// Chip reset in mid-traffic, register read in the first cycle after it
+void test_chip_reset(Harness& h) {
+  h.gather->config().read_latency_min = 100;
+  h.gather->config().read_latency_max = 300;
+  for (unsigned q = 0; q < 3; ++q) {
+    h.make_table(q, 0, table(300, 64, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
+    h.configure_queue(q, 4);
+    for (int j = 0; j < 3; ++j) h.submit(q, csr(10, 5, 15, static_cast<uint16_t>(j)));
+  }
+  h.run(2500);
+  h.note(format("%" PRIu64 " gather beats returned; resetting in mid-traffic", h.gather_beats_total()));
+  h.chip_reset(3, true);
+  if (h.first_cycle_read() != (0x48470100u | h.instance)) {
+    h.fail(format("ID read in the first cycle after reset returned %#x", h.first_cycle_read()));
+  }
+  h.note("ID read in the first cycle after reset is correct");
+
+  // Registers are back at their reset values
+  h.expect_reg(HGM_Q(0, HGM_Q_STATE), HGM_Q_STATE_IDLE, ~0u, "Q_STATE after reset");
+  h.expect_reg(HGM_Q(1, HGM_Q_HEAD), 0, ~0u, "HEAD after reset");
+  h.expect_reg(HGM_Q(1, HGM_Q_DOORBELL), 0, ~0u, "DOORBELL after reset");
+  h.expect_reg(HGM_Q(2, HGM_Q_CNT_BEATS), 0, ~0u, "CNT_BEATS after reset");
+  h.expect_reg(HGM_Q(0, HGM_Q_CAP_BEATS), 0xFFFF, ~0u, "CAP_BEATS after reset");
+  h.expect_reg(HGM_Q(0, HGM_Q_WEIGHT), HGM_DEFAULT_WEIGHT, ~0u, "WEIGHT after reset");
+  h.expect_reg(HGM_Q(0, HGM_Q_QUANTUM), HGM_DEFAULT_QUANTUM, ~0u, "QUANTUM after reset");
+  h.expect_reg(HGM_Q(0, HGM_Q_WINDOW(0, HGM_W_FORMAT)), 0, ~0u, "window after reset");
+  h.expect_reg(HGM_STATUS, HGM_STATUS_IDLE, ~0u, "STATUS after reset");
+  if (h.irq()) h.fail("irq high after reset");
+
+  // The block runs again
+  h.make_table(0, 0, table(300, 64, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  for (int j = 0; j < 3; ++j) h.submit(0, csr(6, 2, 10, static_cast<uint16_t>(50 + j)));
+  h.wait_done();
+  h.check_counters(0);
+}
+
+// Queue reset while the queue and others run
+void test_queue_reset(Harness& h) {
+  h.gather->config().read_latency_min = 100;
+  h.gather->config().read_latency_max = 300;
+  for (unsigned q = 0; q < 2; ++q) {
+    h.make_table(q, 0, table(300, 128, HGM_FMT_BF16, Values::kNormal, static_cast<int>(q)));
+    h.configure_queue(q, 4);
+  }
+  for (int j = 0; j < 4; ++j) {
+    h.submit(0, csr(12, 8, 16, static_cast<uint16_t>(j)));
+    h.submit(1, csr(12, 8, 16, static_cast<uint16_t>(10 + j)));
+  }
+  h.run(3000);
+  uint32_t head = h.read_reg(HGM_Q(0, HGM_Q_HEAD)) & 0xFFFF;
+  h.note(format("queue 0 head %u; queue reset under traffic", head));
+  h.queue_reset(0);
+  h.note("queue reset done; queue 1 still running");
+  h.expect_reg(HGM_Q(0, HGM_Q_WINDOW(0, HGM_W_ROWS)), 300, ~0u, "window kept over a queue reset");
+  h.configure_queue(0, 4);
+  for (int j = 0; j < 3; ++j) h.submit(0, csr(6, 2, 10, static_cast<uint16_t>(20 + j)));
+  h.wait_done();
+  h.check_counters(1);
+  h.expect_reg(HGM_Q(0, HGM_Q_HEAD), 3, 0xFFFF, "HEAD of the reset queue after three jobs");
+}
+
+// Four-entry ring walked many times with rewritten and overflowing doorbells
+void test_ring_wrap(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(100, 16, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 2);
+  unsigned submitted = 0;
+  while (submitted < 40) {
+    QueueSoft& soft = h.queue(0);
+    unsigned room = 4 - static_cast<uint16_t>(soft.tail - soft.head);
+    unsigned count = room ? 1 + h.rng() % room : 0;
+    for (unsigned j = 0; j < count; ++j) {
+      h.add_job(0, h.make_descriptor(0, csr(1 + h.rng() % 3, 1, 6, static_cast<uint16_t>(submitted++))));
+    }
+    if (count) h.ring_doorbell(0);
+
+    // Same tail again, then one past the ring
+    h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail);
+    uint32_t head = h.read_reg(HGM_Q(0, HGM_Q_HEAD)) & 0xFFFF;
+    if (h.rng() % 3 == 0) {
+      uint16_t beyond = static_cast<uint16_t>(head + 9);
+      h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), beyond);
+      h.expect_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail, 0xFFFF, "DOORBELL after a dropped write");
+      h.expect_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL, HGM_INT_DOORBELL, "INT_STATUS.DOORBELL");
+      h.expect_reg(HGM_Q(0, HGM_Q_STATE), HGM_Q_STATE_DB_DROPPED, HGM_Q_STATE_DB_DROPPED, "Q_STATE.DB_DROPPED");
+      h.write_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL);
+    }
+    h.run(h.rng() % 400);
+  }
+  h.note("40 jobs through a four-entry ring");
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// Cap writes while a job runs, and the cap check at dispatch
+void test_cap_writes(Harness& h) {
+  h.gather->config().read_latency_min = 100;
+  h.gather->config().read_latency_max = 300;
+  h.make_table(0, 0, table(400, 256, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  uint64_t id = h.submit(0, csr(30, 10, 20, 1));
+  h.submit(0, csr(10, 10, 20, 2));
+  h.note("two long FP32 dim-256 jobs (largest request 17 beats, 8 vectors)");
+
+  // Caps are checked at dispatch, so both jobs must be dispatched before the sweep
+  // FETCH counts descriptor reads, so also wait out the longest read latency and validation
+  h.wait_until([&] { return (h.read_reg(HGM_Q(0, HGM_Q_FETCH)) & 0xFFFF) == 2; }, 20000, "both jobs fetched");
+  h.run(1000);
+
+  // Sweep the caps down to zero and back while the jobs run
+  uint32_t values[] = {0, 1, 17, 40, 3, 0xFFFF};
+  uint64_t worst = 0;
+  for (uint32_t value : values) {
+    for (uint32_t reg : {HGM_Q_CAP_BEATS, HGM_Q_CAP_SLOTS, HGM_Q_CAP_ACC, HGM_Q_CAP_CHUNKS}) {
+      h.write_reg(HGM_Q(0, reg), value);
+    }
+    h.run(500);
+    uint64_t limit = std::max<uint64_t>(value, 17);
+    for (int i = 0; i < 1500; ++i) {
+      h.tick();
+      worst = std::max(worst, h.gather->beats_outstanding());
+      if (value != 0xFFFF && h.gather->beats_outstanding() > limit) {
+        h.fail(format("%" PRIu64 " gather beats outstanding with CAP_BEATS %u", h.gather->beats_outstanding(), value));
+      }
+    }
+    h.note(format("caps at %u for 2,000 cycles", value));
+  }
+  h.wait_done(0);
+  if (h.job(id).faulted) h.fail("running job faulted after cap writes");
+
+  // A cap below the largest request fails the next dispatch
+  h.set_caps(0, Caps{16, 0xFFFF, 0xFFFF, 0xFFFF});
+  uint64_t rejected = h.submit(0, csr(2, 1, 3, 3));
+  uint64_t pending = h.add_job(0, h.make_descriptor(0, csr(2, 1, 3, 4)));
+  h.ring_doorbell(0);
+  expect_fault(h, 0, rejected, HGM_FAULT_DESC_CAP);
+  h.set_caps(0, Caps{17, 17, 8, 2});
+  h.predict(h.job(pending));
+  h.resume(0);
+  h.submit(0, csr(8, 10, 20, 5));
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// Sixteen queues: queue 0 at dim 1,024, the rest at dim 32, each kept backlogged
+void fill_share_queues(Harness& h, int faulting_queue) {
+  for (unsigned q = 0; q < queues(); ++q) {
+    QueueSoft& soft = h.queue(q);
+    while (static_cast<uint16_t>(soft.tail - soft.head) < 6) {
+      CsrSpec spec = q == 0 ? csr(2, 8, 8, 0) : csr(16, 16, 16, 0);
+      spec.tag = static_cast<uint16_t>(soft.tail);
+      if (static_cast<int>(q) == faulting_queue) {
+        const Window& window = soft.windows[0];
+        spec.columns.clear();
+        for (uint32_t i = 0; i < 256; ++i) spec.columns.push_back(h.rng() % window.rows);
+        spec.columns[20 + h.rng() % 200] = window.rows;
+      }
+      h.add_job(q, h.make_descriptor(q, spec));
+    }
+    h.ring_doorbell(q);
+  }
+}
+
+void setup_share_queues(Harness& h) {
+  target_memory(h);
+  for (unsigned q = 0; q < queues(); ++q) {
+    TableSpec spec = q == 0 ? table(256, 1024, HGM_FMT_FP32, Values::kNormal, 0)
+                            : table(2048, 32, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q));
+    h.make_table(q, 0, spec);
+    h.configure_queue(q, 3);
+  }
+}
+
+std::vector<double> window_shares(const std::vector<uint64_t>& beats, int exclude) {
+  uint64_t total = 0;
+  for (unsigned q = 0; q < queues(); ++q) {
+    if (static_cast<int>(q) != exclude) total += beats[q];
+  }
+  std::vector<double> shares(queues(), 0.0);
+  for (unsigned q = 0; q < queues(); ++q) {
+    if (static_cast<int>(q) != exclude && total) shares[q] = static_cast<double>(beats[q]) / total;
+  }
+  return shares;
+}
+
+void run_share_windows(Harness& h, unsigned windows, int faulting_queue) {
+  h.restart_windows();
+  uint64_t end = h.cycle + windows * h.window_cycles;
+  while (h.cycle < end) {
+    fill_share_queues(h, faulting_queue);
+    for (int i = 0; i < 1000 && h.cycle < end; ++i) {
+      h.tick();
+      if (faulting_queue >= 0 && h.queue(faulting_queue).faulted) {
+        h.resume(faulting_queue);
+      }
+    }
+  }
+}
+
+void test_target2_fair(Harness& h) {
+  setup_share_queues(h);
+  fill_share_queues(h, -1);
+  h.run(20000);
+  h.note("warm-up done; measuring three 100,000-cycle windows");
+  run_share_windows(h, 3, -1);
+  double worst = 0;
+  for (size_t w = 0; w < 3 && w < h.window_beats().size(); ++w) {
+    std::vector<double> shares = window_shares(h.window_beats()[w], -1);
+    uint64_t total = 0;
+    for (uint64_t beats : h.window_beats()[w]) total += beats;
+    double low = 1, high = 0;
+    for (unsigned q = 0; q < queues(); ++q) {
+      double error = std::fabs(shares[q] * queues() - 1.0);
+      worst = std::max(worst, error);
+      low = std::min(low, shares[q]);
+      high = std::max(high, shares[q]);
+    }
+    h.note(format("window %zu: %" PRIu64 " beats, shares %.4f to %.4f (queue 0 %.4f), weight share %.4f", w, total, low,
+                  high, shares[0], 1.0 / queues()));
+  }
+  h.note(format("target 2: worst relative share error %.2f%% (limit 5%%)", worst * 100));
+  if (worst > 0.05) h.fail(format("beat share off by %.2f%% of the weight share", worst * 100));
+  h.run(5000);
+}
+
+void test_target3_isolation(Harness& h) {
+  setup_share_queues(h);
+  unsigned faulting = queues() - 1;
+  fill_share_queues(h, -1);
+  h.run(20000);
+  h.note("baseline: two windows without faults");
+  run_share_windows(h, 2, -1);
+  std::vector<uint64_t> base(queues(), 0);
+  for (size_t w = 0; w < 2 && w < h.window_beats().size(); ++w) {
+    for (unsigned q = 0; q < queues(); ++q) base[q] += h.window_beats()[w][q];
+  }
+  std::vector<double> base_shares = window_shares(base, static_cast<int>(faulting));
+
+  h.note(format("queue %u now faults on a bad index in every job", faulting));
+  size_t aborts_before = h.queue(faulting).abort_cycles.size();
+  run_share_windows(h, 2, static_cast<int>(faulting));
+  double worst = 0;
+  for (size_t w = 0; w < 2 && w < h.window_beats().size(); ++w) {
+    std::vector<double> shares = window_shares(h.window_beats()[w], static_cast<int>(faulting));
+    for (unsigned q = 0; q < queues(); ++q) {
+      if (q == faulting) continue;
+      worst = std::max(worst, std::fabs(shares[q] / base_shares[q] - 1.0));
+    }
+  }
+  size_t aborts = h.queue(faulting).abort_cycles.size() - aborts_before;
+  h.note(format("target 3: %zu aborts, other queues' shares moved by at most %.2f%% (limit 2%%)", aborts, worst * 100));
+  if (aborts == 0) h.fail("the faulting queue never faulted");
+  report_abort(h, faulting, 2000);
+  if (worst > 0.02) h.fail(format("other queues' shares moved by %.2f%%", worst * 100));
+}
+
+void test_target1_util(Harness& h) {
+  target_memory(h);
+  TableSpec spec = table(8192, 128, HGM_FMT_BF16, Values::kNormal, 0);
+  h.make_table(0, 0, spec);
+  h.configure_queue(0, 5);
+  auto fill = [&] {
+    QueueSoft& soft = h.queue(0);
+    bool added = false;
+    while (static_cast<uint16_t>(soft.tail - soft.head) < 8) {
+      CsrSpec job = csr(16, 1, 80, static_cast<uint16_t>(soft.tail));
+      h.add_job(0, h.make_descriptor(0, job));
+      added = true;
+    }
+    if (added) h.ring_doorbell(0);
+  };
+  fill();
+  uint64_t warm = h.cycle + 5000;
+  while (h.cycle < warm) {
+    fill();
+    h.run(500);
+  }
+  uint64_t beats_start = h.gather_beats_total();
+  uint64_t start = h.cycle;
+  uint64_t end = start + 150000;
+  while (h.cycle < end) {
+    fill();
+    h.run(500);
+  }
+  double utilisation = static_cast<double>(h.gather_beats_total() - beats_start) / (h.cycle - start);
+  h.note(format("target 1: %" PRIu64 " beats in %" PRIu64 " cycles, gather utilisation %.2f%% (limit 90%%)",
+                h.gather_beats_total() - beats_start, h.cycle - start, utilisation * 100));
+  h.wait_done(0);
+  if (utilisation < 0.90) h.fail(format("gather utilisation %.2f%% below 90%%", utilisation * 100));
+}
+
+void test_target4_latency(Harness& h) {
+  target_memory(h);
+  h.make_table(0, 0, table(1000, 128, HGM_FMT_BF16, Values::kNormal, 0));
+  for (unsigned q = 1; q < queues(); ++q) {
+    h.make_table(q, 0, table(2048, 256, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
+    h.configure_queue(q, 3);
+  }
+  h.configure_queue(0, 4);
+  auto probe = [&](const char* phase) {
+    CsrSpec spec = csr(1, 8, 8, 7);
+    uint64_t id = h.submit(0, spec);
+    h.wait_until([&] { return h.job(id).done; }, 200000, "eight-nonzero job");
+    uint64_t latency = h.job(id).record_cycle - h.job(id).submit_cycle;
+    h.note(format("%s eight-nonzero job: %" PRIu64 " cycles", phase, latency));
+    return latency;
+  };
+  uint64_t unloaded = 0;
+  for (int i = 0; i < 4; ++i) unloaded += probe("unloaded");
+  unloaded /= 4;
+
+  auto load = [&] {
+    for (unsigned q = 1; q < queues(); ++q) {
+      QueueSoft& soft = h.queue(q);
+      bool added = false;
+      while (static_cast<uint16_t>(soft.tail - soft.head) < 6) {
+        h.add_job(q, h.make_descriptor(q, csr(8, 20, 40, static_cast<uint16_t>(soft.tail))));
+        added = true;
+      }
+      if (added) h.ring_doorbell(q);
+    }
+  };
+  load();
+  h.run(20000);
+  uint64_t worst = 0;
+  for (int i = 0; i < 4; ++i) {
+    load();
+    CsrSpec spec = csr(1, 8, 8, 8);
+    uint64_t id = h.submit(0, spec);
+    while (!h.job(id).done) {
+      load();
+      h.run(500);
+    }
+    uint64_t latency = h.job(id).record_cycle - h.job(id).submit_cycle;
+    h.note(format("loaded eight-nonzero job: %" PRIu64 " cycles", latency));
+    worst = std::max(worst, latency);
+  }
+  double ratio = static_cast<double>(worst) / unloaded;
+  h.note(format("target 4: unloaded %" PRIu64 " cycles, worst loaded %" PRIu64 " cycles, ratio %.2f (limit 4)", unloaded,
+                worst, ratio));
+  if (ratio > 4.0) h.fail(format("loaded latency %.2f times the unloaded latency", ratio));
+}
+
+struct TestEntry {
+  const char* name;
+  void (*run)(Harness&);
+  uint64_t cycle_limit;
+};
+
+const TestEntry kTests[] = {
+    {"fp32_single", test_fp32_single, 100000},
+    {"registers", test_registers, 100000},
+    {"empty_row", test_empty_row, 400000},
+    {"empty_job", test_empty_job, 200000},
+    {"fp32_random", test_fp32_random, 2000000},
+    {"align_4k", test_align_4k, 1500000},
+    {"index_fault", test_index_fault, 400000},
+    {"special_values", test_special_values, 800000},
+    {"err_gather", test_err_gather, 800000},
+    {"err_desc", test_err_desc, 400000},
+    {"err_csr", test_err_csr, 400000},
+    {"err_write", test_err_write, 400000},
+    {"abort_outstanding", test_abort_outstanding, 1500000},
+    {"two_job_faults", test_two_job_faults, 1500000},
+    {"formats", test_formats, 2500000},
+    {"many_queues", test_many_queues, 2500000},
+    {"chip_reset", test_chip_reset, 800000},
+    {"quiesce", test_quiesce, 400000},
+    {"queue_reset", test_queue_reset, 800000},
+    {"ring_wrap", test_ring_wrap, 800000},
+    {"cap_writes", test_cap_writes, 1500000},
+    {"target1_util", test_target1_util, 600000},
+    {"target2_fair", test_target2_fair, 800000},
+    {"target3_isolation", test_target3_isolation, 1200000},
+    {"target4_latency", test_target4_latency, 1000000},
+};
+
+uint64_t seed_of(const std::string& name) {
+  uint64_t seed = 1469598103934665603ull;
+  for (char c : name) seed = (seed ^ static_cast<uint8_t>(c)) * 1099511628211ull;
+  return seed;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc < 2) {
+    std::printf("usage: %s TEST [+verilator+...]\n", argv[0]);
+    for (const TestEntry& entry : kTests) std::printf("  %s\n", entry.name);
+    return 2;
+  }
+  std::string wanted = argv[1];
+  std::string label = std::string(HGM_CONFIG_PREFIX) + wanted;
+  for (const TestEntry& entry : kTests) {
+    if (wanted != entry.name) continue;
+    std::printf("[%s] starting, %u queues, %u return slots, seed %#" PRIx64 "\n", label.c_str(), HGM_NUM_QUEUES,
+                HGM_RB_SLOTS, seed_of(label));
+    std::fflush(stdout);
+    try {
+      Harness harness(label, seed_of(label), argc, argv);
+      harness.cycle_limit = entry.cycle_limit;
+      entry.run(harness);
+      if (harness.assertion_failures()) {
+        std::printf("FAIL: %s %" PRIu64 " assertion failures\n", label.c_str(), harness.assertion_failures());
+        return 1;
+      }
+      std::printf("[%s] %" PRIu64 " cycles, %s\n", label.c_str(), harness.cycle, harness.latency_summary().c_str());
+    } catch (const TestFailure& failure) {
+      std::printf("FAIL: %s %s\n", label.c_str(), failure.what());
+      return 1;
+    }
+    std::printf("PASS: %s\n", label.c_str());
+    return 0;
+  }
+  std::printf("FAIL: %s no such test\n", label.c_str());
+  return 2;
+}
