@@ -632,7 +632,8 @@ module hgm_desc_fetch
   assign final_dispatch = final_valid && !final_drop && final_code == FAULT_NONE;
   assign final_fault = final_valid && !final_drop && final_code != FAULT_NONE;
 
-  // Broadcast the job or report the fault
+  // Broadcast the job or report the fault. A descriptor that could not be read has no
+  // job tag, so its record carries 0
   logic [31:0] final_control;
 
   assign final_control = entry_control[final_entry];
@@ -642,7 +643,7 @@ module hgm_desc_fetch
   assign job.slot = final_slot;
   assign job.fields = '{
           desc_index: entry_index[final_entry],
-          job_tag: final_control[CTRL_TAG_LSB+:JOB_TAG_W],
+          job_tag: entry_error[final_entry] ? '0 : final_control[CTRL_TAG_LSB+:JOB_TAG_W],
           mode: mode_e'(final_control[CTRL_MODE_LSB+:2]),
           weighted: final_control[CTRL_WEIGHTED],
           out_fmt: out_fmt_e'(final_control[CTRL_OUT_BF16]),

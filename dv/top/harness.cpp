@@ -580,7 +580,7 @@ hgm_model::Descriptor Harness::make_descriptor(unsigned q, const CsrSpec& spec) 
   // Output rows start out as noise
   uint32_t osize = spec.out_bf16 ? 2 : 4;
   uint32_t row_bytes = window.dim * osize;
-  desc.out_stride = row_bytes + spec.out_pad;
+  desc.out_stride = static_cast<uint32_t>(round_up(row_bytes, 4)) + spec.out_pad;
   uint64_t out_bytes = spec.rows ? static_cast<uint64_t>(spec.rows - 1) * desc.out_stride + row_bytes : 4;
   desc.out_addr = allocate(out_bytes, 64, 4 * (rng() % 16), false);
   for (uint64_t i = 0; i < out_bytes; ++i) memory.write8(desc.out_addr + i, static_cast<uint8_t>(rng()));
