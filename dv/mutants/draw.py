@@ -81,8 +81,13 @@ def main():
 
     # Draw half control and half data lines with shuf
     drawn = []
-    for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
-        if not pools[kind]:
+    shares = {"control": (count + 1) // 2, "data": count // 2}
+    for kind, other in (("control", "data"), ("data", "control")):
+        if len(pools[kind]) < shares[kind]:
+            shares[other] += shares[kind] - len(pools[kind])
+            shares[kind] = len(pools[kind])
+    for kind, share in shares.items():
+        if not share:
             continue
         picked = subprocess.run(
             ["shuf", "-n", str(share), "--random-source=" + str(TABLE)],

@@ -1,32 +1,33 @@
 #!/usr/bin/env bash
-# Run each mutant of the table against its test on a copy of the tree
+# Run every mutant of the table against its test, each on a copy of the tree
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 table="$root/dv/mutants/mutants.tsv"
 waived="$root/dv/mutants/waived.tsv"
 work="${MUTANT_WORK:-$root/build/mutants}"
-only="${1:-}"
+jobs="${MUTANT_JOBS:-$(nproc)}"
 mkdir -p "$work"
 results="$work/results.tsv"
 : > "$results"
 
-killed=0
-survived=0
-waived_count=0
-tail -n +2 "$table" | while IFS=$'\t' read -r id kind file line old new test; do
-  [ -n "$only" ] && [[ ! " $only " =~ " $test " ]] && continue
-  copy="$work/$id"
+# Apply one mutant to a fresh copy and run its test
+run_one() {
+  local id="$1" kind file line old new test
+  IFS=$'\t' read -r id kind file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$copy/"
 
-  # Apply the one-line change only if the drawn text is still on its line
+  # Apply the change only if the drawn text is still on its line
+  local current
   current="$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')"
   if [ "$current" != "$old" ]; then
     echo "mutant: $id line gone ($file:$line)"
     printf '%s\tgone\n' "$id" >> "$results"
-    continue
+    rm -rf "$copy"
+    return
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
@@ -37,32 +38,35 @@ open(path, "w").write("\n".join(lines))
 PY
 
   echo "mutant: $id $file:$line against $test"
-  output="$(timeout 900 make -C "$copy" --no-print-directory BUILD="$copy/build" "unit-$test" 2>&1)"
+  local output status verdict
+  output="$(timeout 900 make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=1 "unit-$test" 2>&1)"
   status=$?
   if [ "$status" -eq 124 ]; then
     verdict="timeout"
   elif grep -q "^FAIL: $test (build)" <<< "$output"; then
     verdict="no-build"
   elif grep -q "^PASS: $test" <<< "$output"; then
-    if grep -qx "$id" <(cut -f1 "$waived" 2>/dev/null); then verdict="waived"; else verdict="survived"; fi
+    if cut -f1 "$waived" 2>/dev/null | grep -qx "$id"; then verdict="waived"; else verdict="survived"; fi
   else
     verdict="killed"
   fi
   echo "mutant: $id $verdict"
   printf '%s\t%s\n' "$id" "$verdict" >> "$results"
   rm -rf "$copy"
-done
+}
+export -f run_one
+export root work results waived table
 
-killed=$(grep -c $'\tkilled$' "$results")
-survived=$(grep -c $'\tsurvived$' "$results")
-waived_count=$(grep -c $'\twaived$' "$results")
-nobuild=$(grep -c $'\tno-build$' "$results")
-gone=$(grep -c $'\tgone$' "$results")
-timeouts=$(grep -c $'\ttimeout$' "$results")
-echo "mutants: $killed killed, $survived survived, $waived_count waived, $nobuild did not build, $gone lines gone, $timeouts timed out"
-if [ "$survived" -eq 0 ] && [ "$timeouts" -eq 0 ] && [ "$killed" -gt 0 ]; then
+tail -n +2 "$table" | cut -f1 | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+
+# Summarize
+count() { grep -c $'\t'"$1"'$' "$results"; }
+killed=$(count killed)
+survived=$(count survived)
+echo "mutants: $killed killed, $survived survived, $(count waived) waived, $(count no-build) did not build, $(count gone) lines gone, $(count timeout) timed out"
+if [ "$survived" -eq 0 ] && [ "$(count timeout)" -eq 0 ] && [ "$killed" -gt 0 ]; then
   echo "PASS: mutants"
 else
-  echo "FAIL: mutants $survived survived, $timeouts timed out"
+  echo "FAIL: mutants $survived survived, $(count timeout) timed out"
   exit 1
 fi
