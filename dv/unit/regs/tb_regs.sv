@@ -911,6 +911,7 @@ module tb_regs;
     repeat (cycles) begin
       @(negedge clk);
       if (awready || wready || arready) fail("ready asserted in reset");
+      if (irq !== 1'b0) fail("irq not low in reset");
     end
   endtask
 
