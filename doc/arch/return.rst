@@ -320,5 +320,17 @@ both tests. They assert that every slot is filled once and consumed once in
 ring order, that no tag is rewritten before its last beat is released, that
 dead beats and beats of jobs under abort never enter the output path, that
 every AR follows its table write, that the split matches the reserved beats
-and bursts, and the handshake rules. No SymbiYosys proof of the return buffer
-has been written yet.
+and bursts, and the handshake rules.
+
+SymbiYosys proofs (``make formal``) check the return buffer at 8 slots, 4 tags
+and 2 queues by k-induction, without a depth bound. They show that every
+reserved slot is filled exactly once with the beat of its tag and position,
+that release follows ring order and frees each slot and tag exactly once, that
+an R with an ID that has no outstanding beat never lands, and that the head
+moves within 6 cycles while the consumer and the memory stay within stated
+limits. A cover run reaches a full ring, a tag reuse and both waiting bounds, so
+the constraints are not vacuous. The proofs do not check beat data, metadata,
+faults or the drained report. One case is excluded from the unknown-ID proof: an
+R that arrives in the same cycle as the burst table write for its tag lands as
+if it were outstanding. A slave can only produce it by answering before the AR,
+which AXI forbids.

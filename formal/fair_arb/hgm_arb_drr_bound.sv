@@ -19,6 +19,7 @@ module hgm_arb_drr_bound #(
     input logic [NUM_QUEUES*CREDIT_W-1:0] credit_bus,
     input logic [NUM_QUEUES*COST_W-1:0] largest_bus,
     input logic [NUM_QUEUES-1:0] work,
+    input logic [NUM_QUEUES-1:0] backlog,
     input logic [NUM_QUEUES-1:0] ready,
     input logic [NUM_QUEUES-1:0] stop,
     input logic pick
@@ -28,6 +29,10 @@ module hgm_arb_drr_bound #(
   logic [CREDIT_W-1:0] credit[NUM_QUEUES];
   logic [COST_W-1:0] largest[NUM_QUEUES];
   logic found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A late turn only holds picks back, and pick is free here
+  logic late;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [QUEUE_BITS-1:0] winner;
   logic [NUM_QUEUES-1:0] passed;
   logic [QUEUE_BITS-1:0] pointer;
@@ -55,7 +60,9 @@ module hgm_arb_drr_bound #(
       .cost       (cost),
       .credit     (credit),
       .largest    (largest),
+      .bank       (largest),
       .work       (work),
+      .backlog    (backlog),
       .ready      (ready),
       .pick       (pick),
       .stop       (stop),
@@ -64,6 +71,7 @@ module hgm_arb_drr_bound #(
       .winner     (winner),
       .passed     (passed),
       .pointer    (pointer),
+      .late       (late),
       .hold_charge(1'b0),
       .hold_queue ('0),
       .clear      ('0),

@@ -6,9 +6,14 @@ module hgm_return_buf_chk
     parameter int RB_SLOTS = 512,
     parameter int NUM_TAGS = 128,
     parameter int JOB_BITS = QUEUE_W + JSLOT_W,
+    parameter int HEAD_BOUND = 2,
+    parameter int READY_GAP = 2,
+    parameter int ARRIVAL_GAP = 3,
+    parameter int RING_BOUND = 6,
     localparam int SLOT_BITS = $clog2(RB_SLOTS),
     localparam int TAG_BITS = $clog2(NUM_TAGS),
-    localparam int JOBS = 1 << JOB_BITS
+    localparam int JOBS = 1 << JOB_BITS,
+    localparam int WAIT_BITS = 5
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -34,7 +39,14 @@ module hgm_return_buf_chk
     input logic                           beat_valid,
     input logic                           beat_ready,
     input beat_info_t                     beat_info,
-    input logic       [GATHER_DATA_W-1:0] beat_data
+    input logic       [GATHER_DATA_W-1:0] beat_data,
+    input logic                           r_valid,
+    input logic       [  GATHER_ID_W-1:0] r_id,
+    input logic                           burst_end,
+    input logic                           free_beat_valid,
+    input logic                           free_slot_valid,
+    input logic                           free_tag_valid,
+    input logic                           gather_id_error
 );
 
   // Every slot is filled once between two releases
@@ -112,6 +124,274 @@ module hgm_return_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid |-> beat_info.index < beat_info.meta.beats && !beat_info.err);
 
+  typedef logic [SLOT_BITS-1:0] slot_index_t;
+  typedef logic [TAG_BITS-1:0] tag_index_t;
+
+  // Track the rings as the arbiter sees them
+  tag_index_t tag_tail;
+  slot_index_t slot_tail;
+  logic [TAG_BITS:0] tags_held;
+  logic [SLOT_BITS:0] slots_held;
+  slot_index_t write_slot;
+  tag_index_t tag_oldest;
+  slot_index_t slot_oldest;
+
+  assign write_slot  = slot_index_t'(burst_entry.slot);
+  assign tag_oldest  = tag_tail - tag_index_t'(tags_held);
+  assign slot_oldest = slot_tail - slot_index_t'(slots_held);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_tail   <= '0;
+      slot_tail  <= '0;
+      tags_held  <= '0;
+      slots_held <= '0;
+    end else begin
+      if (burst_valid) begin
+        tag_tail  <= write_tag + 1'b1;
+        slot_tail <= write_slot + slot_index_t'(burst_entry.beats);
+      end
+      tags_held <= tags_held + (TAG_BITS + 1)'(burst_valid) - (TAG_BITS + 1)'(free_tag_valid);
+      slots_held <= slots_held + (burst_valid ? (SLOT_BITS + 1)'(burst_entry.beats) : '0)
+          - (SLOT_BITS + 1)'(free_slot_valid);
+    end
+  end
+
+  // Mirror the burst table and the slots
+  logic [NUM_TAGS-1:0] shadow_live;
+  slot_index_t shadow_base[NUM_TAGS];
+  logic [BURST_BEATS_W-1:0] shadow_size[NUM_TAGS];
+  logic [BURST_BEATS_W-1:0] shadow_arrived[NUM_TAGS];
+  logic [RB_SLOTS-1:0] shadow_owned;
+  logic [RB_SLOTS-1:0] shadow_filled;
+  tag_index_t shadow_owner[RB_SLOTS];
+  logic [SLOT_BITS:0] owned_count;
+  logic [RB_SLOTS-1:0] write_mask;
+
+  always_comb begin
+    slot_index_t offset;
+    write_mask = '0;
+    for (int s = 0; s < RB_SLOTS; s++) begin
+      offset = slot_index_t'(s) - write_slot;
+      if (int'(offset) < int'(burst_entry.beats)) begin
+        write_mask[s] = burst_valid;
+      end
+    end
+  end
+
+  // Classify each R beat by its tag
+  tag_index_t r_tag;
+  logic r_known;
+  slot_index_t r_slot;
+
+  assign r_tag = tag_index_t'(r_id);
+  assign r_known = {1'b0, r_id} < (GATHER_ID_W + 1)'(NUM_TAGS) && shadow_live[r_tag]
+      && shadow_arrived[r_tag] != shadow_size[r_tag];
+  assign r_slot = shadow_base[r_tag] + slot_index_t'(shadow_arrived[r_tag]);
+
+  // Hold beats on their way to land
+  logic pend_valid;
+  logic pend_unknown;
+  tag_index_t pend_tag;
+  slot_index_t pend_slot;
+  logic landed_seen;
+  logic unknown_seen;
+  logic released_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid <= 1'b0;
+      pend_unknown <= 1'b0;
+      landed_seen <= 1'b0;
+      unknown_seen <= 1'b0;
+      released_seen <= 1'b0;
+    end else begin
+      pend_valid <= r_valid && r_known;
+      pend_unknown <= r_valid && !r_known;
+      landed_seen <= pend_valid;
+      unknown_seen <= pend_unknown;
+      released_seen <= release_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pend_tag  <= r_tag;
+    pend_slot <= r_slot;
+  end
+
+  // Update the shadow: release, then arrival, write and landing
+  tag_index_t head_shadow_tag;
+  slot_index_t head_index;
+  logic [BURST_BEATS_W-1:0] head_size;
+
+  assign head_shadow_tag = shadow_owner[head_slot];
+  assign head_index = head_slot - shadow_base[head_shadow_tag];
+  assign head_size = shadow_size[head_shadow_tag];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_live   <= '0;
+      shadow_owned  <= '0;
+      shadow_filled <= '0;
+      owned_count   <= '0;
+    end else begin
+      owned_count <= owned_count + (burst_valid ? (SLOT_BITS + 1)'(burst_entry.beats) : '0)
+          - (SLOT_BITS + 1)'(release_go);
+
+      if (release_go) begin
+        shadow_owned[head_slot]  <= 1'b0;
+        shadow_filled[head_slot] <= 1'b0;
+        if (int'(head_index) == int'(head_size) - 1) begin
+          shadow_live[head_shadow_tag] <= 1'b0;
+        end
+      end
+
+      if (r_valid && r_known) begin
+        shadow_arrived[r_tag] <= shadow_arrived[r_tag] + 1'b1;
+      end
+
+      if (burst_valid) begin
+        shadow_live[write_tag] <= 1'b1;
+        shadow_base[write_tag] <= write_slot;
+        shadow_size[write_tag] <= burst_entry.beats;
+        shadow_arrived[write_tag] <= '0;
+        for (int s = 0; s < RB_SLOTS; s++) begin
+          if (write_mask[s]) begin
+            shadow_owned[s]  <= 1'b1;
+            shadow_filled[s] <= 1'b0;
+            shadow_owner[s]  <= write_tag;
+          end
+        end
+      end
+
+      if (pend_valid) begin
+        shadow_filled[pend_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Count stalls of the consumer and of the head beat. The gap counters
+  // saturate one past their gap, so a long stall keeps the window closed.
+  logic head_hungry;
+  logic head_arrives;
+  logic fair;
+  logic [WAIT_BITS-1:0] ready_wait;
+  logic [WAIT_BITS-1:0] arrival_wait;
+  logic [WAIT_BITS-1:0] head_wait;
+  logic [WAIT_BITS-1:0] ring_wait;
+
+  assign head_hungry = shadow_owned[head_slot] && !shadow_filled[head_slot]
+      && !(pend_valid && pend_slot == head_slot);
+  assign head_arrives = r_valid && r_known && r_slot == head_slot;
+  assign fair = int'(ready_wait) <= READY_GAP && int'(arrival_wait) <= ARRIVAL_GAP;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_wait   <= '0;
+      arrival_wait <= '0;
+      head_wait    <= '0;
+      ring_wait    <= '0;
+    end else begin
+      if (!(beat_valid && !beat_ready)) begin
+        ready_wait <= '0;
+      end else if (int'(ready_wait) <= READY_GAP) begin
+        ready_wait <= ready_wait + 1'b1;
+      end
+      if (!(head_hungry && !head_arrives)) begin
+        arrival_wait <= '0;
+      end else if (int'(arrival_wait) <= ARRIVAL_GAP) begin
+        arrival_wait <= arrival_wait + 1'b1;
+      end
+      if (slot_filled[head_slot] && !release_go) begin
+        head_wait <= head_wait + WAIT_BITS'(beat_ready);
+      end else begin
+        head_wait <= '0;
+      end
+      if (owned_count != '0 && !release_go && fair) begin
+        ring_wait <= ring_wait + 1'b1;
+      end else begin
+        ring_wait <= '0;
+      end
+    end
+  end
+
+  // Check the ring order of burst writes
+  a_write_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid |-> write_tag == tag_tail && write_slot == slot_tail);
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid |-> int'(burst_entry.beats) + int'(slots_held) - int'(free_slot_valid) <= RB_SLOTS
+      && int'(tags_held) - int'(free_tag_valid) < NUM_TAGS);
+
+  // Check that each expected beat fills its own slot once
+  a_land_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) land == pend_valid);
+
+  a_land_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> land_slot == pend_slot);
+
+  a_fill_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_valid |-> shadow_owned[pend_slot] && !shadow_filled[pend_slot]
+      && shadow_owner[pend_slot] == pend_tag);
+
+  a_filled_match :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_filled == shadow_filled);
+
+  a_beat_event :
+  assert property (@(posedge clk) disable iff (!rst_n) free_beat_valid == landed_seen);
+
+  // Check that an unknown ID is flagged and touches no slot
+  a_unknown_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_unknown |-> !land);
+
+  a_unknown_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_id_error == unknown_seen);
+
+  // Check that slots leave once, filled and in ring order
+  a_release_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> shadow_filled[head_slot]);
+
+  a_release_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_slot == slot_tail - slot_index_t'(owned_count));
+
+  a_release_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_go |-> head_tag == head_shadow_tag && int'(head_beat) == int'(head_index)
+      && burst_end == (int'(head_index) == int'(head_size) - 1));
+
+  a_slot_event :
+  assert property (@(posedge clk) disable iff (!rst_n) free_slot_valid == released_seen);
+
+  a_slot_free_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_slot_valid |-> slots_held > owned_count && !shadow_owned[slot_oldest]);
+
+  a_write_slots_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_mask & shadow_owned) == '0);
+
+  // Check that a tag is reused only after its last beat leaves
+  a_tag_live_match :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_live == shadow_live);
+
+  a_tag_free_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_tag_valid |-> tags_held != '0 && !shadow_live[tag_oldest]);
+
+  a_write_tag_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> !shadow_live[write_tag]);
+
+  // Check the bounded waits. The ring wait counts only cycles in which the
+  // consumer and the head beat keep to their gaps.
+  a_head_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(head_wait) < HEAD_BOUND);
+
+  a_ring_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ring_wait) < RING_BOUND);
+
 endmodule
 
 bind hgm_return_buf hgm_return_buf_chk #(
@@ -119,29 +399,36 @@ bind hgm_return_buf hgm_return_buf_chk #(
     .NUM_TAGS(NUM_TAGS),
     .JOB_BITS(JOB_BITS)
 ) u_return_buf_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .burst_valid   (burst.valid),
-    .burst_entry   (burst.entry),
-    .write_tag     (write_tag),
-    .tag_live      (tag_live),
-    .tag_dead      (tag_dead),
-    .slot_filled   (slot_filled),
-    .land          (land),
-    .land_slot     (land_slot),
-    .head_slot     (head_slot),
-    .head_tag      (head_tag),
-    .head_tag_slot (tag_slot[head_tag]),
-    .head_beat     (head_beat),
-    .head_tag_beats(tag_beats[head_tag]),
-    .release_go    (release_go),
-    .release_read  (release_read),
-    .abort_mask    (abort_mask),
-    .head_owner    (head_owner),
-    .read_valid    (read_valid),
-    .out_count     (out_count),
-    .beat_valid    (beat.valid),
-    .beat_ready    (beat.ready),
-    .beat_info     (beat.info),
-    .beat_data     (beat.data)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .burst_valid    (burst.valid),
+    .burst_entry    (burst.entry),
+    .write_tag      (write_tag),
+    .tag_live       (tag_live),
+    .tag_dead       (tag_dead),
+    .slot_filled    (slot_filled),
+    .land           (land),
+    .land_slot      (land_slot),
+    .head_slot      (head_slot),
+    .head_tag       (head_tag),
+    .head_tag_slot  (tag_slot[head_tag]),
+    .head_beat      (head_beat),
+    .head_tag_beats (tag_beats[head_tag]),
+    .release_go     (release_go),
+    .release_read   (release_read),
+    .abort_mask     (abort_mask),
+    .head_owner     (head_owner),
+    .read_valid     (read_valid),
+    .out_count      (out_count),
+    .beat_valid     (beat.valid),
+    .beat_ready     (beat.ready),
+    .beat_info      (beat.info),
+    .beat_data      (beat.data),
+    .r_valid        (m_gather_rvalid),
+    .r_id           (m_gather_rid),
+    .burst_end      (burst_end),
+    .free_beat_valid(free.beat_valid),
+    .free_slot_valid(free.slot_valid),
+    .free_tag_valid (free.tag_valid),
+    .gather_id_error(status.gather_id_error)
 );
