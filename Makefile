@@ -53,16 +53,24 @@ unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 -include dv/top/top.mk
 -include dv/ref/ref.mk
 -include dv/murphi/model.mk
+-include formal/formal.mk
 
-# Every self-checking test, then one summary line
-TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(if $(TOP_TESTS),top-tests) $(if $(wildcard dv/ref/ref.mk),cross-check)
+# Every self-checking test, then one summary line. A target that fails without a
+# result line of its own is counted as a failure under its own name.
+TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(if $(TOP_TESTS),top-tests) \
+  $(if $(wildcard dv/ref/ref.mk),cross-check) $(if $(wildcard formal/formal.mk),formal) mutants
 
 test:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/test.log
 	@for target in $(TEST_TARGETS); do \
 	  echo "test: $$target"; \
-	  $(MAKE) --no-print-directory $$target 2>&1 | tee -a $(BUILD)/test.log; \
+	  $(MAKE) --no-print-directory $$target > $(BUILD)/test_$$target.log 2>&1; \
+	  status=$$?; \
+	  cat $(BUILD)/test_$$target.log | tee -a $(BUILD)/test.log | grep -E "^(PASS|FAIL): |^mutants: |target [0-9]:|abort time"; \
+	  if [ $$status -ne 0 ] && ! grep -q "^FAIL: " $(BUILD)/test_$$target.log; then \
+	    echo "FAIL: $$target (exit status $$status without a result line)" | tee -a $(BUILD)/test.log; \
+	  fi; \
 	done
 	@bash dv/summary.sh $(BUILD)/test.log dv/known_failures.txt
 
@@ -76,4 +84,14 @@ synth:
 	bash syn/report_timing.sh $(BUILD)/flow_full full
 
 pnr:
-	$(call FLOW_MAKE,reduced)
+	bash syn/pnr.sh $(CURDIR)/$(BUILD)/flow_reduced $(JOBS)
+
+# Gate-level reset check of the full-size netlist from make synth
+.PHONY: gls
+gls:
+	bash dv/gls/run.sh $(BUILD)/flow_full/results/asap7/hgm_full/base/1_2_yosys.v $(BUILD)/gls
+
+# Planted-fault table against the unit tests
+.PHONY: mutants
+mutants:
+	@bash dv/mutants/run.sh
