@@ -132,7 +132,9 @@ module hgm_regs
 
   // Register storage
   queue_cfg_t qcfg_reg[NUM_QUEUES];
-  window_t window_reg[NUM_QUEUES][WINDOWS];
+  // Keep the window bank in flops, because the read mux is small and the flow
+  // would otherwise infer an 8,320-bit memory
+  window_t [NUM_QUEUES-1:0][WINDOWS-1:0] window_reg;
   logic quiesce_reg;
   logic [1:0] err_status;
   logic [NUM_QUEUES-1:0] resume_pulse;

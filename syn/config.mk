@@ -1,22 +1,38 @@
 # Hingham-SpMM flow configuration, ASAP7
 # HGM_BUILD selects the full build (make synth) or the reduced build (make pnr).
+# HGM_UNIT, HGM_UNIT_LIST and HGM_UNIT_BLACKBOXES select one unit for syn/unit_timing.sh.
 
 export PLATFORM = asap7
-export DESIGN_NAME = hgm_top
-export DESIGN_NICKNAME = hgm_$(HGM_BUILD)
 
 HGM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(shell bash $(HGM_ROOT)/syn/filelist.sh $(HGM_ROOT)/rtl/hgm_top.f | sed 's|rtl/|$(HGM_ROOT)/rtl/|g')
+HGM_BUILD ?= full
+
+ifeq ($(HGM_UNIT),)
+export DESIGN_NAME = hgm_top
+export DESIGN_NICKNAME = hgm_$(HGM_BUILD)
+export VERILOG_FILES = $(addprefix $(HGM_ROOT)/,$(shell cd $(HGM_ROOT) && bash syn/filelist.sh rtl/hgm_top.f))
+else
+# Units keep their interface ports, which slang flattens into one port per signal
+export DESIGN_NAME = $(HGM_UNIT)
+export DESIGN_NICKNAME = $(HGM_UNIT)
+export VERILOG_FILES = $(addprefix $(HGM_ROOT)/,$(shell cd $(HGM_ROOT) && for list in rtl/hgm.f $(HGM_UNIT_LIST); do bash syn/filelist.sh $$list; done))
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_BLACKBOXES = $(HGM_UNIT_BLACKBOXES)
+endif
+
 export VERILOG_DEFINES = -D HGM_ASAP7_MACROS
 export SDC_FILE = $(HGM_ROOT)/syn/constraint.sdc
 
+# Reduced build, passed to slang as -G NAME=VALUE pairs
 ifeq ($(HGM_BUILD),reduced)
 export VERILOG_TOP_PARAMS = NUM_QUEUES 4 RB_SLOTS 64 NUM_TAGS 16 ACC_VECTORS 64 CSR_CHUNKS 16
 endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+ifeq ($(HGM_UNIT),)
 export SYNTH_HIERARCHICAL = 1
+endif
 export ADDER_MAP_FILE =
 
 # Register-file macros behind hgm_ram_1r1w
