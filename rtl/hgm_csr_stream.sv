@@ -37,6 +37,8 @@ module hgm_csr_stream
   logic [ADDR_W-1:0] slot_col_addr[NUM_QUEUES][JOB_SLOTS];
   logic [JOB_SLOTS-1:0] queued[NUM_QUEUES];
   logic [JSLOT_W-1:0] first_slot[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] read_queued[NUM_QUEUES];
+  logic [JSLOT_W-1:0] read_slot[NUM_QUEUES];
   logic [JOB_SLOTS-1:0] stopped[NUM_QUEUES];
   logic [JOB_SLOTS-1:0] drop_jobs[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] clear_queue;
@@ -71,7 +73,15 @@ module hgm_csr_stream
   logic [NUM_QUEUES-1:0] word_valid;
   logic [31:0] word[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] word_take;
+  logic [NUM_QUEUES-1:0] reader_start;
+  logic [NUM_QUEUES-1:0] reader_skip;
+  logic [NUM_QUEUES-1:0] reader_busy;
+  logic [NUM_QUEUES-1:0] rowptr_word_valid;
+  logic [JSLOT_W-1:0] word_job[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] rowptr_error;
+  logic [JSLOT_W-1:0] rowptr_error_job[NUM_QUEUES];
+  logic [JSLOT_W-1:0] rowptr_job[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] rowptr_holds[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] rowptr_outstanding;
   logic [NUM_QUEUES-1:0] rowptr_req;
   logic [BEAT_ADDR_W-1:0] rowptr_beat[NUM_QUEUES];
@@ -89,6 +99,7 @@ module hgm_csr_stream
   logic [NUM_QUEUES-1:0] op_grant;
   logic [CHUNK_W-1:0] grant_chunk;
   logic [CAP_W-1:0] cap_chunks[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] queue_active;
 
   // Lanes
   logic [LANES_TOTAL-1:0] row_push;
@@ -158,6 +169,8 @@ module hgm_csr_stream
 
   // Drain
   logic [NUM_QUEUES-1:0] queue_busy;
+  logic [JOB_SLOTS-1:0] queue_holds[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] backlog;
   logic [1:0] abort_age[NUM_QUEUES];
   logic [JOB_SLOTS-1:0] last_drop[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] drained;
@@ -222,26 +235,41 @@ module hgm_csr_stream
     end
   end
 
-  // Jobs of a queue start in dispatch order, one walk at a time
+  // Jobs of a queue start in dispatch order, one walk at a time. The pointer
+  // reader runs through the same order on its own, so it can read the next
+  // job's pointers while the walker still works on the current one.
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n || clear_queue[q]) begin
         queued[q] <= '0;
         first_slot[q] <= '0;
+        read_queued[q] <= '0;
+        read_slot[q] <= '0;
       end else begin
         logic [JOB_SLOTS-1:0] next_queued;
+        logic [JOB_SLOTS-1:0] next_read;
         next_queued = queued[q];
-        if (walker_start[q] || (start_empty[q])) begin
+        next_read   = read_queued[q];
+        if (walker_start[q] || start_empty[q]) begin
           next_queued[first_slot[q]] = 1'b0;
           first_slot[q] <= first_slot[q] + 1'b1;
         end
+        if (reader_start[q] || reader_skip[q]) begin
+          next_read[read_slot[q]] = 1'b0;
+          read_slot[q] <= read_slot[q] + 1'b1;
+        end
         if (write_valid && write_queue == QUEUE_BITS'(q)) begin
           next_queued[write_slot] = 1'b1;
+          next_read[write_slot]   = 1'b1;
           if (!next_queued[write_slot+1'b1]) begin
             first_slot[q] <= write_slot;
           end
+          if (!next_read[write_slot+1'b1]) begin
+            read_slot[q] <= write_slot;
+          end
         end
         queued[q] <= next_queued & ~drop_jobs[q];
+        read_queued[q] <= next_read & ~drop_jobs[q];
       end
     end
   end
@@ -249,13 +277,20 @@ module hgm_csr_stream
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic can_start;
+      logic can_read;
       can_start = !walker_busy[q] && queued[q][first_slot[q]] && drop_jobs[q] == '0
           && !(write_valid && write_queue == QUEUE_BITS'(q));
       walker_start[q] = can_start && slot_rows[q][first_slot[q]] != '0;
       start_empty[q] = can_start && slot_rows[q][first_slot[q]] == '0;
+      can_read = !reader_busy[q] && read_queued[q][read_slot[q]] && drop_jobs[q] == '0
+          && !(write_valid && write_queue == QUEUE_BITS'(q));
+      reader_start[q] = can_read && slot_rows[q][read_slot[q]] != '0;
+      reader_skip[q] = can_read && slot_rows[q][read_slot[q]] == '0;
+      word_valid[q] = rowptr_word_valid[q] && word_job[q] == walker_job[q];
       walker_abort[q] = walker_busy[q] && drop_jobs[q][walker_job[q]];
       walker_hold[q] = stopped[q][walker_job[q]];
       cap_chunks[q] = cfg.qcfg[q].cap_chunks;
+      queue_active[q] = walker_busy[q] || queued[q] != '0;
       op_value_beats[q] = !job_info[q][walker_job[q]].read_values ? BEAT_COUNT_W'(0)
           : (job_info[q][walker_job[q]].value_skew == '0) ? BEAT_COUNT_W'(1) : BEAT_COUNT_W'(2);
     end
@@ -274,30 +309,40 @@ module hgm_csr_stream
     req_t queue_head[STREAMS];
     logic [STREAMS-1:0] queue_take;
     logic [SLICE_W-1:0] slot_last_slice[JOB_SLOTS];
+    logic [WORD_W-1:0] slot_offset[JOB_SLOTS];
 
     for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
       assign slot_last_slice[j] = job_info[q][j].last_slice;
+      assign slot_offset[j] = slot_rowptr_addr[q][j][4:2];
     end
 
     // Row pointers
     hgm_csr_rowptr u_rowptr (
         .clk              (clk),
         .rst_n            (rst_n),
-        .start            (walker_start[q]),
-        .start_addr       (slot_rowptr_addr[q][first_slot[q]]),
-        .start_rows       (slot_rows[q][first_slot[q]]),
-        .stop             (walker_abort[q]),
+        .start            (reader_start[q]),
+        .start_job        (read_slot[q]),
+        .start_addr       (slot_rowptr_addr[q][read_slot[q]]),
+        .start_rows       (slot_rows[q][read_slot[q]]),
+        .busy             (reader_busy[q]),
+        .slot_offset      (slot_offset),
+        .slot_rows        (slot_rows[q]),
+        .drop_jobs        (drop_jobs[q]),
         .ar_req           (rowptr_req[q]),
         .ar_beat          (rowptr_beat[q]),
+        .ar_job           (rowptr_job[q]),
         .ar_grant         (rowptr_grant[q]),
         .r_valid          (rowptr_r_valid[q]),
         .r_data           (r_data),
         .r_err            (r_err),
-        .word_valid       (word_valid[q]),
+        .word_valid       (rowptr_word_valid[q]),
         .word             (word[q]),
+        .word_job         (word_job[q]),
         .word_take        (word_take[q]),
         .read_error       (rowptr_error[q]),
-        .reads_outstanding(rowptr_outstanding[q])
+        .error_job        (rowptr_error_job[q]),
+        .reads_outstanding(rowptr_outstanding[q]),
+        .holds_jobs       (rowptr_holds[q])
     );
 
     // Column walk
@@ -457,6 +502,7 @@ module hgm_csr_stream
       .op_grant         (op_grant),
       .grant_chunk      (grant_chunk),
       .cap_chunks       (cap_chunks),
+      .active           (queue_active),
       .fetch_push       (fetch_push),
       .fetch_chunk      (fetch_chunk),
       .fetch_queue      (fetch_queue),
@@ -499,7 +545,7 @@ module hgm_csr_stream
       .job_info         (job_info),
       .rowptr_req       (rowptr_req),
       .rowptr_beat      (rowptr_beat),
-      .rowptr_job       (walker_job),
+      .rowptr_job       (rowptr_job),
       .rowptr_grant     (rowptr_grant),
       .mem_rd           (mem_rd),
       .chunk_r_valid    (chunk_r_valid),
@@ -521,8 +567,9 @@ module hgm_csr_stream
         next.code = FAULT_ROWPTR_ORDER;
         next.row = walker_fault_row[q];
         next.nnz = walker_fault_nnz[q];
-      end else if (rowptr_error[q] && walker_busy[q]) begin
+      end else if (rowptr_error[q]) begin
         raise = 1'b1;
+        next.job = rowptr_error_job[q];
         next.code = FAULT_CSR_READ;
       end else if (read_fault && read_fault_queue == QUEUE_BITS'(q)) begin
         raise = 1'b1;
@@ -598,10 +645,11 @@ module hgm_csr_stream
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [JOB_SLOTS-1:0] holds;
-      holds = pool_holds[q] | refill_busy[q];
+      holds = pool_holds[q] | refill_busy[q] | rowptr_holds[q];
       for (int s = 0; s < STREAMS; s++) begin
         holds = holds | lane_busy[q*STREAMS+s];
       end
+      queue_holds[q] = holds;
       queue_busy[q] = ((holds & drop_jobs[q]) != '0)
           || walker_abort[q]
           || (rowptr_outstanding[q] && drop_jobs[q] != '0);
@@ -632,5 +680,18 @@ module hgm_csr_stream
   end
 
   assign abort.drained[DRAIN_CSR] = drained;
+
+  // Tell the arbiter which queues still have requests to come
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        backlog[q] <= 1'b0;
+      end else begin
+        backlog[q] <= (((queue_holds[q] | queued[q]) & ~drop_jobs[q]) != '0) || walker_busy[q];
+      end
+    end
+  end
+
+  assign req.backlog = backlog;
 
 endmodule

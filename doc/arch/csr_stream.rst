@@ -15,12 +15,13 @@ port.
    * - Module
      - Contents
    * - ``hgm_csr_rowptr``
-     - Row-pointer reads of one queue and a two-beat landing buffer
+     - Row-pointer reads of one queue, run ahead of the walker, and a
+       four-beat landing buffer
    * - ``hgm_csr_walker``
      - Column walk of one queue, row and segment hand-off to the streams, chunk
        operations
    * - ``hgm_csr_lane``
-     - One row stream with its row and segment queues, cursor, two head
+     - One row stream with its row and segment queues, cursor, three head
        requests and block ownership flag
    * - ``hgm_csr_fifo``
      - Flop queue that drops the entries of aborted jobs
@@ -39,13 +40,20 @@ Jobs and rows
 
 Jobs of a queue are walked one at a time in dispatch order. A job with zero
 rows is dropped at once. For every other job the row-pointer reader fetches the
-``rows + 1`` pointers one 256-bit beat at a time, with at most two beats
-outstanding or buffered per queue. The walker takes the pointers in order. It
-checks that each pointer is not below the one before it and then hands row
-``r`` to stream ``r mod 4`` with its nonzero count. Rows of the next job follow
-on the same streams, so a stream always works through its rows in order and
-the next job's pointers are read while the streams still finish the current
+``rows + 1`` pointers one 256-bit beat at a time, with at most four beats
+outstanding or buffered per queue. The reader goes through the dispatched jobs
+in the same order as the walker but on its own, so it starts on the next job
+as soon as the last pointer beat of the current one has been requested. Each
+buffered beat carries its job slot, and the walker takes only words of its own
 job.
+
+The walker takes the pointers in order. It checks that each pointer is not
+below the one before it and then hands row ``r`` to stream ``r mod 4`` with its
+nonzero count. When the last row of a job has been handed over, the walker
+closes its open chunk and starts the next job. Its pointers are usually buffered by then, so its
+first chunks are read while the streams still finish the current job. Rows of
+the next job follow on the same streams, so a stream always works through its
+rows in order.
 
 Staging
 ^^^^^^^
@@ -77,7 +85,9 @@ landed. The refill pipeline serves one stream per cycle in round robin and takes
 six cycles. It reads the column and value words, compares the column with the
 window row count, forms the low 12 bits of ``window.base + column * stride``
 with a 12-bit multiply, and derives the request fields below. Each stream holds
-up to two requests, counting those in the pipeline.
+up to three requests, counting those in the pipeline. A request taken in the
+current cycle already leaves room, so a stream that is taken at once can be
+picked again nine cycles after its previous pick.
 
 .. list-table::
    :header-rows: 1
@@ -119,21 +129,34 @@ the arbiter answers a first request with ``no_block``, the offer moves to the
 next request of a stream that owns a block, if any stream has one ready.
 Otherwise the same offer stays.
 
+``req.backlog[q]`` is asserted while queue ``q`` has a job that is not yet
+fully offered, including the time between two offers. It is registered and
+ignores jobs under abort.
+
 Chunk rules
 ^^^^^^^^^^^
 
 A queue never holds more chunks than ``max(cap_chunks, 2)``. The walker
 allocates chunks in column order and records for each chunk whether it was
 taken, or later extended, for a row slice that does not own a block. Such a
-chunk is called marked. The pool enforces three rules.
+chunk is called marked. A queue is active while its walker is busy or a job is
+waiting for it. The pool enforces three rules.
 
 * A chunk for a row slice without a block is allocated only while the queue
   holds at most ``cap - 2`` chunks.
 * An unmarked chunk becomes marked only while the queue holds at most
   ``cap - 2`` marked chunks.
-* Every queue without an unmarked chunk has one chunk of the pool kept back,
-  which only a row slice with a block can take.
+* Every queue that is active or holds chunks, and has no unmarked chunk, has
+  one chunk of the pool kept back, which only a row slice with a block can
+  take.
 
+Idle queues keep no chunk back, so a single busy queue can stage in all but
+one chunk of the pool. A queue that becomes active while the pool is taken
+counts its reserve at once, and no other queue then takes a chunk for a row
+without a block until the chunk is free. Its own first allocation is such a
+chunk, and it is granted only when one chunk more than the reserves is free.
+From this allocation until the queue is idle and holds no chunk, the queue is
+established, and the reserves of all established queues are always free.
 Marked chunks therefore never fill a queue's cap or the pool. A row slice that
 owns a block needs a chunk only while the walker is inside it, and every row
 slice earlier in column order is then fully staged, so the chunks it waits for
@@ -168,6 +191,9 @@ Faults
 A check fails before the faulty nonzero or row can be offered. The streamer
 then stops the job, so nothing more of it is offered apart from the request
 already on the port, and reports one fault on ``fault.valid[FSRC_CSR]``.
+A failed row-pointer read faults the job that the beat belongs to. Because
+the reader runs ahead, this can be the next job while the current one is
+still offered, and the current job then runs on.
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +218,9 @@ Abort and queue reset
 When ``abort.jobs`` covers a job, its offer is withdrawn in the same cycle and
 its walk, queued rows, segments and heads are dropped in the next one. Its
 chunks are freed once every beat read for them has landed, and row-pointer
-beats still on their way are dropped as they land. ``abort.drained[DRAIN_CSR]``
+beats still on their way are dropped as they land. Aborts always cover a job
+and every younger job of the queue, so an older job keeps its buffered
+pointers and the reader can go on with it. ``abort.drained[DRAIN_CSR]``
 is asserted once none of this remains for the aborted jobs, at the earliest in
 the fourth cycle of the abort. ``abort.flush`` aborts both jobs of the queue, and the queue's
 streams and offer are cleared at ``release_q``.
@@ -206,36 +234,103 @@ Sizes
 
    * - Item
      - Size
-   * - Row-pointer beats per queue
-     - 2
+   * - Row-pointer beats per queue, outstanding or buffered
+     - 4
    * - Row queue per stream
      - 4 rows
    * - Segment queue per stream
-     - 8 segments
+     - 16 segments
    * - Requests per stream, in the pipeline or waiting
-     - 2
+     - 3
    * - Staging RAMs
      - Three of ``CSR_CHUNKS`` x 256 bits
 
 Verification
 ^^^^^^^^^^^^
 
-The unit testbench (``make unit-csr_stream``) runs the reduced build with four
-queues and 16 chunks. Its memory model returns beats after a random latency,
-reorders them across tags and keeps each tag in order. Its arbiter model takes
-offers at random, holds a limited number of accumulator blocks per queue and
-answers first requests with ``no_block`` when none is free. Every taken request
-is compared with a per-stream expected sequence computed from full 64-bit
-addresses. The run covers one-queue FP32 sums, random jobs of every format and
-mode with empty, short, long and wide rows, injected pointer, index and read
-faults, random aborts and queue resets, a reset under traffic, and the minimum
-chunk cap of two with one block per queue on mixed short and long rows. The
-checker module asserts offer stability, the chunk cap and reserve rules and
-the first-to-last order of the taken requests of every stream.
+Two unit testbenches share one source. ``make unit-csr_stream`` runs the
+reduced build (four queues, 16 chunks) and ``make unit-csr_stream_full`` the
+full build (16 queues, 64 chunks). The memory model returns beats after a
+random latency, reorders them across tags and keeps each tag in order. The
+arbiter model takes offers at random, holds a limited number of accumulator
+blocks per queue and answers first requests with ``no_block`` when none is
+free. Every taken request is compared with a per-stream expected sequence
+computed from full 64-bit addresses. The run covers one-queue FP32 sums,
+random jobs of every format and mode with empty, short, long and wide rows,
+injected pointer, index and read faults, random aborts and queue resets, a
+reset under traffic, and the minimum chunk cap of two with one block per queue
+on mixed short and long rows. The checker module asserts offer stability, the
+chunk cap and reserve rules and the first-to-last order of the taken requests
+of every stream.
 
-The same testbench also passes with the full build (``-GNQ=16 -GNC=64``), but
-that run is not part of ``make unit-csr_stream``. With one queue of BF16
-dimension-128 rows, every offer taken and a 192 to 384 cycle memory latency,
-the reduced build offers 0.198 requests per cycle and the full build 0.235, job
-starts included. Four-beat rows need 0.25 for a fully used gather
-port. The unit has not been synthesized or timed on its own.
+The last phase measures the offer rate of one queue with 16 jobs of BF16
+dimension-128 rows (1 to 64 rows per job, 0 to 80 nonzeros per row), every
+offer taken at once and a memory latency of 192 to 384 cycles. Job contents
+come from a generator of their own, so this phase sees the same jobs in every
+run and build. The rate counts from the first dispatch to the last take, so
+job starts are included. Both testbenches fail below 0.25 requests per cycle,
+which four-beat rows need for a fully used gather port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build
+     - Requests per cycle
+     - Cycles for 12,973 requests
+   * - Reduced (4 queues, 16 chunks)
+     - 0.306
+     - 42,263
+   * - Full (16 queues, 64 chunks)
+     - 0.563
+     - 23,006
+
+The reduced build is limited by its 16 chunks. A chunk stays allocated for
+about one memory latency plus the time its nonzeros wait for their stream, so
+16 chunks of eight nonzeros cover little more than the 600 ns latency at this
+rate.
+
+Timing
+^^^^^^
+
+``hgm_csr_stream`` was synthesized on its own at the reduced size with
+``syn/unit_timing.sh`` and timed at the slow corner at 2,083 ps on data pins
+only. The flow received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as
+``VERILOG_TOP_PARAMS``. Ports carry 30% of the period as external delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Version
+     - Worst slack
+     - Total negative slack
+     - Cell area
+   * - Before the rate changes
+     - +117.2 ps
+     - 0
+     - 28,731 um2
+   * - With the rate changes, first run
+     - -46.2 ps
+     - -17,319.5 ps
+     - 33,928 um2
+   * - Segment queues write at their plain write index
+     - -85.1 ps
+     - -1,208.5 ps
+     - 33,927 um2
+   * - Drops applied one cycle late
+     - +18.7 ps
+     - 0
+     - 33,930 um2
+
+The failing paths of the first run went from ``abort.jobs`` and
+``abort.flush`` through the drop count of the 16-entry segment queues to their
+write index and entry enables. Two changes remove them. The stream queues
+(``hgm_csr_fifo``) now apply a drop one cycle after the abort arrives, while
+pops and pushes are already held off by the live abort. Only the row-pointer
+buffer accepts a beat during a drop (``PUSH_IN_DROP``), so the other queues
+write at their plain write index.
+
+The remaining worst path (+18.7 ps) runs from ``abort.flush`` through the pop
+of a stream queue to its write index. The worst register-to-register path has
+545.9 ps of slack. The full-size unit has not been timed on its own.

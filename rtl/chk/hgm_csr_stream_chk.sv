@@ -24,6 +24,7 @@ module hgm_csr_stream_chk
     input logic [     CAP_W-1:0] cap_eff         [NUM_QUEUES],
     input logic [    HELD_W-1:0] free_count,
     input logic [NUM_QUEUES-1:0] needs_reserve,
+    input logic [NUM_QUEUES-1:0] established,
     input logic                  do_alloc,
     input logic                  do_mark,
     input logic                  op_owner_granted,
@@ -51,7 +52,7 @@ module hgm_csr_stream_chk
     end
     reserve_count = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      reserve_count = reserve_count + (HELD_W + 1)'(needs_reserve[q]);
+      reserve_count = reserve_count + (HELD_W + 1)'(needs_reserve[q] && established[q]);
     end
     granted_cap = cap_prev[granted_queue];
   end
@@ -60,7 +61,7 @@ module hgm_csr_stream_chk
   a_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(op_grant));
 
-  // Every queue without an unmarked chunk keeps one chunk in the pool
+  // Every established queue without an unmarked chunk keeps one chunk in the pool
   a_reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n) (HELD_W + 1)'(free_count) >= reserve_count);
 
@@ -181,6 +182,7 @@ bind hgm_csr_stream hgm_csr_stream_chk #(
     .cap_eff         (u_pool.cap_eff),
     .free_count      (u_pool.free_count),
     .needs_reserve   (u_pool.needs_reserve),
+    .established     (u_pool.established),
     .do_alloc        (u_pool.do_alloc),
     .do_mark         (u_pool.do_mark),
     .op_owner_granted(u_pool.op_owner[u_pool.op_queue]),

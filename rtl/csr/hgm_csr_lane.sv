@@ -50,6 +50,8 @@ module hgm_csr_lane
   localparam int ROW_ENTRY_W = $bits(row_entry_t);
   localparam int SEGMENT_W = $bits(segment_t);
   localparam int CHUNK_BITS = $clog2(CSR_CHUNKS);
+  localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
+  localparam int FLIGHT_W = $clog2(2 * HEAD_DEPTH + 1);
 
   logic active;
   logic [JSLOT_W-1:0] job;
@@ -59,11 +61,14 @@ module hgm_csr_lane
   logic [NNZ_W-1:0] remaining;
   logic [NNZ_W-1:0] base;
   logic [WORD_W-1:0] word_offset;
-  req_t heads[2];
-  logic [1:0] head_count;
-  logic [1:0] pending_count;
+  req_t heads[HEAD_DEPTH];
+  logic [HEAD_COUNT_W-1:0] head_count;
+  logic [HEAD_COUNT_W-1:0] pending_count;
   logic [JOB_SLOTS-1:0] pending_jobs;
-  logic [2:0] in_flight;
+  logic [FLIGHT_W-1:0] in_flight;
+  logic [FLIGHT_W-1:0] in_flight_after;
+  logic head_taken;
+  logic [JOB_SLOTS-1:0] heads_hold;
 
   logic row_valid;
   row_entry_t row_front;
@@ -98,6 +103,10 @@ module hgm_csr_lane
       .out_valid(row_valid),
       .out_data (row_front),
       .full     (row_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Stream queues are pushed only when not full
+      .level    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .holds_job(row_holds)
   );
 
@@ -116,15 +125,23 @@ module hgm_csr_lane
       .out_valid(seg_valid),
       .out_data (seg_front),
       .full     (seg_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Stream queues are pushed only when not full
+      .level    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .holds_job(seg_holds)
   );
 
-  // Refill eligibility
+  // Refill eligibility. A take this cycle already counts, because eligibility
+  // is registered before the pick.
   assign empty_unit = (nnz == '0);
-  assign eligible = active && in_flight < 3'd2 && !stopped[job] && !drop_any
+  assign head_taken = take && head_count != '0;
+  assign in_flight = FLIGHT_W'(head_count) + FLIGHT_W'(pending_count);
+  assign in_flight_after = in_flight - FLIGHT_W'(head_taken);
+  assign eligible = active && in_flight_after < FLIGHT_W'(HEAD_DEPTH) && !stopped[job] && !drop_any
       && (empty_unit || (seg_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
 
-  assign blocked = !active || in_flight >= 3'd2 || stopped[job] || drop_any;
+  assign blocked = !active || in_flight >= FLIGHT_W'(HEAD_DEPTH) || stopped[job] || drop_any;
 
   assign refill = '{
           job: job,
@@ -180,10 +197,9 @@ module hgm_csr_lane
     end
   end
 
-  // Head requests, two deep so that a refill overlaps the wait for a take
+  // Head requests, several deep so that refills overlap the wait for takes
   assign head_valid = (head_count != '0);
   assign head = heads[0];
-  assign in_flight = {1'b0, head_count} + {1'b0, pending_count};
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -192,23 +208,24 @@ module hgm_csr_lane
       pending_jobs <= '0;
       owner <= 1'b0;
     end else begin
-      logic [1:0] count;
-      count = head_count;
+      logic [HEAD_COUNT_W-1:0] count;
 
-      pending_count <= pending_count + 2'(pick) - 2'(fill_valid || fill_drop);
+      pending_count <= pending_count + HEAD_COUNT_W'(pick) - HEAD_COUNT_W'(fill_valid || fill_drop);
       if (pick) begin
         pending_jobs[job] <= 1'b1;
-      end else if (pending_count == 2'd1 && (fill_valid || fill_drop)) begin
+      end else if (pending_count == HEAD_COUNT_W'(1) && (fill_valid || fill_drop)) begin
         pending_jobs <= '0;
       end
 
-      // Take from the front, drop the younger job from the back, append fills
-      if (take && count != '0) begin
-        count = (count == 2'd2 && !drop_jobs[heads[1].job]) ? 2'd1 : 2'd0;
-      end else if (count != '0 && drop_jobs[heads[0].job]) begin
-        count = '0;
-      end else if (count == 2'd2 && drop_jobs[heads[1].job]) begin
-        count = 2'd1;
+      // Drop the younger job from the back, take from the front, append fills
+      count = head_count;
+      for (int i = HEAD_DEPTH - 1; i >= 0; i--) begin
+        if (HEAD_COUNT_W'(i) < head_count && drop_jobs[heads[i].job]) begin
+          count = HEAD_COUNT_W'(i);
+        end
+      end
+      if (head_taken) begin
+        count = count - 1'b1;
       end
       if (fill_valid) begin
         count = count + 1'b1;
@@ -230,16 +247,16 @@ module hgm_csr_lane
   end
 
   always_ff @(posedge clk) begin
-    logic shift;
-    shift = take && head_count != '0;
-    if (shift) begin
-      heads[0] <= heads[1];
+    logic [HEAD_COUNT_W-1:0] fill_index;
+    fill_index = head_count - HEAD_COUNT_W'(head_taken);
+    if (head_taken) begin
+      for (int i = 0; i < HEAD_DEPTH - 1; i++) begin
+        heads[i] <= heads[i+1];
+      end
     end
-    if (fill_valid) begin
-      if (head_count == '0 || (head_count == 2'd1 && shift)) begin
-        heads[0] <= fill_req;
-      end else if (head_count == 2'd1 || shift) begin
-        heads[1] <= fill_req;
+    for (int i = 0; i < HEAD_DEPTH; i++) begin
+      if (fill_valid && fill_index == HEAD_COUNT_W'(i)) begin
+        heads[i] <= fill_req;
       end
     end
     if (take && head.first) begin
@@ -251,11 +268,16 @@ module hgm_csr_lane
 
   // Anything held of each job
   always_comb begin
+    heads_hold = '0;
+    for (int i = 0; i < HEAD_DEPTH; i++) begin
+      if (HEAD_COUNT_W'(i) < head_count) begin
+        heads_hold[heads[i].job] = 1'b1;
+      end
+    end
     for (int j = 0; j < JOB_SLOTS; j++) begin
       busy_jobs[j] = row_holds[j] || seg_holds[j]
           || (active && job == JSLOT_W'(j))
-          || (head_count != '0 && heads[0].job == JSLOT_W'(j))
-          || (head_count == 2'd2 && heads[1].job == JSLOT_W'(j))
+          || heads_hold[j]
           || pending_jobs[j];
     end
   end

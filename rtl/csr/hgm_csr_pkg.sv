@@ -4,9 +4,10 @@ package hgm_csr_pkg;
   import hgm_pkg::*;
 
   // Staging and buffering depths
-  localparam int ROWPTR_BEATS = 2;
+  localparam int ROWPTR_BEATS = 4;
   localparam int ROW_FIFO_DEPTH = 4;
-  localparam int SEG_FIFO_DEPTH = 8;
+  localparam int SEG_FIFO_DEPTH = 16;
+  localparam int HEAD_DEPTH = 3;
   localparam int CHUNK_WORDS = 8;
   localparam int WORD_W = 3;
   localparam int BEAT_ADDR_W = ADDR_W - 5;

@@ -25,8 +25,9 @@ module hgm_csr_pool
     output logic      [  NUM_QUEUES-1:0] op_grant,
     output logic      [     CHUNK_W-1:0] grant_chunk,
 
-    // Chunk cap per queue
+    // Chunk cap per queue, and queues with a job to walk
     input logic [CAP_W-1:0] cap_chunks[NUM_QUEUES],
+    input logic [NUM_QUEUES-1:0] active,
 
     // Read requests for new chunks
     output logic                    fetch_push,
@@ -85,6 +86,7 @@ module hgm_csr_pool
   logic [HELD_W-1:0] held[NUM_QUEUES][JOB_SLOTS];
   logic [HELD_W-1:0] free_count;
   logic [NUM_QUEUES-1:0] needs_reserve;
+  logic [NUM_QUEUES-1:0] established;
   logic [CAP_W-1:0] cap_eff[NUM_QUEUES];
 
   // Operation arbiter
@@ -352,12 +354,28 @@ module hgm_csr_pool
     end
   end
 
-  // A queue without an unmarked chunk still has its reserve chunk in the pool
+  // A queue with work but without an unmarked chunk has its reserve chunk in the
+  // pool. Idle queues keep none, so one busy queue can use all other chunks.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      needs_reserve[q] = (used[q] == used_marked[q]);
+      needs_reserve[q] = (active[q] || used[q] != '0) && (used[q] == used_marked[q]);
       for (int j = 0; j < JOB_SLOTS; j++) begin
         holds_jobs[q][j] = (held[q][j] != '0);
+      end
+    end
+  end
+
+  // A queue is established from its first chunk until it is idle and holds
+  // none. A newly active queue waits for a free chunk beyond the reserves of the
+  // established queues, so only these reserves are guaranteed.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        established[q] <= 1'b0;
+      end else if (do_alloc && op_queue == QUEUE_BITS'(q)) begin
+        established[q] <= 1'b1;
+      end else if (!active[q] && used[q] == '0) begin
+        established[q] <= 1'b0;
       end
     end
   end

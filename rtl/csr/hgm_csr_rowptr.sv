@@ -7,18 +7,25 @@ module hgm_csr_rowptr
     input logic clk,
     input logic rst_n,
 
-    // Job start and stop
-    input logic              start,
+    // Job start, ahead of the walker
+    input  logic               start,
+    input  logic [JSLOT_W-1:0] start_job,
     /* verilator lint_off UNUSEDSIGNAL */
     // Byte bits below the word are zero by descriptor validation
-    input logic [ADDR_W-1:0] start_addr,
+    input  logic [ ADDR_W-1:0] start_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [ ROW_W-1:0] start_rows,
-    input logic              stop,
+    input  logic [  ROW_W-1:0] start_rows,
+    output logic               busy,
+
+    // Job slots and aborts
+    input logic [  WORD_W-1:0] slot_offset[JOB_SLOTS],
+    input logic [   ROW_W-1:0] slot_rows  [JOB_SLOTS],
+    input logic [JOB_SLOTS-1:0] drop_jobs,
 
     // Read requests
     output logic                   ar_req,
     output logic [BEAT_ADDR_W-1:0] ar_beat,
+    output logic [    JSLOT_W-1:0] ar_job,
     input  logic                   ar_grant,
 
     // Landing beats
@@ -27,139 +34,188 @@ module hgm_csr_rowptr
     input logic                  r_err,
 
     // Pointer words in order
-    output logic        word_valid,
-    output logic [31:0] word,
-    input  logic        word_take,
+    output logic               word_valid,
+    output logic [       31:0] word,
+    output logic [JSLOT_W-1:0] word_job,
+    input  logic               word_take,
 
-    output logic read_error,
-    output logic reads_outstanding
+    output logic                 read_error,
+    output logic [  JSLOT_W-1:0] error_job,
+    output logic                 reads_outstanding,
+    output logic [JOB_SLOTS-1:0] holds_jobs
 );
 
-  localparam int BUFFER_COUNT_W = $clog2(ROWPTR_BEATS + 1);
-  localparam int SLOT_BITS = $clog2(ROWPTR_BEATS);
+  localparam int LEVEL_W = $clog2(ROWPTR_BEATS + 1);
+  localparam int INDEX_W = $clog2(ROWPTR_BEATS);
 
-  logic active;
-  logic all_issued;
+  typedef struct packed {
+    logic [JSLOT_W-1:0] job;
+    logic first;
+    logic [MEM_DATA_W-1:0] data;
+  } beat_t;
+
+  // Issue side
+  logic issuing;
+  logic [JSLOT_W-1:0] issue_job;
+  logic issue_first;
   logic [BEAT_ADDR_W-1:0] next_beat;
   logic [ROW_W-1:0] beats_left;
-  logic [ROW_W-1:0] words_left;
-  logic words_done;
-  logic [WORD_W-1:0] word_index;
-  logic [MEM_DATA_W-1:0] buffer[ROWPTR_BEATS];
-  logic [ROWPTR_BEATS-1:0] buffer_full;
-  logic [SLOT_BITS-1:0] read_slot;
-  logic [SLOT_BITS-1:0] write_slot;
-  logic [BUFFER_COUNT_W-1:0] outstanding;
-  logic [BUFFER_COUNT_W-1:0] to_drop;
-  logic [BUFFER_COUNT_W-1:0] buffered;
-  logic landing;
-  logic dropping;
   logic issue;
+  logic [JOB_SLOTS-1:0] failed;
+
+  // Reads in flight, in issue order
+  logic [JSLOT_W-1:0] flight_job[ROWPTR_BEATS];
+  logic [ROWPTR_BEATS-1:0] flight_first;
+  logic [INDEX_W-1:0] flight_head;
+  logic [INDEX_W-1:0] flight_tail;
+  logic [LEVEL_W-1:0] outstanding;
+  logic [JSLOT_W-1:0] land_job;
+  logic land_keep;
+
+  // Landed beats
+  beat_t buffer_in;
+  beat_t front;
+  logic front_valid;
+  logic buffer_pop;
+  logic [LEVEL_W-1:0] buffered;
+  logic [JOB_SLOTS-1:0] buffer_holds;
+  logic [JSLOT_W-1:0] front_job;
+
+  // Read side
+  logic reading;
+  logic [JSLOT_W-1:0] read_job;
+  logic [WORD_W-1:0] word_index;
+  logic [ROW_W-1:0] words_left;
   logic consume;
   logic last_word;
-  logic [BUFFER_COUNT_W-1:0] outstanding_next;
 
-  // Count buffered beats
-  always_comb begin
-    buffered = '0;
-    for (int i = 0; i < ROWPTR_BEATS; i++) begin
-      buffered = buffered + BUFFER_COUNT_W'(buffer_full[i]);
-    end
-  end
-
-  assign ar_req = active && !all_issued && !stop
-      && (outstanding + buffered < BUFFER_COUNT_W'(ROWPTR_BEATS));
+  assign busy = issuing;
+  assign ar_req = issuing && !drop_jobs[issue_job] && !failed[issue_job]
+      && (outstanding + buffered < LEVEL_W'(ROWPTR_BEATS));
   assign ar_beat = next_beat;
+  assign ar_job = issue_job;
   assign issue = ar_req && ar_grant;
-
-  assign dropping = r_valid && (to_drop != '0);
-  assign landing = r_valid && (to_drop == '0);
-  assign read_error = landing && r_err && active;
   assign reads_outstanding = (outstanding != '0);
 
-  assign word_valid = active && !words_done && buffer_full[read_slot];
-  assign word = buffer[read_slot][32*word_index+:32];
-  assign consume = word_valid && word_take;
-  assign last_word = (words_left == '0);
-  assign outstanding_next = outstanding + BUFFER_COUNT_W'(issue) - BUFFER_COUNT_W'(r_valid);
+  // Landing beats of dropped or failed jobs are thrown away
+  assign land_job = flight_job[flight_head];
+  assign land_keep = r_valid && !r_err && !drop_jobs[land_job] && !failed[land_job];
+  assign read_error = r_valid && r_err && !drop_jobs[land_job] && !failed[land_job];
+  assign error_job = land_job;
 
-  // Store landing beats
+  // Issue the beats of one job after another
   always_ff @(posedge clk) begin
-    if (landing) begin
-      buffer[write_slot] <= r_data;
+    if (!rst_n) begin
+      issuing <= 1'b0;
+      failed  <= '0;
+    end else begin
+      if (start) begin
+        issuing <= 1'b1;
+        issue_job <= start_job;
+        issue_first <= 1'b1;
+        next_beat <= start_addr[ADDR_W-1:5];
+        beats_left <= ROW_W'((33'(start_rows) + 33'(start_addr[4:2])) >> 3);
+      end else if (issuing && drop_jobs[issue_job]) begin
+        issuing <= 1'b0;
+      end else if (issue) begin
+        issue_first <= 1'b0;
+        next_beat <= next_beat + 1'b1;
+        beats_left <= beats_left - 1'b1;
+        issuing <= (beats_left != '0);
+      end
+
+      // A read error stops the job until it is aborted
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        if (drop_jobs[j] || (start && start_job == JSLOT_W'(j))) begin
+          failed[j] <= 1'b0;
+        end else if (read_error && land_job == JSLOT_W'(j)) begin
+          failed[j] <= 1'b1;
+        end
+      end
     end
   end
 
-  // Walk the pointer array
+  // Track reads in flight
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active <= 1'b0;
-      all_issued <= 1'b0;
-      next_beat <= '0;
-      beats_left <= '0;
-      words_left <= '0;
-      words_done <= 1'b0;
-      word_index <= '0;
-      buffer_full <= '0;
-      read_slot <= '0;
-      write_slot <= '0;
+      flight_head <= '0;
+      flight_tail <= '0;
       outstanding <= '0;
-      to_drop <= '0;
     end else begin
-      outstanding <= outstanding_next;
-
-      // Drop beats of a stopped job as they return
-      if (dropping) begin
-        to_drop <= to_drop - 1'b1;
+      if (issue) begin
+        flight_tail <= flight_tail + 1'b1;
       end
-
-      if (stop) begin
-        active <= 1'b0;
-        buffer_full <= '0;
-        read_slot <= '0;
-        write_slot <= '0;
-        to_drop <= outstanding_next;
-      end else if (start) begin
-        active <= 1'b1;
-        all_issued <= 1'b0;
-        next_beat <= start_addr[ADDR_W-1:5];
-        beats_left <= ROW_W'((33'(start_rows) + 33'(start_addr[4:2])) >> 3);
-        words_left <= start_rows;
-        words_done <= 1'b0;
-        word_index <= start_addr[4:2];
-        buffer_full <= '0;
-        read_slot <= '0;
-        write_slot <= '0;
-      end else begin
-        // Issue the next beat
-        if (issue) begin
-          next_beat  <= next_beat + 1'b1;
-          beats_left <= beats_left - 1'b1;
-          all_issued <= (beats_left == '0);
-        end
-
-        // Land a beat
-        if (landing) begin
-          buffer_full[write_slot] <= 1'b1;
-          write_slot <= write_slot + 1'b1;
-        end
-
-        // Hand out a word, releasing the beat after its last used word
-        if (consume) begin
-          word_index <= word_index + 1'b1;
-          words_left <= words_left - 1'b1;
-          words_done <= last_word;
-          if (last_word || word_index == WORD_W'(CHUNK_WORDS - 1)) begin
-            buffer_full[read_slot] <= 1'b0;
-            read_slot <= read_slot + 1'b1;
-          end
-        end
-
-        // Go idle once the last word has been taken
-        if (words_done) begin
-          active <= 1'b0;
-        end
+      if (r_valid) begin
+        flight_head <= flight_head + 1'b1;
       end
+      outstanding <= outstanding + LEVEL_W'(issue) - LEVEL_W'(r_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      flight_job[flight_tail]   <= issue_job;
+      flight_first[flight_tail] <= issue_first;
+    end
+  end
+
+  // Store landed beats
+  assign buffer_in = '{job: land_job, first: flight_first[flight_head], data: r_data};
+  assign front_job = front.job;
+
+  hgm_csr_fifo #(
+      .WIDTH       ($bits(beat_t)),
+      .DEPTH       (ROWPTR_BEATS),
+      .JOBS        (JOB_SLOTS),
+      .PUSH_IN_DROP(1'b1)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (land_keep),
+      .push_data(buffer_in),
+      .push_job (land_job),
+      .pop      (buffer_pop),
+      .drop_jobs(drop_jobs),
+      .out_valid(front_valid),
+      .out_data (front),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Landing space is reserved at issue
+      .full     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .level    (buffered),
+      .holds_job(buffer_holds)
+  );
+
+  assign holds_jobs = buffer_holds | (issuing ? (JOB_SLOTS'(1) << issue_job) : '0);
+
+  // Hand out words, releasing each beat after its last used word
+  assign word_valid = reading && front_valid && front_job == read_job && !drop_jobs[read_job];
+  assign word = front.data[32*word_index+:32];
+  assign word_job = read_job;
+  assign consume = word_valid && word_take;
+  assign last_word = (words_left == '0);
+  assign buffer_pop = consume && (last_word || word_index == WORD_W'(CHUNK_WORDS - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading <= 1'b0;
+    end else if (reading && drop_jobs[read_job]) begin
+      reading <= 1'b0;
+    end else if (!reading) begin
+      reading <= front_valid && front.first && !drop_jobs[front_job];
+    end else if (consume && last_word) begin
+      reading <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!reading) begin
+      read_job   <= front_job;
+      word_index <= slot_offset[front_job];
+      words_left <= slot_rows[front_job];
+    end else if (consume) begin
+      word_index <= word_index + 1'b1;
+      words_left <= words_left - 1'b1;
     end
   end
 

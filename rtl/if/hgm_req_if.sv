@@ -15,6 +15,10 @@ interface hgm_req_if #(
   // Offer passed over because its row slice could not get an accumulator block
   logic [NUM_QUEUES-1:0] no_block;
 
-  modport stream(output valid, offer, input take, no_block);
-  modport arb(input valid, offer, output take, no_block);
+  // Queue has a running job whose requests are not all offered yet, so the arbiter
+  // keeps its deficit while the next offer is being prepared
+  logic [NUM_QUEUES-1:0] backlog;
+
+  modport stream(output valid, offer, backlog, input take, no_block);
+  modport arb(input valid, offer, backlog, output take, no_block);
 endinterface

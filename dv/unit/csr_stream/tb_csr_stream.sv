@@ -2,7 +2,10 @@
 
 module tb_csr_stream #(
     parameter int NQ = 4,
-    parameter int NC = 16
+    parameter int NC = 16,
+    parameter string NAME = "csr_stream",
+    // Lowest accepted offer rate of the rate phase, in requests per 1000 cycles
+    parameter int RATE_MIN = 250
 );
   import hgm_pkg::*;
 
@@ -123,7 +126,7 @@ module tb_csr_stream #(
     errors++;
     $display("ERROR @%0d: %s", cycle, msg);
     if (errors > 10) begin
-      $display("FAIL: csr_stream %s", msg);
+      $display("FAIL: %s %s", NAME, msg);
       $fatal(1);
     end
   endfunction
@@ -134,6 +137,23 @@ module tb_csr_stream #(
 
   function automatic int rand_range(int lo, int hi);
     return int'($urandom_range(hi, lo));
+  endfunction
+
+  // Job contents come from their own generator, so that they do not depend on
+  // the timing of the design under test
+  int unsigned job_state = 32'h2545_f491;
+
+  function automatic int unsigned job_word();
+    job_state ^= job_state << 13;
+    job_state ^= job_state >> 17;
+    job_state ^= job_state << 5;
+    return job_state;
+  endfunction
+
+  function automatic int job_range(int lo, int hi);
+    int unsigned span;
+    span = 32'(hi - lo) + 1;
+    return lo + int'(job_word() % span);
   endfunction
 
   function automatic void write_word(longint unsigned addr, logic [31:0] value);
@@ -255,36 +275,36 @@ module tb_csr_stream #(
 
     f = '0;
     region_counter++;
-    region = (region_counter << 40) + (longint'(rand_range(0, 255)) << 32) +
-        ((rand_range(0, 3) == 0) ? 64'hffff_f000 : longint'(rand_range(0, 1 << 20)));
-    rows = (big_rows != 0) ? big_rows : ((rand_range(0, 19) == 0) ? 0 : rand_range(1, rows_max));
-    roll = rand_range(0, 99);
+    region = (region_counter << 40) + (longint'(job_range(0, 255)) << 32) +
+        ((job_range(0, 3) == 0) ? 64'hffff_f000 : longint'(job_range(0, 1 << 20)));
+    rows = (big_rows != 0) ? big_rows : ((job_range(0, 19) == 0) ? 0 : job_range(1, rows_max));
+    roll = job_range(0, 99);
     dim = (roll < wide_pct) ?
-        rand_range(257, 1024) : (roll < 65) ? rand_range(4, 64) : rand_range(65, 256);
+        job_range(257, 1024) : (roll < 65) ? job_range(4, 64) : job_range(65, 256);
     f.desc_index = DESC_IDX_W'(dispatch_count);
-    f.mode = mode_e'(rand_range(0, 2));
-    f.weighted = rand_range(0, 1) == 1;
-    f.out_fmt = out_fmt_e'(rand_range(0, 1));
-    f.window.base = rand64() & ~64'd3;
-    f.window.rows = ROW_W'(rand_range(1, 1 << 20));
-    f.window.stride = STRIDE_W'(4 * rand_range(1, (1 << 22) - 1));
+    f.mode = mode_e'(job_range(0, 2));
+    f.weighted = job_range(0, 1) == 1;
+    f.out_fmt = out_fmt_e'(job_range(0, 1));
+    f.window.base = {job_word(), job_word()} & ~64'd3;
+    f.window.rows = ROW_W'(job_range(1, 1 << 20));
+    f.window.stride = STRIDE_W'(4 * job_range(1, (1 << 22) - 1));
     f.window.dim = DIM_W'(dim);
-    f.window.fmt = elem_fmt_e'(rand_range(0, 3));
+    f.window.fmt = elem_fmt_e'(job_range(0, 3));
     f.window.valid = 1'b1;
     f.rows = ROW_W'(rows);
-    f.rowptr_addr = region + 4 * longint'(rand_range(0, 64));
-    f.col_addr = region + 64'h1000_0000 + 4 * longint'(rand_range(0, 64));
-    f.val_addr = region + 64'h2000_0000 - 64'h0400_0000 * longint'(rand_range(0, 1)) +
-        4 * longint'(rand_range(0, 64));
+    f.rowptr_addr = region + 4 * longint'(job_range(0, 64));
+    f.col_addr = region + 64'h1000_0000 + 4 * longint'(job_range(0, 64));
+    f.val_addr = region + 64'h2000_0000 - 64'h0400_0000 * longint'(job_range(0, 1)) +
+        4 * longint'(job_range(0, 64));
     if (fixed_format) begin
       dim = fixed_dim;
       f.window.dim = DIM_W'(dim);
       f.window.fmt = fixed_fmt;
       f.window.base = f.window.base & ~64'd63;
-      f.window.stride = STRIDE_W'(64 * rand_range(1, 1 << 16));
+      f.window.stride = STRIDE_W'(64 * job_range(1, 1 << 16));
     end
     if (simple_jobs) begin
-      dim = rand_range(4, 256);
+      dim = job_range(4, 256);
       f.window.dim = DIM_W'(dim);
       f.window.fmt = ELEM_FP32;
       f.mode = MODE_SUM;
@@ -294,31 +314,31 @@ module tb_csr_stream #(
 
     // Row pointers with empty, short, long and wide rows
     rowptr = new[rows + 1];
-    rowptr[0] = rand_range(1, 1000);
+    rowptr[0] = job_range(1, 1000);
     for (int r = 0; r < rows; r++) begin
       int nnz;
-      roll = rand_range(0, 99);
+      roll = job_range(0, 99);
       if (big_rows != 0)
-        nnz = (rand_range(0, 1) == 0) ? rand_range(1, 3) : rand_range(nnz_max / 2, nnz_max);
+        nnz = (job_range(0, 1) == 0) ? job_range(1, 3) : job_range(nnz_max / 2, nnz_max);
       else if (roll < 12) nnz = 0;
-      else if (roll < 40) nnz = rand_range(1, 3);
-      else if (roll < 55) nnz = rand_range(8, 30);
-      else nnz = rand_range(1, nnz_max);
+      else if (roll < 40) nnz = job_range(1, 3);
+      else if (roll < 55) nnz = job_range(8, 30);
+      else nnz = job_range(1, nnz_max);
       rowptr[r+1] = rowptr[r] + nnz;
     end
     nnz_total = int'(rowptr[rows] - rowptr[0]);
 
     // Columns and values
     for (int k = int'(rowptr[0]); k < int'(rowptr[rows]); k++) begin
-      write_word(f.col_addr + 4 * longint'(k), 32'($urandom_range(int'(f.window.rows) - 1, 0)));
-      write_word(f.val_addr + 4 * longint'(k), 32'($urandom));
+      write_word(f.col_addr + 4 * longint'(k), 32'(job_range(0, int'(f.window.rows) - 1)));
+      write_word(f.val_addr + 4 * longint'(k), job_word());
     end
 
     // Pick an injected fault
     kind = KIND_NORMAL;
-    roll = rand_range(0, 99);
+    roll = job_range(0, 99);
     if (rows > 0 && roll < fault_pct) begin
-      kind = (nnz_total > 0) ? kind_e'(rand_range(1, 3)) : KIND_ROWPTR;
+      kind = (nnz_total > 0) ? kind_e'(job_range(1, 3)) : KIND_ROWPTR;
     end
     slot_fault[q][slot] = '{
         qid: QUEUE_W'(q),
@@ -332,29 +352,29 @@ module tb_csr_stream #(
     bad_pos = -1;
     if (kind == KIND_ROWPTR) begin
       int r;
-      r = rand_range(0, rows - 1);
-      rowptr[r+1] = rand_range(0, int'(rowptr[r]) - 1);
+      r = job_range(0, rows - 1);
+      rowptr[r+1] = job_range(0, int'(rowptr[r]) - 1);
       slot_fault[q][slot].code = FAULT_ROWPTR_ORDER;
       slot_fault[q][slot].row = ROW_W'(r);
       slot_fault[q][slot].nnz = NNZ_W'(rowptr[r+1]);
       cut_row = r;
     end else if (kind == KIND_INDEX) begin
       do begin
-        bad_row = rand_range(0, rows - 1);
+        bad_row = job_range(0, rows - 1);
       end while (rowptr[bad_row+1] == rowptr[bad_row]);
-      bad_pos = rand_range(0, int'(rowptr[bad_row+1] - rowptr[bad_row]) - 1);
+      bad_pos = job_range(0, int'(rowptr[bad_row+1] - rowptr[bad_row]) - 1);
       bad_k   = longint'(rowptr[bad_row]) + longint'(bad_pos);
-      write_word(f.col_addr + 4 * bad_k, f.window.rows + 32'($urandom_range(2, 0)));
+      write_word(f.col_addr + 4 * bad_k, f.window.rows + 32'(job_range(0, 2)));
       slot_fault[q][slot].code = FAULT_INDEX_RANGE;
       slot_fault[q][slot].row  = ROW_W'(bad_row);
       slot_fault[q][slot].nnz  = NNZ_W'(bad_k - longint'(rowptr[0]));
     end else if (kind == KIND_READ) begin
       slot_fault[q][slot].code = FAULT_CSR_READ;
-      roll = rand_range(0, 3);
-      bad_k = longint'(rowptr[0]) + longint'(rand_range(0, nnz_total - 1));
+      roll = job_range(0, 3);
+      bad_k = longint'(rowptr[0]) + longint'(job_range(0, nnz_total - 1));
       if (roll == 0) begin
         int m;
-        m = rand_range(0, rows);
+        m = job_range(0, rows);
         err_beat[(f.rowptr_addr+4*longint'(m))>>5] = 1'b1;
         for (int i = 0; i <= rows; i++) begin
           if (err_beat.exists((f.rowptr_addr + 4 * longint'(i)) >> 5)) begin
@@ -843,7 +863,7 @@ module tb_csr_stream #(
       if (!busy) queue_progress[q] = cycle;
       if (cycle - queue_progress[q] > WATCHDOG) begin
         fail($sformatf("q%0d made no progress for %0d cycles", q, WATCHDOG));
-        $display("FAIL: csr_stream hang in queue %0d", q);
+        $display("FAIL: %s hang in queue %0d", NAME, q);
         $fatal(1);
       end
     end
@@ -855,12 +875,12 @@ module tb_csr_stream #(
     while (jobs_left > 0 || !all_idle()) begin
       @(posedge clk);
       if (cycle - start > 2000000) begin
-        $display("FAIL: csr_stream phase %s did not finish", phase);
+        $display("FAIL: %s phase %s did not finish", NAME, phase);
         $fatal(1);
       end
     end
-    $display("csr_stream: %s done at cycle %0d (takes %0d, jobs %0d, faults %0d, aborts %0d)",
-             phase, cycle, takes, jobs_done, faults_seen, aborts_done);
+    $display("%s: %s done at cycle %0d (takes %0d, jobs %0d, faults %0d, aborts %0d)", NAME, phase,
+             cycle, takes, jobs_done, faults_seen, aborts_done);
   endtask
 
   task automatic apply_reset(int cycles);
@@ -885,7 +905,7 @@ module tb_csr_stream #(
     apply_reset(1);
 
     // Main path: one queue, FP32 weighted sum
-    $display("csr_stream: phase smoke, one queue FP32 sum");
+    $display("%s: phase smoke, one queue FP32 sum", NAME);
     simple_jobs = 1'b1;
     queue_limit = 1;
     jobs_left = 8;
@@ -893,7 +913,7 @@ module tb_csr_stream #(
     wait_idle("smoke");
 
     // Random jobs on every queue, faults and aborts
-    $display("csr_stream: phase random, all queues, formats, faults and aborts");
+    $display("%s: phase random, all queues, formats, faults and aborts", NAME);
     simple_jobs = 1'b0;
     queue_limit = NQ;
     fault_pct = 20;
@@ -905,7 +925,7 @@ module tb_csr_stream #(
     wait_idle("random");
 
     // Minimum chunk cap, one block per queue, long rows on every stream
-    $display("csr_stream: phase min cap, cap 2 and one block, long and short rows");
+    $display("%s: phase min cap, cap 2 and one block, long and short rows", NAME);
     fault_pct  = 0;
     abort_rate = 0;
     cap_value  = 0;
@@ -920,7 +940,7 @@ module tb_csr_stream #(
     wait_idle("min cap");
 
     // Queue resets and a block reset in mid-traffic
-    $display("csr_stream: phase resets, queue resets and reset under traffic");
+    $display("%s: phase resets, queue resets and reset under traffic", NAME);
     cap_value = 6;
     big_rows  = 0;
     for (int q = 0; q < NQ; q++) begin
@@ -936,7 +956,7 @@ module tb_csr_stream #(
       int busy_slots;
       busy_slots = 0;
       foreach (slot_busy[q, j]) busy_slots += int'(slot_busy[q][j]);
-      $display("csr_stream: reset under traffic at cycle %0d with %0d jobs running, %0d reads out",
+      $display("%s: reset under traffic at cycle %0d with %0d jobs running, %0d reads out", NAME,
                cycle, busy_slots, reads.size());
     end
     apply_reset(4);
@@ -945,7 +965,7 @@ module tb_csr_stream #(
     wait_idle("resets");
 
     // Offer rate of one queue with BF16 dimension-128 rows, every offer taken
-    $display("csr_stream: phase rate, one queue BF16 dim 128, 600 ns memory");
+    $display("%s: phase rate, one queue BF16 dim 128, 600 ns memory", NAME);
     fault_pct  = 0;
     flush_rate = 0;
     abort_rate = 0;
@@ -961,35 +981,38 @@ module tb_csr_stream #(
     ar_ready_pct = 100;
     lat_min = 192;
     lat_max = 384;
-    jobs_left = 6;
+    job_state = 32'h7a3c_19e5;
+    jobs_left = 16;
     begin
       int first_takes;
+      int rate;
       longint unsigned first_cycle;
       first_takes = takes;
       first_cycle = cycle;
       wait_idle("rate");
-      $display(
-          "csr_stream: rate %0d requests in %0d cycles, %0d per 1000 cycles (4-beat rows need 250)",
-          takes - first_takes, cycle - first_cycle,
-          1000 * (takes - first_takes) / int'(cycle - first_cycle));
+      rate = 1000 * (takes - first_takes) / int'(cycle - first_cycle);
+      $display("%s: rate %0d requests in %0d cycles, %0d per 1000 cycles (minimum %0d)", NAME,
+               takes - first_takes, cycle - first_cycle, rate, RATE_MIN);
+      if (rate < RATE_MIN) begin
+        $display("FAIL: %s offer rate %0d per 1000 cycles is below %0d", NAME, rate, RATE_MIN);
+        $fatal(1);
+      end
     end
 
-    $display(
-        "csr_stream: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d, no_block %0d",
-        takes_empty, takes_slice, takes_split, takes_two_ranges, no_blocks);
-    foreach (fault_codes[c])
-    $display("csr_stream: fault code %0h seen %0d times", c, fault_codes[c]);
+    $display("%s: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d, no_block %0d",
+             NAME, takes_empty, takes_slice, takes_split, takes_two_ranges, no_blocks);
+    foreach (fault_codes[c]) $display("%s: fault code %0h seen %0d times", NAME, c, fault_codes[c]);
     if (takes_empty == 0 || takes_slice == 0 || takes_split == 0 || takes_two_ranges == 0
         || no_blocks == 0 || fault_codes.size() < 3) begin
-      $display("FAIL: csr_stream stimulus missed a case");
+      $display("FAIL: %s stimulus missed a case", NAME);
       $fatal(1);
     end
 
     if (errors != 0) begin
-      $display("FAIL: csr_stream %0d errors", errors);
+      $display("FAIL: %s %0d errors", NAME, errors);
       $fatal(1);
     end
-    $display("PASS: csr_stream");
+    $display("PASS: %s", NAME);
     $finish;
   end
 

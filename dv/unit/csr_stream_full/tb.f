@@ -1,0 +1,8 @@
+-f rtl/hgm.f
+-f rtl/csr.f
+rtl/chk/hgm_csr_stream_chk.sv
+dv/unit/csr_stream/tb_csr_stream.sv
+dv/unit/csr_stream_full/tb_csr_stream_full.sv
+--top-module tb_csr_stream_full
+-GNQ=16
+-GNC=64

@@ -1,0 +1,15 @@
+// CSR streamer testbench, full build
+
+module tb_csr_stream_full #(
+    parameter int NQ = 16,
+    parameter int NC = 64
+);
+
+  tb_csr_stream #(
+      .NQ      (NQ),
+      .NC      (NC),
+      .NAME    ("csr_stream_full"),
+      .RATE_MIN(250)
+  ) u_tb ();
+
+endmodule
