@@ -28,7 +28,7 @@ First review
        drained once all their beats have returned, and dead slots are freed when
        the head passes them. The fault record is written ahead of other queues'
        rows.
-     - TESTS_R1
+     - Top-level ``target3_isolation`` and ``abort_outstanding`` (abort time measured), unit ``return_buf`` (dead tags), proof ``formal_return_buf_slots``
    * - R2
      - Job n is valid and job n+1 has a bad window. A queue-wide abort drops n's
        rows, writes one record for n+1 and resume skips n. The same happens with a
@@ -38,14 +38,14 @@ First review
        one, and an older job finishes and completes first. The fetch index is kept
        apart from head, head advances at completion, and resume fetches the younger
        descriptors again.
-     - TESTS_R2
+     - Top-level ``two_job_faults``, unit ``fault_mgr``
    * - R3
      - With minimum accumulator and chunk caps, the row that owns the only block
        needs a chunk while rows without a block hold every chunk.
      - Hang
      - One chunk per queue is kept for rows that own a block, and rows without a
        block never take the last chunk under the cap.
-     - TESTS_R3
+     - Unit ``csr_stream`` (chunk cap 2 with long rows on four streams, checker reserve rule)
    * - R4
      - A burst returns every beat with SLVERR and its beats are dropped unfilled.
        Release stops at the empty slot, or passes it and frees slots that late beats
@@ -53,7 +53,7 @@ First review
      - Hang or corruption
      - An error beat fills its slot with an error flag. A slot is released or
        dropped only once filled.
-     - TESTS_R4
+     - Top-level ``err_gather``, unit ``return_buf`` (errors on first, middle and last beats)
    * - R5
      - Software lowers the slot or accumulator cap below one request of a running
        dimension-1,024 job. Nothing of the job can issue again, and a held grant can
@@ -61,7 +61,7 @@ First review
      - Hang, broken cap
      - A cap never takes effect below the largest request of a dispatched job, and
        a held grant re-checks the caps every cycle.
-     - TESTS_R5
+     - Top-level ``cap_writes`` (caps swept to zero in mid-job), unit ``fair_arb`` (cap writes and zero caps)
    * - R6
      - A BF16 row at a 260-byte stride needs 4 or 5 beats depending on the column,
        but the address was formed only after the grant, so 4 slots were reserved for
@@ -70,7 +70,7 @@ First review
      - The CSR streamer forms the low 12 bits of every staged address, so each
        request carries its beat count and 4 KB crossing. The issuer checks that its
        full address agrees.
-     - TESTS_R6
+     - Top-level ``align_4k``, units ``gather_issue`` and ``csr_stream`` (random strides and offsets, 4 KB straddles)
    * - R7
      - One queue with aligned one-vector rows gives a spacing of four vectors against
        a 6 to 12 cycle accumulate loop, so the interlock stalls.
@@ -78,27 +78,27 @@ First review
      - The accumulate loop is at most 8 cycles with forwarding. One-beat rows are tag
        bound at about 0.42 grants per cycle, which spaces their hits about 9 cycles
        apart.
-     - TESTS_R7
+     - Unit ``reduce`` (back-to-back hits, interlock and forwarding reached), top-level ``target1_util``
    * - R8
      - A tag is granted again as soon as its beat is released, and the issuer
        rewrites the burst table while the old beat is still in the converter.
      - Corruption
      - The return buffer reads the burst metadata at release and carries it with
        the beat, and frees the tag only after that.
-     - TESTS_R8
+     - Unit ``return_buf`` (metadata read at release, tag reuse), proof ``formal_return_buf_slots``. A top-level run of tag-bound traffic with a stalled reduction is not written yet
    * - R9
      - One grant per cycle closes a loop through the free-block search, the
        queue pick and the bitmap update, about 4.5 ns against 2.08 ns.
      - Missed clock
      - The arbiter is pipelined with one pre-found block per size class, and one
        grant every second cycle is accepted.
-     - TESTS_R9
+     - Unit ``fair_arb`` (one grant every second cycle) and the per-unit timing run of ``syn/unit_timing.sh``, which still fails on the offer-to-take input path (see the README's known issues)
    * - R10
      - Fifteen queues hold every large accumulator region and the idle queue's
        eight-nonzero job loses the race for a block about one time in nine.
      - Missed target 4
      - Waiting queues get accumulator space in arrival order through a waiter FIFO.
-     - TESTS_R10
+     - Unit ``fair_arb`` (waiter order), proof ``formal_fair_arb_drr_bound`` (scheduler alone), top-level ``target4_latency``
    * - R11
      - Target 1 closes only if the slowest beat of each 512-beat window stays under
        1.18 us, and target 2 only with a quantum of at most 32 beats and a deficit
@@ -107,7 +107,7 @@ First review
      - Target runs use latency uniform between 400 and 800 ns. The quantum is at
        most 32 beats per weight unit and the deficit is kept while the queue has
        work.
-     - TESTS_R11
+     - Top-level ``target1_util`` and ``target2_fair``
 
 Second review
 -------------
@@ -129,7 +129,7 @@ Second review
      - A granted request is never dropped. The issuer sends every burst of it, and
        the return buffer marks dead any tag of a job whose abort is held when its
        burst is written.
-     - TESTS_S1
+     - Unit ``return_buf`` (a grant while the abort is held), Murphi model ``gather_protocol``, unit ``gather_issue`` (every granted burst issued)
    * - S2
      - Pre-found candidates of two size classes overlap in a nearly full
        accumulator. A one-vector block is granted from the top of a 32-vector
@@ -137,7 +137,7 @@ Second review
      - Silent corruption
      - Every candidate that overlaps a granted block is withdrawn before the next
        grant, and search results in flight that overlap it are discarded.
-     - TESTS_S2
+     - Unit ``fair_arb`` (block overlap in both orders, checker rule that no two live blocks overlap)
    * - S3
      - Eight dimension-1,024 rows hold the whole accumulator for thousands of
        cycles, and an idle queue's small job waits behind seven waiters.
@@ -145,14 +145,14 @@ Second review
      - Rows are reduced in slices of at most 256 elements, each slice running the
        row's whole nonzero list in CSR order, so a block is at most 8 vectors. Eight
        vectors per queue are reserved and the rest are shared.
-     - TESTS_S3
+     - Top-level ``formats`` and ``target2_fair`` (dimension-1,024 rows in four slices), ``target4_latency``, unit ``fair_arb`` (reserved vectors)
    * - S4
      - With two-nonzero bags a chunk of eight nonzeros holds one row, so a small
        queue stages only six nonzeros and the wide queue takes most of the port.
      - Missed target 2
      - A chunk holds eight consecutive nonzeros of a job across row boundaries,
        shared by the streams. The default quantum is 8 beats.
-     - TESTS_S4
+     - Unit ``csr_stream`` (chunks shared across rows), top-level ``target2_fair``
    * - S5
      - Empty rows go straight to the output writer, so a job of a million empty
        rows takes the write port from every other queue.
@@ -160,7 +160,7 @@ Second review
      - An empty row slice is a request through the arbiter with no gather beats,
        charged its write beats, and its token reaches the output writer only after
        the grant.
-     - TESTS_S5
+     - Unit ``fair_arb`` (empty requests charged), top-level ``empty_row``
    * - S6
      - A chunk cap of one passes the dispatch check, but the first row cannot take
        the last chunk before it owns a block, so the job never starts and quiesce
@@ -168,4 +168,18 @@ Second review
      - Hang
      - The minimum chunk cap is two. A job is rejected at dispatch below it, and a
        cap lowered during a job never acts below two.
-     - TESTS_S6
+     - Unit ``desc_fetch`` (chunk cap below 2 rejected), unit ``csr_stream`` (cap 2 runs to the end)
+
+Other changes to the plan
+-------------------------
+
+The row-context table of the plan is not built. Every burst table entry carries
+the request's metadata (queue, job, row, slice, weight, block, mode and formats),
+and the metadata travels with each beat and vector to the output writer. This
+removes a table that several units would read at different times, and with it the
+class of hazard that case R8 shows.
+
+The plan left the reuse of memory-port IDs open. The memory port keeps a count of
+outstanding bursts per ID, so a client may issue several bursts on one ID and
+relies on AXI's in-order rule for them. The gather port still gives every
+outstanding burst its own ID.
