@@ -31,6 +31,10 @@ module hgm_fair_arb
   localparam int CREDIT_W = WEIGHT_W + QUANTUM_W;
   localparam int DEFICIT_W = CREDIT_W + 2;
   localparam int PENDING_W = 2;
+  localparam int MAX_COST = (1 << COST_W) - 1;
+  localparam int DEFER_CYCLES = 4;
+  localparam int BANK_SHIFT = 2;
+  localparam int DEFER_W = $clog2(DEFER_CYCLES + 1);
 
   initial begin
     if (NUM_QUEUES > MAX_QUEUES || (NUM_TAGS & (NUM_TAGS - 1)) != 0
@@ -42,6 +46,8 @@ module hgm_fair_arb
 
   // Configuration, registered ahead of use
   logic [CREDIT_W-1:0] credit[NUM_QUEUES];
+  logic [COST_W-1:0] carry[NUM_QUEUES];
+  logic [COST_W-1:0] bank[NUM_QUEUES];
   logic [BEATS_W-1:0] job_beats[NUM_QUEUES][JOB_SLOTS];
   logic [ACC_CLASS_W-1:0] job_acc_class[NUM_QUEUES][JOB_SLOTS];
   logic [BEATS_W-1:0] floor_beats[NUM_QUEUES];
@@ -61,6 +67,7 @@ module hgm_fair_arb
 
   // Evaluation registers, one cycle ahead of the pick
   logic [NUM_QUEUES-1:0] eval_work;
+  logic [NUM_QUEUES-1:0] eval_backlog;
   // Abort view of the offer, registered so that no input reaches req.take in the same cycle.
   // An abort therefore stops grants one cycle after abort.jobs rises.
   logic [NUM_QUEUES-1:0] stop;
@@ -111,7 +118,11 @@ module hgm_fair_arb
   logic [JSLOT_W-1:0] waiting_job[NUM_QUEUES];
 
   // Scheduler
+  logic pick_slot;
   logic pick;
+  logic drr_late;
+  logic defer;
+  logic [DEFER_W-1:0] defer_count;
   logic drr_found;
   logic [QUEUE_BITS-1:0] drr_winner;
   logic [NUM_QUEUES-1:0] drr_passed;
@@ -171,12 +182,17 @@ module hgm_fair_arb
     end
   end
 
-  // Effective caps and credit
+  // Effective caps and credit. The deficit bound uses bank, BANK_TURNS credits capped at MAX_COST
+  // and at least the largest job request, so a queue whose offers stall for a few turns makes the
+  // turns up later instead of losing them. Carry is the same with one credit.
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [BEATS_W-1:0] beats_floor;
       logic [ACC_CLASS_W-1:0] class_floor;
       logic [CAP_W-1:0] acc_floor;
+      logic [COST_W-1:0] credit_carry;
+      logic [COST_W-1:0] credit_bank;
+      logic [CREDIT_W+BANK_SHIFT-1:0] credit_turns;
       beats_floor = '0;
       class_floor = '0;
       for (int j = 0; j < JOB_SLOTS; j++) begin
@@ -188,6 +204,10 @@ module hgm_fair_arb
         end
       end
       acc_floor = CAP_W'(1) << floor_acc_class[q];
+      credit_carry = (credit[q] > CREDIT_W'(MAX_COST)) ? COST_W'(MAX_COST) : COST_W'(credit[q]);
+      credit_turns = (CREDIT_W + BANK_SHIFT)'(credit[q]) << BANK_SHIFT;
+      credit_bank = (credit_turns > (CREDIT_W + BANK_SHIFT)'(MAX_COST)) ? COST_W'(MAX_COST)
+          : COST_W'(credit_turns);
       if (!rst_n) begin
         floor_beats[q] <= '0;
         floor_acc_class[q] <= '0;
@@ -195,6 +215,8 @@ module hgm_fair_arb
         cap_slots[q] <= '0;
         cap_acc[q] <= '0;
         credit[q] <= '0;
+        carry[q] <= '0;
+        bank[q] <= '0;
       end else begin
         floor_beats[q] <= beats_floor;
         floor_acc_class[q] <= class_floor;
@@ -204,6 +226,8 @@ module hgm_fair_arb
             ? cfg.qcfg[q].cap_slots : CAP_W'(floor_beats[q]);
         cap_acc[q] <= (cfg.qcfg[q].cap_acc > acc_floor) ? cfg.qcfg[q].cap_acc : acc_floor;
         credit[q] <= cfg.qcfg[q].weight * cfg.qcfg[q].quantum;
+        carry[q] <= (COST_W'(floor_beats[q]) > credit_carry) ? COST_W'(floor_beats[q]) : credit_carry;
+        bank[q] <= (COST_W'(floor_beats[q]) > credit_bank) ? COST_W'(floor_beats[q]) : credit_bank;
       end
     end
   end
@@ -213,6 +237,7 @@ module hgm_fair_arb
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic empty;
       logic [COST_W-1:0] charge;
+      logic [COST_W-1:0] offer_cost;
       empty = req.offer[q].empty;
       needs_block[q] = req.offer[q].first && !empty;
       gather_beats[q] = empty ? '0 : req.offer[q].beats;
@@ -220,7 +245,8 @@ module hgm_fair_arb
       offer_class[q] = req.offer[q].acc_class;
       charge = empty ? req.offer[q].write_beats : COST_W'(req.offer[q].beats);
       cost[q] = (charge == '0) ? COST_W'(1) : charge;
-      largest[q] = (COST_W'(floor_beats[q]) > cost[q]) ? COST_W'(floor_beats[q]) : cost[q];
+      offer_cost = req.valid[q] ? cost[q] : '0;
+      largest[q] = (bank[q] > offer_cost) ? bank[q] : offer_cost;
     end
   end
 
@@ -242,6 +268,7 @@ module hgm_fair_arb
       shared_wait = shared_allowed[q] && cand_pending[offer_class[q]];
       no_space = needs_block[q] && !own_fit[q] && !shared_ok && !shared_wait;
       eval_work[q] <= req.valid[q];
+      eval_backlog[q] <= req.valid[q] || req.backlog[q];
       stop[q] <= job_stopped(QUEUE_BITS'(q), req.offer[q].job);
       eval_caps_ok[q] <= beats_ok && slots_ok && acc_cap_ok;
       eval_ready[q] <= beats_ok && slots_ok && acc_cap_ok && !no_space;
@@ -255,7 +282,21 @@ module hgm_fair_arb
   end
 
   // Pick at most every other cycle, and never while a grant is held
-  assign pick = rst_n && !hold_valid && !settle;
+  assign pick_slot = rst_n && !hold_valid && !settle;
+
+  // Hold the pick back for up to DEFER_CYCLES cycles while the queue on its turn has a running
+  // job, no offer yet and more than one credit of deficit. Passing it would cut its turn short, so a
+  // queue whose offers often come a cycle late would fall below its share.
+  assign defer = pick_slot && drr_late && defer_count != DEFER_W'(DEFER_CYCLES);
+  assign pick = pick_slot && !defer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pick) begin
+      defer_count <= '0;
+    end else if (defer) begin
+      defer_count <= defer_count + 1'b1;
+    end
+  end
 
   // Start settled one cycle after reset so the evaluation registers have seen the reset state
   always_ff @(posedge clk) begin
@@ -277,7 +318,9 @@ module hgm_fair_arb
       .cost       (cost),
       .credit     (credit),
       .largest    (largest),
+      .carry      (carry),
       .work       (eval_work),
+      .backlog    (eval_backlog),
       .ready      (eval_ready),
       .pick       (pick),
       .stop       (stop),
@@ -286,6 +329,7 @@ module hgm_fair_arb
       .winner     (drr_winner),
       .passed     (drr_passed),
       .pointer    (drr_pointer),
+      .late       (drr_late),
       .hold_charge(hold_commit),
       .hold_queue (hold_queue),
       .clear      (flush_release),

@@ -60,7 +60,7 @@ module hgm_arb_drr_bound #(
       .cost       (cost),
       .credit     (credit),
       .largest    (largest),
-      .bank       (largest),
+      .carry      (largest),
       .work       (work),
       .backlog    (backlog),
       .ready      (ready),

@@ -14,9 +14,11 @@ module hgm_arb_drr #(
     input logic [  COST_W-1:0] cost   [NUM_QUEUES],
     input logic [CREDIT_W-1:0] credit [NUM_QUEUES],
     input logic [  COST_W-1:0] largest[NUM_QUEUES],
+    input logic [  COST_W-1:0] carry  [NUM_QUEUES],
 
     // Registered per-queue state of the evaluation cycle, used in the pick cycle
     input logic [NUM_QUEUES-1:0] work,
+    input logic [NUM_QUEUES-1:0] backlog,
     input logic [NUM_QUEUES-1:0] ready,
 
     // Pick cycle
@@ -27,6 +29,7 @@ module hgm_arb_drr #(
     output logic [QUEUE_BITS-1:0] winner,
     output logic [NUM_QUEUES-1:0] passed,
     output logic [QUEUE_BITS-1:0] pointer,
+    output logic                  late,
 
     // Charge of a held grant
     input logic                  hold_charge,
@@ -42,6 +45,7 @@ module hgm_arb_drr #(
   logic [NUM_QUEUES-1:0] now_ok;
   logic [NUM_QUEUES-1:0] credit_ok;
   logic [NUM_QUEUES-1:0] has_credit;
+  logic [NUM_QUEUES-1:0] spare;
   logic [DEFICIT_W-1:0] credited[NUM_QUEUES];
   logic [DEFICIT_W-1:0] now_less[NUM_QUEUES];
   logic [DEFICIT_W-1:0] credited_less[NUM_QUEUES];
@@ -65,6 +69,7 @@ module hgm_arb_drr #(
       now_ok[q] <= deficit[q] >= DEFICIT_W'(cost[q]);
       credit_ok[q] <= sum >= DEFICIT_W'(cost[q]);
       has_credit[q] <= credit[q] != '0;
+      spare[q] <= deficit[q] > DEFICIT_W'(carry[q]);
       credited[q] <= (sum < bound) ? sum : bound;
       now_less[q] <= deficit[q] - DEFICIT_W'(cost[q]);
       credited_less[q] <= ((sum < bound) ? sum : bound) - DEFICIT_W'(cost[q]);
@@ -95,6 +100,10 @@ module hgm_arb_drr #(
     passed = found ? before_winner : '1;
   end
 
+  // Flag a turn whose next offer is late while the queue holds more than one credit of deficit
+  assign late = turn_started && !work[pointer] && backlog[pointer] && spare[pointer]
+      && has_credit[pointer];
+
   // Pointer and turn
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -113,7 +122,8 @@ module hgm_arb_drr #(
   end
 
   // Deficit counters. A queue passed at the end of its own turn keeps its deficit and is
-  // credited again only when the pointer comes round.
+  // credited again only when the pointer comes round. The credit is bounded by largest, which
+  // the caller sets to several credits, so that a queue can make up turns it missed.
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic own_turn;
@@ -121,9 +131,10 @@ module hgm_arb_drr #(
       if (!rst_n || clear[q]) begin
         deficit[q] <= '0;
       end else if (pick && passed[q]) begin
-        if (!work[q]) begin
+        if (!work[q] && !backlog[q]) begin
           deficit[q] <= '0;
         end else if (!own_turn) begin
+          // A queue between two offers of a running job is credited as if it had one
           deficit[q] <= credited[q];
         end
       end else if (pick && found && winner == QUEUE_BITS'(q)) begin

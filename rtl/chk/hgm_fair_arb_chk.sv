@@ -57,6 +57,7 @@ module hgm_fair_arb_chk
     input logic [ACC_CLASS_W-1:0] swept_class,
 
     input logic                  pick,
+    input logic                  defer,
     input logic                  drr_found,
     input logic [QUEUE_BITS-1:0] drr_winner,
     input logic [NUM_QUEUES-1:0] eval_work,
@@ -74,6 +75,21 @@ module hgm_fair_arb_chk
   req_t commit_req;
   /* verilator lint_on UNUSEDSIGNAL */
   assign commit_req = req_offer[commit_queue];
+
+  // Picks are deferred for at most four cycles in a row
+  int deferred;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !defer) begin
+      deferred <= 0;
+    end else begin
+      deferred <= deferred + 1;
+    end
+  end
+
+  a_defer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) deferred <= 3 || !defer);
+  a_defer_no_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) !(defer && pick));
 
   // Shadow counts, kept from the ports
   int beats_out[NUM_QUEUES];
@@ -413,6 +429,7 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .swept_base        (swept_base),
     .swept_class       (swept_class),
     .pick              (pick),
+    .defer             (defer),
     .drr_found         (drr_found),
     .drr_winner        (drr_winner),
     .eval_work         (eval_work),

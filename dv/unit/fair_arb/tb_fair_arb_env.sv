@@ -549,6 +549,13 @@ module tb_fair_arb_env
     rst_n <= 1'b1;
   endtask
 
+  // Report a running job between offers as backlog
+  always @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      req.backlog[q] <= rst_n && !job_finished(q);
+    end
+  end
+
   // Wait until every queue is idle and every resource has come back
   task automatic drain(input int limit);
     int waited;

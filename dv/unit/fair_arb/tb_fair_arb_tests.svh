@@ -327,6 +327,32 @@ task automatic test_shares_mixed();
   end_test("shares_mixed", errors_before);
 endtask
 
+// Small queues whose next offer is often a cycle late, tag bound as at the top level
+task automatic test_shares_late();
+  int errors_before;
+  int weights[NUM_QUEUES];
+  errors_before = errors;
+  begin_test("shares_late");
+  latency_min = 192;
+  latency_max = 384;
+  grant_ready_pct = 95;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    weights[q] = 1;
+    profile[q].beats_min = (q == 0) ? 16 : 2;
+    profile[q].beats_max = (q == 0) ? 16 : 2;
+    profile[q].nnz_min = 8;
+    profile[q].nnz_max = 16;
+    profile[q].empty_pct = 0;
+    profile[q].class_max = (q == 0) ? 3 : 0;
+    profile[q].gap_pct = (q == 0) ? 0 : 30;
+    profile[q].enable = 1'b1;
+  end
+  repeat (5000) @(posedge clk);
+  measure_shares("late", 3, 20000, weights, 0.05);
+  drain(40000);
+  end_test("shares_late", errors_before);
+endtask
+
 // A plusarg fair_arb_test=NAME runs one test only
 function automatic bit selected(input string label);
   string only;
@@ -340,6 +366,9 @@ task automatic run_tests();
   if (NUM_QUEUES >= 16) begin
     if (selected("shares_mixed")) begin
       test_shares_mixed();
+    end
+    if (selected("shares_late")) begin
+      test_shares_late();
     end
     if (selected("abort_full")) begin
       test_abort();
