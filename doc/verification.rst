@@ -52,8 +52,9 @@ Levels
        test named in the mutant table
      - ``make mutants``
    * - Coverage
-     - Line and branch coverage of the RTL, and the cover points below
-     - ``make coverage``
+     - Line and branch coverage of the RTL, and the cover points below. This
+       level is not built yet, so no coverage figure is claimed
+     - ``make coverage`` (planned)
 
 Testbench memory
 ----------------
@@ -106,9 +107,11 @@ ABORTING and in FAULTED, while the other queues run.
 Cover points
 ------------
 
-Each cover point is a concurrent ``cover property`` in a bound checker or a
-counter in the harness. ``make coverage`` reports every point and fails when
-one is not hit.
+Each cover point is to be a concurrent ``cover property`` in a bound checker or
+a counter in the harness, reported by ``make coverage``, which fails when one is
+not hit. That target is not built yet. Until it is, the list is the plan that
+the directed and random tests were written against, and no point is claimed as
+hit.
 
 .. list-table::
    :header-rows: 1
@@ -287,8 +290,8 @@ bit. The run ends with ``PASS: cross_check`` or ``FAIL: cross_check
 Targets
 -------
 
-The target tests run in ``make test`` with the target memory spread. Measured
-figures go in the README.
+The target tests run in ``make test`` with the target memory spread, and each
+one also runs alone as ``make top-<test>``. Measured figures go in the README.
 
 .. list-table::
    :header-rows: 1
@@ -298,23 +301,23 @@ figures go in the README.
      - Test
      - Measurement
    * - 1
-     - ``top_target1``
+     - ``target1_util``
      - Gather R beats divided by cycles, over 100,000 cycles after the ring has
        first filled. Pass at 90% or more
    * - 2
-     - ``top_target2``
+     - ``target2_fair``
      - Each queue's gather beats in every 100,000-cycle window divided by the
        window's total, against its weight share. Pass when every queue is
        within 5% (relative) in every window
    * - 3
-     - ``top_target3``
+     - ``target3_isolation``
      - The run of target 2 with one queue faulting repeatedly on bad indices.
        Pass when the other queues' shares move by under 2% (relative) from the
        run without faults, their outputs match the model bit for bit, and
        every abort ends (fault record B returned) within 2,000 cycles of the
        faulting job's last returned beat
    * - 4
-     - ``top_target4``
+     - ``target4_latency``
      - Doorbell write to completion record B response for an eight-nonzero
        job, first on an idle block and then under full load from fifteen
        queues. Pass when the loaded latency is at most four times the
