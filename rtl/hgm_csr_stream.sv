@@ -69,7 +69,6 @@ module hgm_csr_stream
   logic [NUM_QUEUES-1:0] walker_hold;
   logic [NUM_QUEUES-1:0] walker_fault;
   logic [ROW_W-1:0] walker_fault_row[NUM_QUEUES];
-  logic [NNZ_W-1:0] walker_fault_nnz[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] word_valid;
   logic [31:0] word[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] word_take;
@@ -96,6 +95,7 @@ module hgm_csr_stream
   logic [USES_W-1:0] op_total[NUM_QUEUES];
   logic [BEAT_ADDR_W-1:0] op_beat[NUM_QUEUES];
   logic [BEAT_COUNT_W-1:0] op_value_beats[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] op_value_skip;
   logic [NUM_QUEUES-1:0] op_grant;
   logic [CHUNK_W-1:0] grant_chunk;
   logic [CAP_W-1:0] cap_chunks[NUM_QUEUES];
@@ -152,6 +152,7 @@ module hgm_csr_stream
   logic [JSLOT_W-1:0] fetch_job;
   logic [BEAT_ADDR_W-1:0] fetch_beat;
   logic [BEAT_COUNT_W-1:0] fetch_value_beats;
+  logic fetch_value_skip;
   logic fetch_space;
   logic chunk_r_valid;
   logic [CHUNK_W-1:0] chunk_r_index;
@@ -291,8 +292,6 @@ module hgm_csr_stream
       walker_hold[q] = stopped[q][walker_job[q]];
       cap_chunks[q] = cfg.qcfg[q].cap_chunks;
       queue_active[q] = walker_busy[q] || queued[q] != '0;
-      op_value_beats[q] = !job_info[q][walker_job[q]].read_values ? BEAT_COUNT_W'(0)
-          : (job_info[q][walker_job[q]].value_skew == '0) ? BEAT_COUNT_W'(1) : BEAT_COUNT_W'(2);
     end
   end
 
@@ -310,6 +309,7 @@ module hgm_csr_stream
     logic [STREAMS-1:0] queue_take;
     logic [SLICE_W-1:0] slot_last_slice[JOB_SLOTS];
     logic [WORD_W-1:0] slot_offset[JOB_SLOTS];
+    logic [31:0] slot_end[JOB_SLOTS];
 
     for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
       assign slot_last_slice[j] = job_info[q][j].last_slice;
@@ -339,6 +339,7 @@ module hgm_csr_stream
         .word             (word[q]),
         .word_job         (word_job[q]),
         .word_take        (word_take[q]),
+        .slot_end         (slot_end),
         .read_error       (rowptr_error[q]),
         .error_job        (rowptr_error_job[q]),
         .reads_outstanding(rowptr_outstanding[q]),
@@ -358,6 +359,9 @@ module hgm_csr_stream
         .hold            (walker_hold[q]),
         .busy            (walker_busy[q]),
         .job             (walker_job[q]),
+        .job_end         (slot_end[walker_job[q]]),
+        .read_values     (job_info[q][walker_job[q]].read_values),
+        .value_skew      (job_info[q][walker_job[q]].value_skew),
         .word_valid      (word_valid[q]),
         .word            (word[q]),
         .word_take       (word_take[q]),
@@ -377,11 +381,12 @@ module hgm_csr_stream
         .op_chunk        (op_chunk[q]),
         .op_total        (op_total[q]),
         .op_beat         (op_beat[q]),
+        .op_value_beats  (op_value_beats[q]),
+        .op_value_skip   (op_value_skip[q]),
         .op_grant        (op_grant[q]),
         .grant_chunk     (grant_chunk),
         .fault_valid     (walker_fault[q]),
-        .fault_row       (walker_fault_row[q]),
-        .fault_nnz       (walker_fault_nnz[q])
+        .fault_row       (walker_fault_row[q])
     );
 
     // Four row streams
@@ -498,6 +503,7 @@ module hgm_csr_stream
       .op_total         (op_total),
       .op_job           (walker_job),
       .op_value_beats   (op_value_beats),
+      .op_value_skip    (op_value_skip),
       .op_beat          (op_beat),
       .op_grant         (op_grant),
       .grant_chunk      (grant_chunk),
@@ -509,6 +515,7 @@ module hgm_csr_stream
       .fetch_job        (fetch_job),
       .fetch_beat       (fetch_beat),
       .fetch_value_beats(fetch_value_beats),
+      .fetch_value_skip (fetch_value_skip),
       .fetch_space      (fetch_space),
       .r_valid          (chunk_r_valid),
       .r_chunk          (chunk_r_index),
@@ -541,6 +548,7 @@ module hgm_csr_stream
       .chunk_job        (fetch_job),
       .chunk_beat       (fetch_beat),
       .chunk_value_beats(fetch_value_beats),
+      .chunk_value_skip (fetch_value_skip),
       .chunk_space      (fetch_space),
       .job_info         (job_info),
       .rowptr_req       (rowptr_req),
@@ -566,7 +574,6 @@ module hgm_csr_stream
         raise = 1'b1;
         next.code = FAULT_ROWPTR_ORDER;
         next.row = walker_fault_row[q];
-        next.nnz = walker_fault_nnz[q];
       end else if (rowptr_error[q]) begin
         raise = 1'b1;
         next.job = rowptr_error_job[q];

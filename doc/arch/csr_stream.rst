@@ -41,7 +41,11 @@ Jobs and rows
 Jobs of a queue are walked one at a time in dispatch order. A job with zero
 rows is dropped at once. For every other job the row-pointer reader fetches the
 ``rows + 1`` pointers one 256-bit beat at a time, with at most four beats
-outstanding or buffered per queue. The reader goes through the dispatched jobs
+outstanding or buffered per queue. When the pointers span more than one beat,
+the beat that holds ``rowptr[rows]`` is read once more, ahead of the others,
+and only its last pointer is kept. The walker needs that pointer before it
+stages the first chunk, because it bounds the value reads described below.
+The reader goes through the dispatched jobs
 in the same order as the walker but on its own, so it starts on the next job
 as soon as the last pointer beat of the current one has been requested. Each
 buffered beat carries its job slot, and the walker takes only words of its own
@@ -67,10 +71,27 @@ run of words in it.
 
 The values of a chunk come from the same nonzero offsets of the value array.
 When the value array has the same alignment within 32 bytes as the column
-array, they occupy one beat. Otherwise they straddle two beats, and both are
-read and kept, so the staging RAMs hold one column beat and two value beats per
+array, they occupy one beat. Otherwise they straddle two beats, a low one and
+a high one, so the staging RAMs hold one column beat and two value beats per
 chunk. Value beats are not read for unweighted jobs or for max mode. Those
 requests carry a weight of ``FP32_ONE``.
+
+Every CSR read must hold at least one byte of the entries that the job uses,
+so a straddling chunk reads only the value beats that hold one of its used
+values. A chunk is allocated at the first word it serves, and later rows can
+only extend it upwards, so the low beat is needed exactly when that first word
+maps into it. The high beat is needed when the job goes on past the column
+beat or ends inside it at a word that maps into the high beat. The walker
+works this out from ``rowptr[rows]`` and the distance, in column beats, from
+the current beat to the end of the job. A chunk that reads only the high beat
+lands it in the high staging RAM.
+
+With a valid job, the value beats fetched for a chunk cover every nonzero that
+is later added to it. A job whose pointers decrease can walk rows past
+``rowptr[rows]``. In that case the walker checks each segment against the
+beats its open chunk holds, and takes a fresh chunk for a segment that needs a
+beat that was left out. Reads then stay within the entries of the rows walked
+before the ``ROWPTR_ORDER`` fault.
 
 A row with several slices runs its whole nonzero list once per slice. The walker
 does this by walking the row again for every slice. A row that fits in the chunk
@@ -179,7 +200,8 @@ place, as shown below.
    * - ``{1, queue}``
      - Row-pointer beat of that queue
    * - ``{0, chunk}``
-     - Column beat of the chunk, then its one or two value beats
+     - Column beat of the chunk, then the value beats it needs (none, one or
+       two)
 
 Space is reserved before each address is sent. Beats on one tag must return in
 the order they were requested, which AXI guarantees for one ID. The column beat
@@ -203,11 +225,12 @@ still offered, and the current job then runs on.
      - ``row``
      - ``nnz``
    * - ``FAULT_ROWPTR_ORDER``
-     - Row whose end pointer is below its start
-     - The end pointer
+     - Row ``r`` with ``rowptr[r+1] < rowptr[r]``
+     - 0
    * - ``FAULT_INDEX_RANGE``
      - Row of the nonzero
-     - Nonzero offset from the job's first pointer
+     - Index ``k`` of the nonzero in the column array (the entry at
+       ``col_addr + 4 * k``), not counted from ``rowptr[0]``
    * - ``FAULT_CSR_READ``
      - 0
      - 0
@@ -251,12 +274,18 @@ Verification
 Two unit testbenches share one source. ``make unit-csr_stream`` runs the
 reduced build (four queues, 16 chunks) and ``make unit-csr_stream_full`` the
 full build (16 queues, 64 chunks). The memory model returns beats after a
-random latency, reorders them across tags and keeps each tag in order. The
+random latency, reorders them across tags and keeps each tag in order. It
+fails the test on any read whose 32 bytes hold no used row pointer, column or
+value of the job named on the read. For a job with a decreasing pointer, the
+used column and value entries reach up to the larger of ``rowptr[rows]`` and
+the start pointer of the faulting row. The
 arbiter model takes offers at random, holds a limited number of accumulator
 blocks per queue and answers first requests with ``no_block`` when none is
 free. Every taken request is compared with a per-stream expected sequence
 computed from full 64-bit addresses. The run covers one-queue FP32 sums,
 random jobs of every format and mode with empty, short, long and wide rows,
+short weighted jobs that sweep the row pointer, column and value arrays over
+all eight word offsets within a beat with ``rowptr[0]`` never a multiple of 8,
 injected pointer, index and read faults, random aborts and queue resets, a
 reset under traffic, and the minimum chunk cap of two with one block per queue
 on mixed short and long rows. The checker module asserts offer stability, the
@@ -279,11 +308,11 @@ which four-beat rows need for a fully used gather port.
      - Requests per cycle
      - Cycles for 12,973 requests
    * - Reduced (4 queues, 16 chunks)
-     - 0.306
-     - 42,263
+     - 0.305
+     - 42,517
    * - Full (16 queues, 64 chunks)
-     - 0.563
-     - 23,006
+     - 0.562
+     - 23,059
 
 The reduced build is limited by its 16 chunks. A chunk stays allocated for
 about one memory latency plus the time its nonzeros wait for their stream, so
@@ -322,6 +351,10 @@ only. The flow received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as
      - +18.7 ps
      - 0
      - 33,930 um2
+   * - Value reads limited to the used entries
+     - +1.3 ps
+     - 0
+     - 35,018 um2
 
 The failing paths of the first run went from ``abort.jobs`` and
 ``abort.flush`` through the drop count of the 16-entry segment queues to their
@@ -331,6 +364,8 @@ pops and pushes are already held off by the live abort. Only the row-pointer
 buffer accepts a beat during a drop (``PUSH_IN_DROP``), so the other queues
 write at their plain write index.
 
-The remaining worst path (+18.7 ps) runs from ``abort.flush`` through the pop
-of a stream queue to its write index. The worst register-to-register path has
-545.9 ps of slack. The full-size unit has not been timed on its own.
+In the last two runs the worst path runs from ``abort.flush`` through the pop
+of a stream queue to its write index. The run before the value read change
+reported 545.9 ps of slack on its worst register-to-register path, and the
+last run was not checked for it. The full-size unit has not been timed on its
+own.

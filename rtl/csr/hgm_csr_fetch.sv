@@ -17,6 +17,7 @@ module hgm_csr_fetch
     input  logic      [     JSLOT_W-1:0] chunk_job,
     input  logic      [ BEAT_ADDR_W-1:0] chunk_beat,
     input  logic      [BEAT_COUNT_W-1:0] chunk_value_beats,
+    input  logic                         chunk_value_skip,
     output logic                         chunk_space,
     input  job_info_t                    job_info         [NUM_QUEUES][JOB_SLOTS],
 
@@ -45,6 +46,7 @@ module hgm_csr_fetch
     logic [JSLOT_W-1:0] job;
     logic [BEAT_ADDR_W-1:0] beat;
     logic [BEAT_COUNT_W-1:0] value_beats;
+    logic value_skip;
   } chunk_read_t;
 
   typedef enum logic [1:0] {
@@ -82,7 +84,8 @@ module hgm_csr_fetch
           qid: chunk_queue,
           job: chunk_job,
           beat: chunk_beat,
-          value_beats: chunk_value_beats
+          value_beats: chunk_value_beats,
+          value_skip: chunk_value_skip
       };
 
   hgm_fifo #(
@@ -112,7 +115,8 @@ module hgm_csr_fetch
   end
 
   // Column beat, then one or two value beats. The value address is the column
-  // beat plus the job's value delta, added in two halves.
+  // beat plus the job's value delta, added in two halves, and one more when the
+  // low value beat is skipped.
   assign pending_pop = !current_valid && pending_valid;
   assign value_delta = job_info[current.qid][current.job].value_delta;
   assign sequencer_req = current_valid && step != STEP_LOAD;
@@ -151,7 +155,8 @@ module hgm_csr_fetch
       values_left <= pending_out.value_beats;
     end
     if (current_valid && step == STEP_LOAD) begin
-      value_low_sum <= {1'b0, current.beat[31:0]} + {1'b0, value_delta[31:0]};
+      value_low_sum <= {1'b0, current.beat[31:0]} + {1'b0, value_delta[31:0]}
+          + 33'(current.value_skip);
     end
     if (current_valid && step == STEP_COLUMN) begin
       value_beat <= {

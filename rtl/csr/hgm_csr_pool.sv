@@ -21,6 +21,7 @@ module hgm_csr_pool
     input  logic      [      USES_W-1:0] op_total      [NUM_QUEUES],
     input  logic      [     JSLOT_W-1:0] op_job        [NUM_QUEUES],
     input  logic      [BEAT_COUNT_W-1:0] op_value_beats[NUM_QUEUES],
+    input  logic      [  NUM_QUEUES-1:0] op_value_skip,
     input  logic      [ BEAT_ADDR_W-1:0] op_beat       [NUM_QUEUES],
     output logic      [  NUM_QUEUES-1:0] op_grant,
     output logic      [     CHUNK_W-1:0] grant_chunk,
@@ -36,6 +37,7 @@ module hgm_csr_pool
     output logic [     JSLOT_W-1:0] fetch_job,
     output logic [ BEAT_ADDR_W-1:0] fetch_beat,
     output logic [BEAT_COUNT_W-1:0] fetch_value_beats,
+    output logic                    fetch_value_skip,
     input  logic                    fetch_space,
 
     // Landing beats. Chunk numbers have spare upper bits in builds with fewer
@@ -77,6 +79,9 @@ module hgm_csr_pool
   logic [USES_W-1:0] consumed[CSR_CHUNKS];
   logic [BEAT_COUNT_W-1:0] expected[CSR_CHUNKS];
   logic [BEAT_COUNT_W-1:0] received[CSR_CHUNKS];
+  logic [CSR_CHUNKS-1:0] value_skip;
+  logic value_low_write;
+  logic value_high_write;
   logic [CSR_CHUNKS-1:0] finished;
   logic [CSR_CHUNKS-1:0] finished_q;
 
@@ -221,6 +226,7 @@ module hgm_csr_pool
   assign fetch_job = op_job[op_queue];
   assign fetch_beat = op_beat[op_queue];
   assign fetch_value_beats = op_value_beats[op_queue];
+  assign fetch_value_skip = op_value_skip[op_queue];
 
   // A chunk is finished once every use is consumed, or, when its job is
   // aborted, once all of its beats have landed
@@ -316,6 +322,7 @@ module hgm_csr_pool
       chunk_queue[candidate] <= op_queue;
       chunk_job[candidate] <= op_job[op_queue];
       expected[candidate] <= BEAT_COUNT_W'(1) + op_value_beats[op_queue];
+      value_skip[candidate] <= op_value_skip[op_queue];
     end
     if (do_close) begin
       total[op_index] <= op_total[op_queue];
@@ -380,11 +387,15 @@ module hgm_csr_pool
     end
   end
 
-  // Landing beats: the column beat first, then the value beats on the same tag
+  // Landing beats: the column beat first, then the value beats on the same tag.
+  // A chunk that skips the low value beat lands its only value beat high.
   assign land_valid = r_valid;
   assign land_chunk = CHUNK_BITS'(r_chunk);
   assign land_data = r_data;
   assign land_err = r_err;
+  assign value_low_write = land_valid && land_index == BEAT_COUNT_W'(1) && !value_skip[land_chunk];
+  assign value_high_write = land_valid && (land_index == BEAT_COUNT_W'(2)
+      || (land_index == BEAT_COUNT_W'(1) && value_skip[land_chunk]));
 
   assign land_index = received[land_chunk];
   assign fault_valid = land_valid && land_err && !dead[land_chunk]
@@ -411,7 +422,7 @@ module hgm_csr_pool
       .DEPTH(CSR_CHUNKS)
   ) u_value_low_ram (
       .clk    (clk),
-      .wr_en  (land_valid && land_index == BEAT_COUNT_W'(1)),
+      .wr_en  (value_low_write),
       .wr_addr(land_chunk),
       .wr_data(land_data),
       .rd_en  (rd_en),
@@ -424,7 +435,7 @@ module hgm_csr_pool
       .DEPTH(CSR_CHUNKS)
   ) u_value_high_ram (
       .clk    (clk),
-      .wr_en  (land_valid && land_index == BEAT_COUNT_W'(2)),
+      .wr_en  (value_high_write),
       .wr_addr(land_chunk),
       .wr_data(land_data),
       .rd_en  (rd_en),

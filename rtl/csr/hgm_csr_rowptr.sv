@@ -39,6 +39,9 @@ module hgm_csr_rowptr
     output logic [JSLOT_W-1:0] word_job,
     input  logic               word_take,
 
+    // Last pointer of each job slot
+    output logic [31:0] slot_end[JOB_SLOTS],
+
     output logic                 read_error,
     output logic [  JSLOT_W-1:0] error_job,
     output logic                 reads_outstanding,
@@ -47,6 +50,13 @@ module hgm_csr_rowptr
 
   localparam int LEVEL_W = $clog2(ROWPTR_BEATS + 1);
   localparam int INDEX_W = $clog2(ROWPTR_BEATS);
+
+  typedef enum logic [1:0] {
+    END_NONE,
+    END_LOW,
+    END_HIGH,
+    END_ISSUE
+  } end_step_e;
 
   typedef struct packed {
     logic [JSLOT_W-1:0] job;
@@ -62,15 +72,24 @@ module hgm_csr_rowptr
   logic [ROW_W-1:0] beats_left;
   logic issue;
   logic [JOB_SLOTS-1:0] failed;
+  end_step_e end_step;
+  logic [32:0] end_low;
+  logic [BEAT_ADDR_W-1:0] end_beat;
+  logic issue_end_only;
+  logic issue_has_end;
 
   // Reads in flight, in issue order
   logic [JSLOT_W-1:0] flight_job[ROWPTR_BEATS];
   logic [ROWPTR_BEATS-1:0] flight_first;
+  logic [ROWPTR_BEATS-1:0] flight_end_only;
+  logic [ROWPTR_BEATS-1:0] flight_has_end;
   logic [INDEX_W-1:0] flight_head;
   logic [INDEX_W-1:0] flight_tail;
   logic [LEVEL_W-1:0] outstanding;
   logic [JSLOT_W-1:0] land_job;
   logic land_keep;
+  logic land_end_only;
+  logic [WORD_W-1:0] end_index;
 
   // Landed beats
   beat_t buffer_in;
@@ -91,8 +110,9 @@ module hgm_csr_rowptr
 
   assign busy = issuing;
   assign ar_req = issuing && !drop_jobs[issue_job] && !failed[issue_job]
+      && (end_step == END_NONE || end_step == END_ISSUE)
       && (outstanding + buffered < LEVEL_W'(ROWPTR_BEATS));
-  assign ar_beat = next_beat;
+  assign ar_beat = (end_step == END_ISSUE) ? end_beat : next_beat;
   assign ar_job = issue_job;
   assign issue = ar_req && ar_grant;
   assign reads_outstanding = (outstanding != '0);
@@ -103,20 +123,38 @@ module hgm_csr_rowptr
   assign read_error = r_valid && r_err && !drop_jobs[land_job] && !failed[land_job];
   assign error_job = land_job;
 
-  // Issue the beats of one job after another
+  // Issue the beats of one job after another. A job of several beats reads its
+  // last beat once ahead of the others, so the walker knows where the column
+  // array ends before it stages the first chunk.
+  assign issue_end_only = (end_step == END_ISSUE);
+  assign issue_has_end = issue_end_only || beats_left == '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issuing <= 1'b0;
-      failed  <= '0;
+      issuing  <= 1'b0;
+      end_step <= END_NONE;
+      failed   <= '0;
     end else begin
       if (start) begin
+        logic [ROW_W-1:0] start_beats;
+        start_beats = ROW_W'((33'(start_rows) + 33'(start_addr[4:2])) >> 3);
         issuing <= 1'b1;
         issue_job <= start_job;
         issue_first <= 1'b1;
         next_beat <= start_addr[ADDR_W-1:5];
-        beats_left <= ROW_W'((33'(start_rows) + 33'(start_addr[4:2])) >> 3);
+        beats_left <= start_beats;
+        end_step <= (start_beats != '0) ? END_LOW : END_NONE;
       end else if (issuing && drop_jobs[issue_job]) begin
-        issuing <= 1'b0;
+        issuing  <= 1'b0;
+        end_step <= END_NONE;
+      end else if (end_step == END_LOW) begin
+        end_low  <= {1'b0, next_beat[31:0]} + {1'b0, beats_left};
+        end_step <= END_HIGH;
+      end else if (end_step == END_HIGH) begin
+        end_beat <= {next_beat[BEAT_ADDR_W-1:32] + (BEAT_ADDR_W - 32)'(end_low[32]), end_low[31:0]};
+        end_step <= END_ISSUE;
+      end else if (issue && issue_end_only) begin
+        end_step <= END_NONE;
       end else if (issue) begin
         issue_first <= 1'b0;
         next_beat <= next_beat + 1'b1;
@@ -154,8 +192,20 @@ module hgm_csr_rowptr
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      flight_job[flight_tail]   <= issue_job;
-      flight_first[flight_tail] <= issue_first;
+      flight_job[flight_tail] <= issue_job;
+      flight_first[flight_tail] <= issue_first && !issue_end_only;
+      flight_end_only[flight_tail] <= issue_end_only;
+      flight_has_end[flight_tail] <= issue_has_end;
+    end
+  end
+
+  // Keep the last pointer of the job
+  assign land_end_only = flight_end_only[flight_head];
+  assign end_index = slot_offset[land_job] + WORD_W'(slot_rows[land_job]);
+
+  always_ff @(posedge clk) begin
+    if (land_keep && flight_has_end[flight_head]) begin
+      slot_end[land_job] <= r_data[32*end_index+:32];
     end
   end
 
@@ -171,7 +221,7 @@ module hgm_csr_rowptr
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (land_keep),
+      .push     (land_keep && !land_end_only),
       .push_data(buffer_in),
       .push_job (land_job),
       .pop      (buffer_pop),

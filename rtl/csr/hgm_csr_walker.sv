@@ -18,6 +18,11 @@ module hgm_csr_walker
     output logic               busy,
     output logic [JSLOT_W-1:0] job,
 
+    // Job constants for the value reads
+    input logic [      31:0] job_end,
+    input logic              read_values,
+    input logic [WORD_W-1:0] value_skew,
+
     // Row pointers
     input  logic        word_valid,
     input  logic [31:0] word,
@@ -36,20 +41,23 @@ module hgm_csr_walker
     input  logic       [JSLOT_W-1:0] lane_job  [STREAMS],
 
     // Chunk operations
-    output logic                        op_req,
-    output chunk_op_e                   op_type,
-    output logic                        op_owner,
-    output logic      [    CHUNK_W-1:0] op_chunk,
-    output logic      [     USES_W-1:0] op_total,
-    output logic      [BEAT_ADDR_W-1:0] op_beat,
-    input  logic                        op_grant,
-    input  logic      [    CHUNK_W-1:0] grant_chunk,
+    output logic                         op_req,
+    output chunk_op_e                    op_type,
+    output logic                         op_owner,
+    output logic      [     CHUNK_W-1:0] op_chunk,
+    output logic      [      USES_W-1:0] op_total,
+    output logic      [ BEAT_ADDR_W-1:0] op_beat,
+    output logic      [BEAT_COUNT_W-1:0] op_value_beats,
+    output logic                         op_value_skip,
+    input  logic                         op_grant,
+    input  logic      [     CHUNK_W-1:0] grant_chunk,
 
     // Decreasing row pointer
     output logic             fault_valid,
-    output logic [ROW_W-1:0] fault_row,
-    output logic [NNZ_W-1:0] fault_nnz
+    output logic [ROW_W-1:0] fault_row
 );
+
+  localparam int DIST_W = 34;
 
   typedef enum logic [3:0] {
     W_IDLE,
@@ -81,6 +89,13 @@ module hgm_csr_walker
   logic [NNZ_W-1:0] remaining;
   logic [31:0] sum_low;
   logic sum_carry;
+  logic signed [DIST_W-1:0] end_span;
+  logic signed [DIST_W-1:0] end_sum;
+  logic signed [DIST_W-1:0] end_distance;
+  logic signed [DIST_W-1:0] row_end_distance;
+  logic [WORD_W-1:0] end_word;
+  logic before_end;
+  logic at_end;
   logic [BEAT_ADDR_W-1:0] beat;
   logic [WORD_W-1:0] word_pos;
   logic [BEAT_ADDR_W-1:0] row_beat;
@@ -94,6 +109,12 @@ module hgm_csr_walker
   logic open_marked;
   logic [USES_W-1:0] open_uses;
   logic open_at_row_start;
+  logic [3:0] open_limit;
+  logic open_fits;
+  logic skewed;
+  logic need_low;
+  logic need_high;
+  logic [3:0] alloc_limit;
 
   logic [STREAM_W-1:0] lane;
   logic owner_now;
@@ -128,6 +149,31 @@ module hgm_csr_walker
   assign unit_end = (remaining[NNZ_W-1:4] == '0) && (remaining[3:0] <= room);
   assign seg_len = unit_end ? remaining[3:0] : room;
 
+  // Value beats of a new chunk. With a skew, the words of the column beat map
+  // to two value beats, and a beat is read only if it holds a value of the job.
+  // end_distance counts column beats from the current one to the beat of the
+  // exclusive job end. It is negative when the last pointer lies below the
+  // current row, and then only the current segment counts.
+  assign end_sum = end_span + DIST_W'(sum_low[2:0]);
+  assign before_end = !end_distance[DIST_W-1] && end_distance != '0;
+  assign at_end = (end_distance == '0);
+  assign skewed = read_values && value_skew != '0;
+  assign need_low = ({1'b0, word_pos} + {1'b0, value_skew}) < 4'(CHUNK_WORDS);
+  assign need_high = skewed && (before_end
+      || (at_end && ({1'b0, end_word} + {1'b0, value_skew}) > 4'(CHUNK_WORDS))
+      || ({1'b0, word_pos} + seg_len + {1'b0, value_skew}) > 4'(CHUNK_WORDS));
+  assign op_value_beats = !read_values ? BEAT_COUNT_W'(0)
+      : !skewed ? BEAT_COUNT_W'(1)
+      : BEAT_COUNT_W'(need_low) + BEAT_COUNT_W'(need_high);
+  assign op_value_skip = skewed && !need_low;
+  assign alloc_limit = (!skewed || need_high) ? 4'(CHUNK_WORDS)
+      : 4'(CHUNK_WORDS) - {1'b0, value_skew};
+
+  // Reuse the open chunk only if its value beats cover the segment. A row that
+  // runs past the pointer at the job end can need a beat that was left out, and
+  // then takes a fresh chunk.
+  assign open_fits = open_matches && ({1'b0, word_pos} + seg_len) <= open_limit;
+
   // Chunk operation wanted in this state
   always_comb begin
     op_req   = 1'b0;
@@ -138,7 +184,7 @@ module hgm_csr_walker
     op_beat  = beat;
     if (!hold && !abort_walk) begin
       if (state == W_SEG) begin
-        if (!open_matches) begin
+        if (!open_fits) begin
           op_req  = 1'b1;
           op_type = open_valid ? OP_CLOSE : OP_ALLOC;
         end else if (!owner && !open_marked) begin
@@ -153,7 +199,7 @@ module hgm_csr_walker
 
   // Stream pushes
   assign row_fire = !hold && !abort_walk && state == W_UNIT && slice == '0 && !row_full[lane];
-  assign seg_fire = !hold && !abort_walk && state == W_SEG && open_matches
+  assign seg_fire = !hold && !abort_walk && state == W_SEG && open_fits
       && (owner || open_marked) && !seg_full[lane];
 
   always_comb begin
@@ -176,7 +222,6 @@ module hgm_csr_walker
   assign diff = {1'b0, end_offset} - {1'b0, prev_offset};
   assign fault_valid = !hold && !abort_walk && state == W_CHECK && diff[NNZ_W];
   assign fault_row = row;
-  assign fault_nnz = end_offset;
 
   // Walk rows, slices and beats
   always_ff @(posedge clk) begin
@@ -213,15 +258,18 @@ module hgm_csr_walker
           end
         end
 
-        // Column start address in two halves
+        // Column start and end addresses in two halves
         W_ADDR_LOW: begin
           {sum_carry, sum_low} <= {1'b0, col_addr[33:2]} + {1'b0, first_offset};
+          end_span <= DIST_W'(job_end) - DIST_W'(first_offset);
           state <= W_ADDR_HIGH;
         end
 
         W_ADDR_HIGH: begin
           beat <= {col_addr[ADDR_W-1:34] + (ADDR_W - 34)'(sum_carry), sum_low[31:3]};
           word_pos <= sum_low[2:0];
+          end_distance <= end_sum >>> WORD_W;
+          end_word <= end_sum[WORD_W-1:0];
           state <= W_NEXT;
         end
 
@@ -234,7 +282,7 @@ module hgm_csr_walker
 
         W_CHECK: begin
           nnz   <= diff[NNZ_W-1:0];
-          base  <= prev_offset - first_offset;
+          base  <= prev_offset;
           slice <= '0;
           state <= diff[NNZ_W] ? W_HALT : W_UNIT;
         end
@@ -242,6 +290,7 @@ module hgm_csr_walker
         W_UNIT: begin
           if (slice != '0) begin
             beat <= row_beat;
+            end_distance <= row_end_distance;
             word_pos <= row_word_pos;
             remaining <= nnz;
             open_matches <= open_valid && open_at_row_start;
@@ -250,6 +299,7 @@ module hgm_csr_walker
           end else if (row_fire) begin
             new_job[lane] <= 1'b0;
             row_beat <= beat;
+            row_end_distance <= end_distance;
             row_word_pos <= word_pos;
             remaining <= nnz;
             first_segment <= 1'b1;
@@ -266,12 +316,14 @@ module hgm_csr_walker
           if (op_req && op_grant) begin
             unique case (op_type)
               OP_CLOSE: begin
-                open_valid <= 1'b0;
+                open_valid   <= 1'b0;
+                open_matches <= 1'b0;
               end
               OP_ALLOC: begin
                 open_valid <= 1'b1;
                 open_chunk <= grant_chunk;
                 open_matches <= 1'b1;
+                open_limit <= alloc_limit;
                 open_marked <= !owner;
                 open_uses <= '0;
                 open_at_row_start <= 1'b0;
@@ -290,6 +342,7 @@ module hgm_csr_walker
             end
             if (seg_len == room) begin
               beat <= beat + 1'b1;
+              end_distance <= end_distance - 1'b1;
               open_matches <= 1'b0;
             end
             if (unit_end) begin

@@ -71,6 +71,15 @@ module tb_csr_stream #(
   bit slot_aborted[NQ][JOB_SLOTS];
   longint unsigned slot_order[NQ][JOB_SLOTS];
   req_t expect_q[NQ][JOB_SLOTS][STREAMS][$];
+
+  // Byte ranges that CSR reads of each job may touch
+  longint unsigned rowptr_lo[NQ][JOB_SLOTS];
+  longint unsigned rowptr_hi[NQ][JOB_SLOTS];
+  longint unsigned col_lo[NQ][JOB_SLOTS];
+  longint unsigned col_hi[NQ][JOB_SLOTS];
+  longint unsigned value_lo[NQ][JOB_SLOTS];
+  longint unsigned value_hi[NQ][JOB_SLOTS];
+  int reads_checked = 0;
   bit grace_valid[NQ][JOB_SLOTS];
   req_t grace_offer[NQ][JOB_SLOTS];
   longint unsigned dispatch_count = 0;
@@ -101,6 +110,8 @@ module tb_csr_stream #(
   int cap_value = 16'hffff;
   int big_rows = 0;
   bit simple_jobs = 1'b0;
+  bit edge_jobs = 1'b0;
+  int edge_counter = 0;
   int queue_limit = NQ;
 
   // Progress and results
@@ -239,23 +250,55 @@ module tb_csr_stream #(
     return r;
   endfunction
 
-  // Value and column beats backing a nonzero's staged chunk
+  // Beats that every chunk holding nonzero k reads. The chunk may read one more
+  // value beat, so a nonzero that is offered past a failed beat of that kind is
+  // not caught here, but the job must still fault.
   function automatic bit chunk_failed(job_t f, longint unsigned k);
-    longint unsigned col_word;
-    longint unsigned first_word;
-    longint unsigned value_word;
     bit bad;
-    col_word = (f.col_addr >> 2) + k;
-    first_word = col_word & ~64'd7;
-    bad = err_beat.exists(first_word >> 3);
+    bad = err_beat.exists((f.col_addr + 4 * k) >> 5);
     if (f.weighted && f.mode != MODE_MAX) begin
-      value_word = first_word - (f.col_addr >> 2) + (f.val_addr >> 2);
-      bad = bad || err_beat.exists(value_word >> 3);
-      if (value_word[2:0] != 3'd0) begin
-        bad = bad || err_beat.exists((value_word >> 3) + 1);
-      end
+      bad = bad || err_beat.exists((f.val_addr + 4 * k) >> 5);
     end
     return bad;
+  endfunction
+
+  function automatic bit overlaps(longint unsigned addr, longint unsigned lo, longint unsigned hi);
+    return lo < hi && addr < hi && addr + 32 > lo;
+  endfunction
+
+  // Fail any CSR read that holds no byte of the arrays its job uses
+  function automatic void check_read_range(int tag, longint unsigned addr, int q, int j);
+    bit ok;
+    reads_checked++;
+    if (q >= NQ || !slot_busy[q][j]) begin
+      fail($sformatf("CSR read %0h for q%0d job %0d that is not running", addr, q, j));
+      return;
+    end
+    if (tag[MEM_TAG_W-1]) begin
+      ok = overlaps(addr, rowptr_lo[q][j], rowptr_hi[q][j]);
+    end else begin
+      ok = overlaps(addr, col_lo[q][j], col_hi[q][j]) ||
+          overlaps(addr, value_lo[q][j], value_hi[q][j]);
+    end
+    if (!ok) begin
+      fail($sformatf(
+           {
+             "q%0d job %0d kind %0d: CSR read %0h..%0h outside ",
+             "rowptr %0h..%0h col %0h..%0h val %0h..%0h"
+           },
+           q,
+           j,
+           slot_kind[q][j],
+           addr,
+           addr + 32,
+           rowptr_lo[q][j],
+           rowptr_hi[q][j],
+           col_lo[q][j],
+           col_hi[q][j],
+           value_lo[q][j],
+           value_hi[q][j]
+           ));
+    end
   endfunction
 
   // Build one random job with its arrays in memory and its expected requests
@@ -276,7 +319,7 @@ module tb_csr_stream #(
     f = '0;
     region_counter++;
     region = (region_counter << 40) + (longint'(job_range(0, 255)) << 32) +
-        ((job_range(0, 3) == 0) ? 64'hffff_f000 : longint'(job_range(0, 1 << 20)));
+        ((job_range(0, 3) == 0) ? 64'hffff_f000 : longint'(job_range(0, 1 << 20)) & ~64'd3);
     rows = (big_rows != 0) ? big_rows : ((job_range(0, 19) == 0) ? 0 : job_range(1, rows_max));
     roll = job_range(0, 99);
     dim = (roll < wide_pct) ?
@@ -303,6 +346,17 @@ module tb_csr_stream #(
       f.window.base = f.window.base & ~64'd63;
       f.window.stride = STRIDE_W'(64 * job_range(1, 1 << 16));
     end
+    if (edge_jobs) begin
+      region = region & ~64'd31;
+      f.rowptr_addr = region + 4 * longint'(edge_counter % 8);
+      f.col_addr = region + 64'h1000_0000 + 32 * longint'(job_range(0, 3)) +
+          4 * longint'((edge_counter / 8) % 8);
+      f.val_addr = region + 64'h2000_0000 + 32 * longint'(job_range(0, 3)) +
+          4 * longint'((edge_counter / 64) % 8);
+      f.weighted = 1'b1;
+      if (f.mode == MODE_MAX) f.mode = MODE_SUM;
+      edge_counter++;
+    end
     if (simple_jobs) begin
       dim = job_range(4, 256);
       f.window.dim = DIM_W'(dim);
@@ -315,10 +369,12 @@ module tb_csr_stream #(
     // Row pointers with empty, short, long and wide rows
     rowptr = new[rows + 1];
     rowptr[0] = job_range(1, 1000);
+    if (edge_jobs && rowptr[0] % 8 == 0) rowptr[0] += job_range(1, 7);
     for (int r = 0; r < rows; r++) begin
       int nnz;
       roll = job_range(0, 99);
-      if (big_rows != 0)
+      if (edge_jobs) nnz = (roll < 30) ? 0 : job_range(1, 5);
+      else if (big_rows != 0)
         nnz = (job_range(0, 1) == 0) ? job_range(1, 3) : job_range(nnz_max / 2, nnz_max);
       else if (roll < 12) nnz = 0;
       else if (roll < 40) nnz = job_range(1, 3);
@@ -356,7 +412,6 @@ module tb_csr_stream #(
       rowptr[r+1] = job_range(0, int'(rowptr[r]) - 1);
       slot_fault[q][slot].code = FAULT_ROWPTR_ORDER;
       slot_fault[q][slot].row = ROW_W'(r);
-      slot_fault[q][slot].nnz = NNZ_W'(rowptr[r+1]);
       cut_row = r;
     end else if (kind == KIND_INDEX) begin
       do begin
@@ -367,7 +422,7 @@ module tb_csr_stream #(
       write_word(f.col_addr + 4 * bad_k, f.window.rows + 32'(job_range(0, 2)));
       slot_fault[q][slot].code = FAULT_INDEX_RANGE;
       slot_fault[q][slot].row  = ROW_W'(bad_row);
-      slot_fault[q][slot].nnz  = NNZ_W'(bad_k - longint'(rowptr[0]));
+      slot_fault[q][slot].nnz  = NNZ_W'(bad_k);
     end else if (kind == KIND_READ) begin
       slot_fault[q][slot].code = FAULT_CSR_READ;
       roll = job_range(0, 3);
@@ -392,6 +447,23 @@ module tb_csr_stream #(
     // Pointers into memory
     for (int i = 0; i <= rows; i++) begin
       write_word(f.rowptr_addr + 4 * longint'(i), rowptr[i]);
+    end
+
+    // Allowed read ranges. A job with a decreasing pointer walks up to the
+    // pointer of its faulting row, which can lie past the last one.
+    rowptr_lo[q][slot] = f.rowptr_addr;
+    rowptr_hi[q][slot] = f.rowptr_addr + 4 * longint'(rows + 1);
+    begin
+      longint unsigned used_end;
+      used_end = longint'(rowptr[rows]);
+      if (kind == KIND_ROWPTR && longint'(rowptr[cut_row]) > used_end) begin
+        used_end = longint'(rowptr[cut_row]);
+      end
+      col_lo[q][slot] = f.col_addr + 4 * longint'(rowptr[0]);
+      col_hi[q][slot] = f.col_addr + 4 * used_end;
+      value_lo[q][slot] = f.val_addr + 4 * longint'(rowptr[0]);
+      value_hi[q][slot] = (f.weighted && f.mode != MODE_MAX) ? f.val_addr + 4 * used_end
+          : value_lo[q][slot];
     end
 
     // Expected requests per stream, cut where a fault stops the stream
@@ -808,7 +880,8 @@ module tb_csr_stream #(
       rd.addr = mem.ar_addr;
       rd.qid  = int'(mem.ar_queue);
       rd.job  = int'(mem.ar_job);
-      rd.due  = cycle + longint'(rand_range(lat_min, lat_max));
+      check_read_range(rd.tag, rd.addr, rd.qid, rd.job);
+      rd.due = cycle + longint'(rand_range(lat_min, lat_max));
       if (rd.due <= tag_last_due[rd.tag]) rd.due = tag_last_due[rd.tag] + 1;
       tag_last_due[rd.tag] = rd.due;
       reads.push_back(rd);
@@ -939,6 +1012,22 @@ module tb_csr_stream #(
     jobs_left = 16;
     wait_idle("min cap");
 
+    // Short weighted jobs at every array alignment, starting mid-beat
+    $display("%s: phase edges, short jobs at every column and value alignment", NAME);
+    cap_value = 16'hffff;
+    big_rows  = 0;
+    for (int q = 0; q < NQ; q++) begin
+      block_limit[q] = 2;
+      blocks_free[q] = 2;
+    end
+    edge_jobs = 1'b1;
+    rows_max  = 4;
+    fault_pct = 10;
+    jobs_left = 512;
+    wait_idle("edges");
+    edge_jobs = 1'b0;
+    rows_max  = 12;
+
     // Queue resets and a block reset in mid-traffic
     $display("%s: phase resets, queue resets and reset under traffic", NAME);
     cap_value = 6;
@@ -999,6 +1088,7 @@ module tb_csr_stream #(
       end
     end
 
+    $display("%s: %0d CSR reads checked against the job arrays", NAME, reads_checked);
     $display("%s: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d, no_block %0d",
              NAME, takes_empty, takes_slice, takes_split, takes_two_ranges, no_blocks);
     foreach (fault_codes[c]) $display("%s: fault code %0h seen %0d times", NAME, c, fault_codes[c]);
