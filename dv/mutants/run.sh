@@ -20,11 +20,16 @@ run_one() {
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$copy/"
 
-  # Apply the change only if the drawn text is still on its line
-  local current
-  current="$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')"
-  if [ "$current" != "$old" ]; then
-    echo "mutant: $id line gone ($file:$line)"
+  # Find the drawn text on its line, or on the nearest line it moved to
+  line="$(python3 - "$copy/$file" "$line" "$old" <<'PY'
+import sys
+path, line, old = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+hits = [n for n, text in enumerate(open(path).read().split("\n"), 1) if text.strip() == old]
+print(min(hits, key=lambda n: abs(n - line)) if hits else 0)
+PY
+)"
+  if [ "$line" -eq 0 ]; then
+    echo "mutant: $id line gone ($file)"
     printf '%s\tgone\n' "$id" >> "$results"
     rm -rf "$copy"
     return
@@ -57,7 +62,9 @@ PY
 export -f run_one
 export root work results waived table
 
-tail -n +2 "$table" | cut -f1 | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+# MUTANT_ONLY picks rows by a pattern, for example "M03|M17"
+tail -n +2 "$table" | cut -f1 | grep -xE "${MUTANT_ONLY:-.*}" \
+  | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 # Summarize
 count() { grep -c $'\t'"$1"'$' "$results"; }
