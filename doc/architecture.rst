@@ -398,7 +398,7 @@ between 192 and 384 cycles (mean 288 cycles).
      - Target 3 allows 2,000 cycles from the last returned beat. Ring drain
        is not on the path because dead tags drop their beats
 
-The contract changes the plan's budgets in four places. Row slices cap a
+The design changes the budgets of the original plan in four places. Row slices cap a
 request at 17 beats and a block at 8 vectors, which leaves the interleave and
 tag figures of target 1 as they were (``dim`` 128 is one slice). The default
 quantum drops from 32 to 8 beats, so a round of fifteen other queues is 120

@@ -129,7 +129,7 @@ picked again nine cycles after its previous pick.
    * - ``write_beats``
      - For an empty request ``ceil((28 + elems * osize) / 32)``, otherwise zero
 
-The ranges are those of the unit contract. FP32, BF16 and FP16 slices have one
+The ranges are those of the interface specification. FP32, BF16 and FP16 slices have one
 range at ``A + 256 * s * esize``. INT8 slice 0 has one range holding header and
 elements, and later INT8 slices have the 8-byte header range followed by the
 element range, so a request has at most four bursts.
