@@ -341,10 +341,12 @@ module hgm_fair_arb
     return !needs_block[q] || eval_own_fit[q] || (shared_allowed[q] && cand_ok[offer_class[q]]);
   endfunction
 
-  // Commit at the pick when every resource is there, otherwise hold
+  // Commit at the pick when every resource is there, otherwise hold. The live offer valid
+  // is checked too, because the streamer withdraws an offer in the first cycle of its
+  // job's abort, before the registered abort state reaches the pick
   always_comb begin
     pick_commit = pick && drr_found && eval_res_ok[drr_winner] && skid_ready &&
-        block_now(drr_winner);
+        block_now(drr_winner) && req.valid[drr_winner];
   end
 
   // A held grant waits out its first cycle because the deficit evaluation has not yet seen the
@@ -354,7 +356,7 @@ module hgm_fair_arb
     hold_drop = rst_n && hold_valid && !hold_fresh && (stop[hold_queue] || !eval_work[hold_queue]
         || !eval_caps_ok[hold_queue] || hold_no_block);
     hold_commit = rst_n && hold_valid && !hold_fresh && !hold_drop && eval_res_ok[hold_queue]
-        && skid_ready && block_now(hold_queue);
+        && skid_ready && block_now(hold_queue) && req.valid[hold_queue];
   end
 
   always_ff @(posedge clk) begin
