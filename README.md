@@ -95,7 +95,7 @@ synthesis of one unit at a time before placement, at the ASAP7 slow corner and
 |---|---|---|---|
 | Target 1, gather utilisation, one queue BF16 dim 128 | 93.56% | at least 90% | `make top-target1_util` |
 | Target 2, worst relative share error | 12.40% | under 5% | `make top-target2_fair` |
-| Target 3, share change with one queue faulting | 9.61%, outputs bit-identical, 17 aborts | under 2% | `make top-target3_isolation` |
+| Target 3, share change with one queue faulting | 9.61%, outputs bit-identical, 17 aborts, worst abort 484 cycles | under 2% | `make top-target3_isolation` |
 | Target 4, loaded over unloaded latency | 2.74 (5,641 over 2,058 cycles) | at most 4 | `make top-target4_latency` |
 | Abort, last gather beat to fault record B | 1,306 cycles worst | 2,000 cycles | `make top-abort_outstanding` |
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
