@@ -153,10 +153,11 @@ Abort and queue reset
 
 Offers of jobs in ``abort.jobs``, of a queue in ``abort.flush``, and of job
 slots under sweep are not granted and not passed with ``no_block``. The abort
-view is registered in the evaluation cycle, so that no input reaches
-``req.take`` in the same cycle. An abort therefore stops grants from the cycle
-after ``abort.jobs`` rises, and an offer of the job can still be granted in the
-first cycle. Such a grant is counted as pending for ``drained``, and its tags
+view is registered in the evaluation cycle. An abort therefore stops grants
+from the cycle after ``abort.jobs`` rises, and an offer of the job can still be
+granted in the first cycle. The streamer withdraws the offer of an aborted job
+in that first cycle, so a commit also needs the live ``req.valid`` of its queue,
+which puts that one input on the path to ``req.take``. Such a grant is counted as pending for ``drained``, and its tags
 are marked dead by the return buffer like any tag granted while the abort is
 held. A granted request is never taken back. ``abort.drained[DRAIN_ARB][q]`` is
 high when no held grant and no grant in the skid buffer belongs to an aborted
