@@ -157,6 +157,9 @@ fail `make test`.
   are exercised only by the top-level tests.
 - The deficit bound in the arbiter is one credit plus a bank of up to 127 beats,
   not the plan's one quantum plus the largest request.
+- `.ci/run` took 26.5 minutes on 8 cores (92 CPU minutes), well over the ten-minute
+  aim. The single-threaded C++ compile of the top-level model and the unit
+  testbench builds take most of it.
 - The top-level tests do not yet wrap the 16-bit ring indices (that takes 65,536
   jobs) or run tag-bound traffic with a stalled reduction.
 
