@@ -102,10 +102,16 @@ module tb_mem_port;
   always #1 clk = ~clk;
 
   typedef struct {
+    int tag;
     logic [63:0] addr;
     int len;
     int beat;
   } burst_s;
+
+  typedef struct {
+    int tag;
+    logic [1:0] resp;
+  } write_s;
 
   typedef struct {
     int id;
@@ -117,6 +123,7 @@ module tb_mem_port;
 
   typedef struct {
     int id;
+    logic [63:0] addr;
     int w_end;
     longint due;
   } slave_write_s;
@@ -126,8 +133,10 @@ module tb_mem_port;
   int ar_tag[CLIENTS];
   logic [63:0] ar_addr[CLIENTS];
   int ar_len[CLIENTS];
-  burst_s client_burst[CLIENTS][int];
+  burst_s client_burst[CLIENTS][$];
+  int client_tag_count[CLIENTS][TAGS];
   int client_percent;
+  int shared_tags;
   int beats_received[CLIENTS];
   int bursts_done[CLIENTS];
 
@@ -139,7 +148,8 @@ module tb_mem_port;
   logic [MEM_DATA_W+MEM_STRB_W:0] w_queue[$];
   bit w_pending;
   logic [MEM_DATA_W+MEM_STRB_W:0] w_beat;
-  bit writer_tag_busy[TAGS];
+  int writer_tag_count[TAGS];
+  write_s writer_pending[$];
   int writes_done;
 
   // Slave
@@ -148,8 +158,10 @@ module tb_mem_port;
   int w_needed;
   int w_received;
   logic [MEM_DATA_W+MEM_STRB_W:0] expected_w[$];
-  bit read_id_busy[1 << MEM_ID_W];
-  bit write_id_busy[1 << MEM_ID_W];
+  int read_id_count[1 << MEM_ID_W];
+  int write_id_count[1 << MEM_ID_W];
+  int read_overlaps;
+  int write_overlaps;
   int ready_percent;
   int r_percent;
   int inject_percent;
@@ -194,23 +206,49 @@ module tb_mem_port;
     return ((addr[9:5] ^ 5'(beat) ^ 5'(id)) == 5'd3) ? RESP_SLVERR : RESP_OKAY;
   endfunction
 
+  function automatic logic [1:0] write_resp(logic [63:0] addr);
+    return (addr[7:5] == 3'd5) ? RESP_DECERR : RESP_OKAY;
+  endfunction
+
+  // Oldest outstanding burst of a client tag, or -1
+  function automatic int oldest_burst(int client, int tag);
+    foreach (client_burst[client][i]) if (client_burst[client][i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  function automatic int oldest_write(int tag);
+    foreach (writer_pending[i]) if (writer_pending[i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  // Tags are unique per burst except in the shared-ID phase, where a few tags go three deep
+  function automatic int random_tag();
+    return (shared_tags != 0) ? $urandom_range(0, shared_tags - 1) : $urandom_range(0, TAGS - 1);
+  endfunction
+
+  function automatic int tag_depth();
+    return (shared_tags != 0) ? 3 : 1;
+  endfunction
+
   function automatic void reset_models();
     for (int c = 0; c < CLIENTS; c++) begin
       ar_pending[c] = 1'b0;
-      client_burst[c].delete();
+      client_burst[c] = {};
+      for (int t = 0; t < TAGS; t++) client_tag_count[c][t] = 0;
     end
     aw_pending = 1'b0;
     w_pending = 1'b0;
     w_queue = {};
-    for (int t = 0; t < TAGS; t++) writer_tag_busy[t] = 1'b0;
+    writer_pending = {};
+    for (int t = 0; t < TAGS; t++) writer_tag_count[t] = 0;
     slave_reads = {};
     slave_writes = {};
     w_needed = 0;
     w_received = 0;
     expected_w = {};
     for (int i = 0; i < (1 << MEM_ID_W); i++) begin
-      read_id_busy[i]  = 1'b0;
-      write_id_busy[i] = 1'b0;
+      read_id_count[i]  = 0;
+      write_id_count[i] = 0;
     end
     injected = 0;
     id_errors = 0;
@@ -248,8 +286,8 @@ module tb_mem_port;
         if (!ar_pending[c] && $urandom_range(1, 100) <= client_percent) begin
           int tag;
 
-          tag = $urandom_range(0, TAGS - 1);
-          if (!client_burst[c].exists(tag)) begin
+          tag = random_tag();
+          if (client_tag_count[c][tag] < tag_depth()) begin
             ar_pending[c] = 1'b1;
             ar_tag[c] = tag;
             ar_addr[c] = {$urandom(), $urandom()} & ~64'h1F;
@@ -260,13 +298,14 @@ module tb_mem_port;
       if (!aw_pending && $urandom_range(1, 100) <= client_percent) begin
         int tag;
 
-        tag = $urandom_range(0, TAGS - 1);
-        if (!writer_tag_busy[tag]) begin
+        tag = random_tag();
+        if (writer_tag_count[tag] < tag_depth()) begin
           aw_pending = 1'b1;
           aw_tag = tag;
           aw_addr = {$urandom(), $urandom()} & ~64'h1F;
           aw_len = $urandom_range(0, 7);
-          writer_tag_busy[tag] = 1'b1;
+          writer_tag_count[tag]++;
+          writer_pending.push_back('{tag: tag, resp: write_resp(aw_addr)});
           for (int beat = 0; beat <= aw_len; beat++) begin
             logic [MEM_DATA_W+MEM_STRB_W:0] entry;
 
@@ -298,13 +337,20 @@ module tb_mem_port;
     if (rst_n && m_mem_rready && $urandom_range(1, 100) <= r_percent) begin
       int ready[$];
 
+      // Only the oldest burst of an ID may send, so one ID stays in order
       ready = {};
-      foreach (slave_reads[i]) if (slave_reads[i].due <= cycle) ready.push_back(i);
+      foreach (slave_reads[i]) begin
+        bit older;
+
+        older = 1'b0;
+        for (int j = 0; j < i; j++) if (slave_reads[j].id == slave_reads[i].id) older = 1'b1;
+        if (!older && slave_reads[i].due <= cycle) ready.push_back(i);
+      end
       if ($urandom_range(1, 100) <= inject_percent) begin
         int id;
 
         id = $urandom_range(0, (1 << MEM_ID_W) - 1);
-        if (!read_id_busy[id] && !(m_mem_arvalid && int'(m_mem_arid) == id)) begin
+        if (read_id_count[id] == 0 && !(m_mem_arvalid && int'(m_mem_arid) == id)) begin
           stray_r = 1'b1;
           m_mem_rvalid = 1'b1;
           m_mem_rid = MEM_ID_W'(id);
@@ -325,7 +371,7 @@ module tb_mem_port;
             read_resp(slave_reads[pick].id, slave_reads[pick].addr, slave_reads[pick].beat);
         m_mem_rlast = slave_reads[pick].beat == slave_reads[pick].len;
         if (slave_reads[pick].beat == slave_reads[pick].len) begin
-          read_id_busy[slave_reads[pick].id] = 1'b0;
+          read_id_count[slave_reads[pick].id]--;
           slave_reads.delete(pick);
         end else begin
           slave_reads[pick].beat++;
@@ -338,7 +384,11 @@ module tb_mem_port;
 
       ready = {};
       foreach (slave_writes[i]) begin
-        if (w_received >= slave_writes[i].w_end && slave_writes[i].due <= cycle) begin
+        bit older;
+
+        older = 1'b0;
+        for (int j = 0; j < i; j++) if (slave_writes[j].id == slave_writes[i].id) older = 1'b1;
+        if (!older && w_received >= slave_writes[i].w_end && slave_writes[i].due <= cycle) begin
           ready.push_back(i);
         end
       end
@@ -346,7 +396,7 @@ module tb_mem_port;
         int id;
 
         id = $urandom_range(0, (1 << MEM_ID_W) - 1);
-        if (!write_id_busy[id] && !(m_mem_awvalid && int'(m_mem_awid) == id)) begin
+        if (write_id_count[id] == 0 && !(m_mem_awvalid && int'(m_mem_awid) == id)) begin
           m_mem_bvalid = 1'b1;
           m_mem_bid = MEM_ID_W'(id);
           m_mem_bresp = RESP_OKAY;
@@ -358,8 +408,8 @@ module tb_mem_port;
         pick = ready[$urandom_range(0, ready.size()-1)];
         m_mem_bvalid = 1'b1;
         m_mem_bid = MEM_ID_W'(slave_writes[pick].id);
-        m_mem_bresp = (slave_writes[pick].id % 5 == 0) ? RESP_DECERR : RESP_OKAY;
-        write_id_busy[slave_writes[pick].id] = 1'b0;
+        m_mem_bresp = write_resp(slave_writes[pick].addr);
+        write_id_count[slave_writes[pick].id]--;
         slave_writes.delete(pick);
       end
     end
@@ -384,16 +434,18 @@ module tb_mem_port;
         resp  = (c == 0) ? desc_rd.r_resp : csr_rd.r_resp;
         last  = (c == 0) ? desc_rd.r_last : csr_rd.r_last;
         if (ar_pending[c] && ready) begin
-          client_burst[c][ar_tag[c]] = '{addr: ar_addr[c], len: ar_len[c], beat: 0};
+          client_burst[c].push_back('{tag: ar_tag[c], addr: ar_addr[c], len: ar_len[c], beat: 0});
+          client_tag_count[c][ar_tag[c]]++;
           ar_pending[c] = 1'b0;
         end
         if (valid) begin
           burst_s burst;
           int id;
+          int index;
 
-          if (!client_burst[c].exists(int'(tag)))
-            fail($sformatf("client %0d got R for idle tag %0d", c, tag));
-          burst = client_burst[c][int'(tag)];
+          index = oldest_burst(c, int'(tag));
+          if (index < 0) fail($sformatf("client %0d got R for idle tag %0d", c, tag));
+          burst = client_burst[c][index];
           id = (c << MEM_TAG_W) | int'(tag);
           if (data !== read_data(
                   id, burst.addr, burst.beat
@@ -406,22 +458,24 @@ module tb_mem_port;
           beats_received[c]++;
           checks++;
           if (burst.beat == burst.len) begin
-            client_burst[c].delete(int'(tag));
+            client_burst[c].delete(index);
+            client_tag_count[c][int'(tag)]--;
             bursts_done[c]++;
           end else begin
-            client_burst[c][int'(tag)].beat++;
+            client_burst[c][index].beat++;
           end
         end
       end
       if (aw_pending && out_wr.aw_ready) aw_pending = 1'b0;
       if (w_pending && out_wr.w_ready) w_pending = 1'b0;
       if (out_wr.b_valid) begin
-        if (!writer_tag_busy[int'(out_wr.b_tag)])
-          fail($sformatf("writer got B for idle tag %0d", out_wr.b_tag));
-        if (out_wr.b_resp !== ((int'(out_wr.b_tag) % 5 == 0) ? RESP_DECERR : RESP_OKAY)) begin
-          fail("writer B response wrong");
-        end
-        writer_tag_busy[int'(out_wr.b_tag)] = 1'b0;
+        int index;
+
+        index = oldest_write(int'(out_wr.b_tag));
+        if (index < 0) fail($sformatf("writer got B for idle tag %0d", out_wr.b_tag));
+        if (out_wr.b_resp !== writer_pending[index].resp) fail("writer B response wrong");
+        writer_pending.delete(index);
+        writer_tag_count[int'(out_wr.b_tag)]--;
         writes_done++;
         checks++;
       end
@@ -444,12 +498,15 @@ module tb_mem_port;
         int id;
 
         id = int'(m_mem_arid);
-        if (read_id_busy[id]) fail($sformatf("AR with ID 0x%02x already outstanding", id));
+        if (read_id_count[id] != 0) begin
+          if (shared_tags == 0) fail($sformatf("AR with ID 0x%02x already outstanding", id));
+          read_overlaps++;
+        end
         if (m_mem_arsize !== 3'd5 || m_mem_arburst !== 2'b01 || m_mem_arcache !== 4'b0010
             || m_mem_arprot !== 3'b000 || m_mem_arlock !== 1'b0) begin
           fail("AR attributes wrong");
         end
-        read_id_busy[id] = 1'b1;
+        read_id_count[id]++;
         slave_reads.push_back('{id: id, addr: m_mem_araddr, len: int'(m_mem_arlen), beat: 0,
                               due: cycle + longint'($urandom_range(2, 80))});
       end
@@ -458,14 +515,17 @@ module tb_mem_port;
 
         id = int'(m_mem_awid);
         if (id >= TAGS) fail("AW ID carries the read client bit");
-        if (write_id_busy[id]) fail($sformatf("AW with ID 0x%02x already outstanding", id));
+        if (write_id_count[id] != 0) begin
+          if (shared_tags == 0) fail($sformatf("AW with ID 0x%02x already outstanding", id));
+          write_overlaps++;
+        end
         if (m_mem_awsize !== 3'd5 || m_mem_awburst !== 2'b01 || m_mem_awcache !== 4'b0010
             || m_mem_awprot !== 3'b000 || m_mem_awlock !== 1'b0) begin
           fail("AW attributes wrong");
         end
-        write_id_busy[id] = 1'b1;
+        write_id_count[id]++;
         w_needed += int'(m_mem_awlen) + 1;
-        slave_writes.push_back('{id: id, w_end: w_needed,
+        slave_writes.push_back('{id: id, addr: m_mem_awaddr, w_end: w_needed,
                                due: cycle + longint'($urandom_range(2, 40))});
       end
       if (m_mem_wvalid && m_mem_wready) begin
@@ -520,12 +580,41 @@ module tb_mem_port;
       end
     end
     step(6);
+    if (writer_pending.size() != 0) fail($sformatf("%s: %0d writes without B", phase, writer_pending.size()));
     if (id_errors != injected) begin
       fail($sformatf(
            "%s: %0d stray responses injected, %0d ID errors reported", phase, injected, id_errors));
     end
     $display("mem_port: %s done, %0d+%0d reads, %0d writes, %0d stray, %0d checks", phase,
              bursts_done[0], bursts_done[1], writes_done, injected, checks);
+  endtask
+
+  // Offer one read or write directly and wait for its address handshake
+  task automatic offer_read(input int client, input int tag, input logic [63:0] addr, input int len);
+    ar_pending[client] = 1'b1;
+    ar_tag[client] = tag;
+    ar_addr[client] = addr;
+    ar_len[client] = len;
+    drive();
+    while (ar_pending[client]) step(1);
+  endtask
+
+  task automatic offer_write(input int tag, input logic [63:0] addr, input int len);
+    aw_pending = 1'b1;
+    aw_tag = tag;
+    aw_addr = addr;
+    aw_len = len;
+    writer_tag_count[tag]++;
+    writer_pending.push_back('{tag: tag, resp: write_resp(addr)});
+    for (int beat = 0; beat <= len; beat++) begin
+      logic [MEM_DATA_W+MEM_STRB_W:0] entry;
+
+      entry = {{8{$urandom()}}, $urandom(), 1'(beat == len)};
+      w_queue.push_back(entry);
+      expected_w.push_back(entry);
+    end
+    drive();
+    while (aw_pending) step(1);
   endtask
 
   task automatic run_phase(input string phase, input int clients, input int ready,
@@ -553,6 +642,9 @@ module tb_mem_port;
     aw_len = 0;
     w_beat = '0;
     client_percent = 0;
+    shared_tags = 0;
+    read_overlaps = 0;
+    write_overlaps = 0;
     ready_percent = 100;
     r_percent = 100;
     inject_percent = 0;
@@ -591,7 +683,8 @@ module tb_mem_port;
     aw_tag = 9;
     aw_addr = 64'h2000;
     aw_len = 0;
-    writer_tag_busy[9] = 1'b1;
+    writer_tag_count[9] = 1;
+    writer_pending.push_back('{tag: 9, resp: write_resp(aw_addr)});
     w_pending = 1'b1;
     w_beat = {{8{32'h1234_5678}}, 32'hFFFF_FFFF, 1'b1};
     expected_w.push_back(w_beat);
@@ -608,6 +701,36 @@ module tb_mem_port;
     if (bursts_done[0] != previous_reads + 1 || writes_done != previous_writes + 1) begin
       fail("requests after reset not completed exactly once");
     end
+
+    // Two bursts on one ID held at the memory until both are issued, then released
+    $display("mem_port: two bursts outstanding on one ID");
+    shared_tags = 1;
+    client_percent = 0;
+    ready_percent = 100;
+    r_percent = 0;
+    previous_reads = bursts_done[1];
+    previous_writes = writes_done;
+    read_overlaps = 0;
+    write_overlaps = 0;
+    offer_read(1, 3, 64'h0000_0040_0000_4000, 1);
+    offer_read(1, 3, 64'h0000_0040_0000_8020, 0);
+    offer_write(4, 64'h0000_0050_0000_00A0, 1);
+    offer_write(4, 64'h0000_0050_0000_1000, 0);
+    while (slave_reads.size() != 2 || slave_writes.size() != 2 || w_received != w_needed) step(1);
+    if (read_overlaps != 1 || write_overlaps != 1) fail("second burst did not reach the memory on the same ID");
+    drain("two bursts on one ID");
+    if (bursts_done[1] != previous_reads + 2 || writes_done != previous_writes + 2) begin
+      fail("two bursts on one ID not completed exactly once each");
+    end
+
+    // Random traffic on two tags per client, up to three bursts deep
+    shared_tags = 2;
+    read_overlaps = 0;
+    write_overlaps = 0;
+    run_phase("shared IDs", 90, 60, 40, 3);
+    $display("mem_port: %0d reads and %0d writes issued on an ID already outstanding", read_overlaps,
+             write_overlaps);
+    if (read_overlaps < 100 || write_overlaps < 100) fail("too few bursts on shared IDs");
 
     $display("mem_port: %0d checks in %0d cycles", checks, cycle);
     $display("PASS: mem_port");
