@@ -27,6 +27,7 @@ struct ErrorRule {
   int skip = 0;
   int count = 1;
   int hits = 0;
+  int owner = -1;  // queue the rule was set for, so a reset can remove it
 };
 
 struct PortConfig {

@@ -670,10 +670,21 @@ void Harness::check_job_outputs(Job& job) {
       uint8_t got = memory.read8(row.addr + i);
       if (got != row.bytes[i]) {
         uint32_t element = static_cast<uint32_t>(i / ((job.desc.control & HGM_DESC_OUT_BF16) ? 2 : 4));
-        char text[200];
+        const hgm_model::Window& window = queues_[job.queue].windows[(job.desc.control >> HGM_DESC_WINDOW_SHIFT) & 3];
+        uint32_t first = memory.read32(job.desc.rowptr_addr + 4ull * row_index);
+        uint32_t count = memory.read32(job.desc.rowptr_addr + 4ull * (row_index + 1)) - first;
+        size_t wrong = 0, zero = 0;
+        for (size_t j = 0; j < row.bytes.size(); ++j) {
+          wrong += memory.read8(row.addr + j) != row.bytes[j];
+          zero += memory.read8(row.addr + j) == 0;
+        }
+        char text[400];
         std::snprintf(text, sizeof text,
-                      "queue %u job %u (tag %u) row %u element %u byte %zu: wrote %#04x, model %#04x", job.queue,
-                      job.index, job.desc.control >> 16, row_index, element, i, got, row.bytes[i]);
+                      "queue %u job %u (tag %u) row %u element %u byte %zu: wrote %#04x, model %#04x, %zu of %zu "
+                      "bytes wrong, %zu zero (control %#x, format %u, dim %u, stride %u, %u rows, this row %u nonzeros from %u)",
+                      job.queue, job.index, job.desc.control >> 16, row_index, element, i, got, row.bytes[i], wrong,
+                      row.bytes.size(), zero, job.desc.control, window.fmt, window.dim, window.stride, job.desc.rows, count,
+                      first);
         fail(text);
       }
     }
@@ -751,7 +762,7 @@ void Harness::handle_record(unsigned q, uint64_t slot_addr, uint64_t when) {
       soft.abort_cycles.push_back(when - soft.last_beat_cycle);
     }
   }
-  note(where);
+  if (log_records || code != 0) note(where);
   soft.outstanding.erase(found);
   record_slots_.erase(slot_addr);
   ++soft.head;

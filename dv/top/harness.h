@@ -124,6 +124,7 @@ class Harness {
   std::unique_ptr<AxiSlave> mem_port;
   uint64_t cycle = 0;
   uint64_t cycle_limit = 2000000;
+  bool log_records = true;
   uint64_t stall_limit = 300000;
   unsigned instance = 5;
 

@@ -3,113 +3,18 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
 #include <map>
 #include <string>
 
 #include "harness.h"
+#include "test_common.h"
 
 namespace {
 
 using hgm_model::Caps;
 using hgm_model::Window;
-
-std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
-std::string format(const char* pattern, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, pattern);
-  std::vsnprintf(text, sizeof text, pattern, args);
-  va_end(args);
-  return text;
-}
-
-unsigned queues() { return HGM_NUM_QUEUES; }
-
-// Wait for the queue to fault, check the fault registers against the record, resume
-const Job& expect_fault(Harness& h, unsigned q, uint64_t id, uint8_t code) {
-  h.wait_until([&] { return h.job(id).done; }, 200000, "fault record of queue " + std::to_string(q));
-  const Job& job = h.job(id);
-  if (!job.faulted || (code != 0 && job.code != code)) {
-    h.fail(format("queue %u index %u: expected fault %#x, record code %#x", q, job.index, code, job.code));
-  }
-  h.wait_state(q, HGM_QSTATE_FAULTED);
-  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_CODE), job.code | (static_cast<uint32_t>(job.index) << 16), ~0u, "FAULT_CODE");
-  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_ROW), job.fault_row, ~0u, "FAULT_ROW");
-  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_NNZ), job.fault_nnz, ~0u, "FAULT_NNZ");
-  h.expect_reg(HGM_Q(q, HGM_Q_INT_STATUS), HGM_INT_FAULT, HGM_INT_FAULT, "INT_STATUS.FAULT");
-  h.expect_reg(HGM_Q(q, HGM_Q_HEAD), static_cast<uint16_t>(job.index + 1), 0xFFFF, "HEAD after a fault");
-  return job;
-}
-
-void report_abort(Harness& h, unsigned q, uint64_t limit) {
-  const auto& cycles = h.queue(q).abort_cycles;
-  if (cycles.empty()) h.fail("no abort time was measured");
-  uint64_t worst = *std::max_element(cycles.begin(), cycles.end());
-  h.note(format("abort time: %zu aborts, worst %" PRIu64 " cycles from the last gather beat to the record B", cycles.size(),
-                worst));
-  if (worst > limit) h.fail(format("abort took %" PRIu64 " cycles, limit %" PRIu64, worst, limit));
-}
-
-// Memory timing profiles
-void target_memory(Harness& h) {
-  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
-    PortConfig& c = port->config();
-    c.read_latency_min = 192;
-    c.read_latency_max = 384;
-    c.write_latency_min = 192;
-    c.write_latency_max = 384;
-    c.ar_ready = c.aw_ready = c.w_ready = 1.0;
-    c.r_gap = 0.0;
-    c.b_gap = 0.0;
-    c.interleave = 0.5;
-  }
-}
-
-void stress_memory(Harness& h) {
-  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
-    PortConfig& c = port->config();
-    c.read_latency_min = 4;
-    c.read_latency_max = 900;
-    c.write_latency_min = 2;
-    c.write_latency_max = 600;
-    c.ar_ready = c.aw_ready = c.w_ready = 0.4;
-    c.r_gap = 0.3;
-    c.b_gap = 0.4;
-    c.interleave = 0.8;
-  }
-}
-
-void fast_memory(Harness& h) {
-  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
-    PortConfig& c = port->config();
-    c.read_latency_min = 10;
-    c.read_latency_max = 60;
-    c.write_latency_min = 5;
-    c.write_latency_max = 40;
-  }
-}
-
-TableSpec table(uint32_t rows, uint32_t dim, uint32_t fmt, Values values = Values::kNormal, int owner = -1) {
-  TableSpec spec;
-  spec.rows = rows;
-  spec.dim = dim;
-  spec.fmt = fmt;
-  spec.values = values;
-  spec.owner = owner;
-  return spec;
-}
-
-CsrSpec csr(uint32_t rows, uint32_t nnz_min, uint32_t nnz_max, uint16_t tag) {
-  CsrSpec spec;
-  spec.rows = rows;
-  spec.nnz_min = nnz_min;
-  spec.nnz_max = nnz_max;
-  spec.tag = tag;
-  return spec;
-}
 
 // Single nonzero FP32 sum, with the completion interrupt and counters
 void test_fp32_single(Harness& h) {
@@ -1126,6 +1031,12 @@ const TestEntry kTests[] = {
     {"target2_fair", test_target2_fair, 800000},
     {"target3_isolation", test_target3_isolation, 1200000},
     {"target4_latency", test_target4_latency, 1000000},
+    {"random_s1", test_random, 2000000},
+    {"random_s2", test_random, 2000000},
+    {"random_s3", test_random, 2000000},
+    {"index_wrap", test_index_wrap, 8000000},
+    {"write_stall", test_write_stall, 1500000},
+    {"util_sweep", test_util_sweep, 2000000},
 };
 
 uint64_t seed_of(const std::string& name) {

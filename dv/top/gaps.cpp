@@ -1,0 +1,176 @@
+// Descriptor index wrap and write-channel stall tests
+
+#include <algorithm>
+#include <cinttypes>
+#include <vector>
+
+#include "harness.h"
+#include "test_common.h"
+
+namespace {
+
+void quick_memory(Harness& h) {
+  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
+    PortConfig& c = port->config();
+    c.read_latency_min = 1;
+    c.read_latency_max = 8;
+    c.write_latency_min = 1;
+    c.write_latency_max = 8;
+    c.ar_ready = c.aw_ready = c.w_ready = 1.0;
+    c.r_gap = 0.0;
+    c.b_gap = 0.0;
+  }
+}
+
+// Fill a job's output rows with fresh noise so a reused template is checked again
+void renoise_output(Harness& h, const hgm_model::Descriptor& desc, uint32_t row_bytes) {
+  if (desc.rows == 0) return;
+  uint64_t bytes = static_cast<uint64_t>(desc.rows - 1) * desc.out_stride + row_bytes;
+  for (uint64_t i = 0; i < bytes; ++i) h.memory.write8(desc.out_addr + i, static_cast<uint8_t>(h.rng()));
+}
+
+}  // namespace
+
+// More than 65,536 descriptors through one queue, so every 16-bit index wraps
+void test_index_wrap(Harness& h) {
+  constexpr unsigned kRingLog = 8;
+  constexpr unsigned kTemplates = 512;
+  constexpr uint64_t kJobs = 66000;
+  quick_memory(h);
+  h.log_records = false;
+  h.make_table(0, 0, table(64, 4, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, kRingLog);
+
+  // Mostly zero-row jobs, every eighth one with a row or two
+  struct Template {
+    hgm_model::Descriptor desc;
+    uint32_t row_bytes;
+  };
+  std::vector<Template> templates;
+  for (unsigned i = 0; i < kTemplates; ++i) {
+    CsrSpec spec = csr(i % 8 == 0 ? 1 + h.rng() % 2 : 0, 1, 2, 0);
+    spec.mode = h.rng() % 3;
+    spec.out_bf16 = h.rng() % 2;
+    templates.push_back({h.make_descriptor(0, spec), 4u * (spec.out_bf16 ? 2 : 4)});
+  }
+  h.note(format("%u job templates; submitting %" PRIu64 " jobs through a %u-entry ring", kTemplates, kJobs,
+                1u << kRingLog));
+
+  QueueSoft& soft = h.queue(0);
+  uint64_t submitted = 0;
+  uint64_t start = h.cycle;
+  bool wrap_checked = false;
+  while (submitted < kJobs || !h.all_done(0)) {
+    unsigned room = (1u << kRingLog) - static_cast<uint16_t>(soft.tail - soft.head);
+    unsigned count = static_cast<unsigned>(std::min<uint64_t>(std::min(room, 64u), kJobs - submitted));
+    for (unsigned i = 0; i < count; ++i) {
+      Template& entry = templates[submitted % kTemplates];
+      hgm_model::Descriptor desc = entry.desc;
+      desc.control = (desc.control & 0xFFFFu) | (static_cast<uint32_t>(soft.tail) << HGM_DESC_TAG_SHIFT);
+      renoise_output(h, desc, entry.row_bytes);
+      h.add_job(0, desc);
+      ++submitted;
+    }
+    if (count) h.ring_doorbell(0);
+
+    // Across the tail wrap: the same tail again, then a tail beyond the ring
+    if (!wrap_checked && soft.tail < 0x100 && submitted > 0x10000) {
+      h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail);
+      uint32_t head = h.read_reg(HGM_Q(0, HGM_Q_HEAD)) & 0xFFFF;
+      h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), (head + (1u << kRingLog) + 1) & 0xFFFF);
+      h.expect_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail, 0xFFFF, "DOORBELL after a dropped write across the wrap");
+      h.expect_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL, HGM_INT_DOORBELL, "INT_STATUS.DOORBELL");
+      h.write_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL);
+      h.note(format("tail wrapped to %u, head %u; rewrite and overflow checked", soft.tail, head));
+      wrap_checked = true;
+    }
+    if (submitted % 8192 < count) {
+      h.note(format("%" PRIu64 " jobs submitted, %" PRIu64 " records, tail %u head %u", submitted, h.records_seen(),
+                    soft.tail, soft.head));
+    }
+    h.run(64);
+  }
+  if (!wrap_checked) h.fail("the tail never wrapped");
+  h.wait_done(0);
+  h.expect_reg(HGM_Q(0, HGM_Q_FETCH), soft.tail, 0xFFFF, "FETCH after the wrap");
+  h.expect_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail, 0xFFFF, "DOORBELL after the wrap");
+  h.check_counters(0);
+  h.note(format("%" PRIu64 " jobs in %" PRIu64 " cycles, %.1f cycles a job", submitted, h.cycle - start,
+                static_cast<double>(h.cycle - start) / submitted));
+}
+
+// Output writes held back until the gather port stops, first on one-beat rows, which hold every tag, then on
+// five-beat rows, which hold every return slot
+void test_write_stall(Harness& h) {
+  target_memory(h);
+  h.log_records = false;
+  struct Shape {
+    uint32_t fmt, dim, offset;
+  } shapes[4] = {{HGM_FMT_BF16, 32, 0}, {HGM_FMT_FP32, 16, 0}, {HGM_FMT_INT8, 56, 0}, {HGM_FMT_BF16, 160, 36}};
+  for (unsigned w = 0; w < 4; ++w) {
+    TableSpec spec = table(1024, shapes[w].dim, shapes[w].fmt, Values::kNormal, 0);
+    spec.offset = shapes[w].offset;
+    h.make_table(0, w, spec);
+  }
+  h.configure_queue(0, 6);
+
+  struct Stall {
+    bool wide_rows;
+    bool hold_aw;
+    uint64_t extra;
+  } stalls[4] = {{false, true, 6000}, {false, false, 3000}, {true, true, 4000}, {false, true, 300}};
+  PortConfig& mem = h.mem_port->config();
+  for (const Stall& stall : stalls) {
+    auto fill = [&] {
+      QueueSoft& soft = h.queue(0);
+      bool added = false;
+      while (static_cast<uint16_t>(soft.tail - soft.head) < HGM_NUM_TAGS / 3) {
+        CsrSpec spec = csr(12, 8, 40, static_cast<uint16_t>(soft.tail));
+        spec.window = stall.wide_rows ? 3 : h.rng() % 3;
+        spec.mode = h.rng() % 3;
+        spec.out_bf16 = h.rng() % 2;
+        h.add_job(0, h.make_descriptor(0, spec));
+        added = true;
+      }
+      if (added) h.ring_doorbell(0);
+    };
+    uint64_t busiest = 0;
+    for (int i = 0; i < 100; ++i) {
+      fill();
+      h.run(50);
+      busiest = std::max<uint64_t>(busiest, h.gather->reads_outstanding());
+    }
+    h.note(format("%s rows running: up to %" PRIu64 " of %u tags in use", stall.wide_rows ? "five-beat" : "one-beat",
+                  busiest, HGM_NUM_TAGS));
+
+    // Hold W (and AW) until the gather port has been quiet for 2,000 cycles
+    uint64_t beats = h.gather_beats_total();
+    uint64_t outstanding = h.gather->beats_outstanding();
+    uint64_t start = h.cycle;
+    mem.w_ready = 0.0;
+    if (stall.hold_aw) mem.aw_ready = 0.0;
+    uint64_t quiet_since = h.cycle;
+    uint64_t last_bursts = h.gather->read_bursts();
+    while (h.cycle - quiet_since < 2000) {
+      h.run(100);
+      if (h.gather->read_bursts() != last_bursts || h.gather->reads_outstanding() != 0) {
+        last_bursts = h.gather->read_bursts();
+        quiet_since = h.cycle;
+      }
+      if (h.cycle - start > 60000) h.fail("gather traffic did not stop while output writes were held");
+    }
+    h.note(format("writes held%s: gather quiet after %" PRIu64 " cycles, %" PRIu64 " beats returned in the stall, %"
+                  PRIu64 " of them outstanding when it began",
+                  stall.hold_aw ? " (AW and W)" : " (W only)", quiet_since - start, h.gather_beats_total() - beats,
+                  outstanding));
+    if (h.gather_beats_total() == beats) h.fail("no gather traffic when the writes were held");
+    h.run(stall.extra);
+
+    // Release and let everything finish
+    mem.w_ready = 1.0;
+    mem.aw_ready = 1.0;
+    h.wait_done(0, true, 400000);
+    h.note("released; every job completed and matched the model");
+  }
+  h.check_counters(0);
+}

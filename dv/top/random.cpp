@@ -1,0 +1,562 @@
+// Constrained-random top-level test
+
+#include <algorithm>
+#include <cinttypes>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "test_common.h"
+
+namespace {
+
+using hgm_model::Caps;
+using hgm_model::Window;
+
+#ifdef HGM_REDUCED_BUILD
+constexpr uint64_t kRunCycles = 800000;
+constexpr unsigned kMaxRows = 8;
+#else
+constexpr uint64_t kRunCycles = 400000;
+constexpr unsigned kMaxRows = 6;
+#endif
+
+enum class Fault {
+  kNone,
+  kIndex,
+  kRowptr,
+  kDescMode,
+  kDescWindow,
+  kDescAlign,
+  kDescRange,
+  kGather,
+  kDescRead,
+  kCsrRead,
+  kWrite,
+};
+
+struct Lane {
+  bool used = false;
+  unsigned ring_log = 4;
+  Window windows[4] = {};
+  uint32_t normal_rows[4] = {};
+  uint32_t weight = 1;
+  uint32_t quantum = 8;
+  Caps caps = {0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF};
+  uint32_t max_beats = 0;
+  uint32_t max_acc = 0;
+  std::vector<uint64_t> jobs;
+  uint64_t fault_job = 0;
+  uint64_t faults_seen = 0;
+  uint64_t dip_end = 0;
+};
+
+struct Tally {
+  uint64_t jobs = 0, empty_jobs = 0, injected = 0, faults = 0, resumes = 0;
+  uint64_t cap_writes = 0, cap_dips = 0, queue_resets = 0, quiesces = 0, chip_resets = 0;
+};
+
+class RandomTest {
+ public:
+  explicit RandomTest(Harness& h) : h_(h) {}
+  void run();
+
+ private:
+  uint32_t pick(uint32_t lo, uint32_t hi) { return lo + static_cast<uint32_t>(h_.rng() % (hi - lo + 1)); }
+  bool chance(unsigned percent) { return h_.rng() % 100 < percent; }
+
+  void build_lane(unsigned q);
+  void program_lane(unsigned q);
+  Caps random_caps(const Lane& lane);
+  bool fault_pending(const Lane& lane) const;
+  void top_up(unsigned q);
+  uint64_t add_random_job(unsigned q, Fault fault);
+  void handle_faults(unsigned q);
+  void end_dips(bool all);
+  void random_memory();
+  void cap_event();
+  void queue_reset_event();
+  void quiesce_event();
+  void chip_reset_event();
+  void remove_rules(int owner);
+  void progress();
+
+  Harness& h_;
+  Lane lanes_[HGM_NUM_QUEUES];
+  Tally tally_;
+  bool adding_ = true;
+};
+
+void RandomTest::build_lane(unsigned q) {
+  Lane& lane = lanes_[q];
+  lane.used = true;
+  lane.ring_log = pick(2, 6);
+  const uint32_t formats[4] = {HGM_FMT_FP32, HGM_FMT_BF16, HGM_FMT_FP16, HGM_FMT_INT8};
+  bool invalid_last = chance(40);
+  for (unsigned w = 0; w < 4; ++w) {
+    if (w == 3 && invalid_last) {
+      lane.windows[w] = Window{};
+      continue;
+    }
+
+    // Mostly narrow rows, some wide, every 4-byte start
+    uint32_t dim = chance(60) ? pick(4, 128) : (chance(75) ? pick(129, 512) : pick(513, 1024));
+    TableSpec spec;
+    spec.dim = dim;
+    spec.fmt = formats[h_.rng() % 4];
+    spec.pad = 4 * pick(0, 4);
+    spec.offset = 4 * pick(0, 1023);
+    spec.values = chance(20) ? Values::kSpecial : (chance(15) ? Values::kSmall : Values::kNormal);
+    spec.owner = static_cast<int>(q);
+    uint32_t row_bytes = dim * hgm_model::element_bytes(spec.fmt) + (spec.fmt == HGM_FMT_INT8 ? 8 : 0);
+    uint32_t stride = (row_bytes + 3) / 4 * 4 + spec.pad;
+    spec.rows = std::clamp<uint32_t>(49152 / stride, 24, 512);
+    h_.make_table(q, w, spec);
+    lane.windows[w] = h_.queue(q).windows[w];
+
+    // The last row is kept for injected gather errors, with a guard so no other burst meets it
+    uint32_t guard = (row_bytes + 64 + stride - 1) / stride;
+    lane.normal_rows[w] = spec.rows - 1 - guard;
+    lane.max_beats = std::max(lane.max_beats, hgm_model::max_request_beats(lane.windows[w]));
+    lane.max_acc = std::max(lane.max_acc, hgm_model::max_acc_vectors(lane.windows[w]));
+  }
+  lane.weight = pick(1, 8);
+  lane.quantum = pick(1, 32);
+  lane.caps = random_caps(lane);
+}
+
+Caps RandomTest::random_caps(const Lane& lane) {
+  auto above = [&](uint32_t floor) { return chance(60) ? 0xFFFFu : floor + pick(0, chance(30) ? 4 : 64); };
+  return Caps{above(lane.max_beats), above(lane.max_beats), above(lane.max_acc), chance(15) ? 2u : above(2)};
+}
+
+// Windows, ring, weight, quantum and caps, after setup and after a chip reset
+void RandomTest::program_lane(unsigned q) {
+  Lane& lane = lanes_[q];
+  for (unsigned w = 0; w < 4; ++w) h_.set_window(q, w, lane.windows[w]);
+  h_.configure_queue(q, lane.ring_log, false);
+  h_.write_reg(HGM_Q(q, HGM_Q_WEIGHT), lane.weight);
+  h_.write_reg(HGM_Q(q, HGM_Q_QUANTUM), lane.quantum);
+  h_.set_caps(q, lane.caps);
+  h_.enable_queue(q, true);
+  lane.fault_job = 0;
+  lane.dip_end = 0;
+  lane.faults_seen = h_.queue(q).faults;
+}
+
+bool RandomTest::fault_pending(const Lane& lane) const {
+  return lane.fault_job != 0 && !h_.job(lane.fault_job).done;
+}
+
+uint64_t RandomTest::add_random_job(unsigned q, Fault fault) {
+  Lane& lane = lanes_[q];
+  QueueSoft& soft = h_.queue(q);
+  unsigned window = pick(0, 3);
+  while (!lane.windows[window].valid) window = pick(0, 3);
+  const Window& win = lane.windows[window];
+
+  // Shape: empty jobs, empty rows, up to a dozen nonzeros a row
+  CsrSpec spec;
+  spec.rows = chance(5) ? 0 : pick(1, kMaxRows);
+  spec.window = window;
+  spec.mode = pick(0, 2);
+  spec.weighted = chance(75);
+  spec.out_bf16 = chance(40);
+  spec.weights = chance(20) ? Values::kSpecial : (chance(10) ? Values::kSmall : Values::kNormal);
+  spec.first_offset = chance(20) ? pick(1, 5000) : 0;
+  spec.out_pad = chance(50) ? 4 * pick(0, 6) : 0;
+  spec.tag = static_cast<uint16_t>(h_.rng());
+  uint32_t total = 0;
+  for (uint32_t r = 0; r < spec.rows; ++r) {
+    uint32_t count = chance(15) ? 0 : pick(1, win.dim > 256 ? 6 : 12);
+    spec.row_nnz.push_back(count);
+    total += count;
+  }
+  for (uint32_t i = 0; i < total; ++i) spec.columns.push_back(pick(0, lane.normal_rows[window] - 1));
+
+  // Faults that need nonzeros or rows fall back to a bad descriptor
+  if ((fault == Fault::kIndex || fault == Fault::kGather || fault == Fault::kCsrRead) && total == 0) {
+    fault = Fault::kDescMode;
+  }
+  if ((fault == Fault::kRowptr && (spec.rows < 3 || total == 0)) || (fault == Fault::kWrite && spec.rows == 0)) {
+    fault = Fault::kDescAlign;
+  }
+  if (fault == Fault::kDescWindow && lane.windows[3].valid) fault = Fault::kDescMode;
+  if (fault == Fault::kDescRange && spec.rows < 2) spec.rows = 2, spec.row_nnz.resize(2, 0);
+  if (fault == Fault::kIndex) spec.columns[h_.rng() % total] = win.rows + (chance(50) ? 0 : pick(1, 100000));
+  if (fault == Fault::kGather) spec.columns[h_.rng() % total] = win.rows - 1;
+
+  hgm_model::Descriptor desc = h_.make_descriptor(q, spec);
+  ErrorRule rule;
+  rule.owner = static_cast<int>(q);
+  rule.resp = chance(50) ? kRespSlverr : kRespDecerr;
+  uint8_t injected = 0;
+  switch (fault) {
+    case Fault::kNone:
+    case Fault::kIndex:
+      break;
+    case Fault::kRowptr: {
+      // A row pointer below its predecessor, still inside the job's nonzero range
+      uint32_t first = h_.memory.read32(desc.rowptr_addr);
+      bool placed = false;
+      for (uint32_t r = 1; r + 1 < spec.rows && !placed; ++r) {
+        uint32_t value = h_.memory.read32(desc.rowptr_addr + 4ull * r);
+        if (value > first) {
+          h_.memory.write32(desc.rowptr_addr + 4ull * (r + 1), value - 1);
+          placed = true;
+        }
+      }
+      if (!placed) desc.out_addr += 2;
+      break;
+    }
+    case Fault::kDescMode:
+      if (chance(50)) {
+        desc.control |= HGM_DESC_MODE_MASK;
+      } else if (chance(50)) {
+        desc.control |= 1u << pick(6, 15);
+      } else {
+        desc.reserved[pick(0, 4)] = static_cast<uint32_t>(h_.rng()) | 1u;
+      }
+      break;
+    case Fault::kDescWindow:
+      desc.control = (desc.control & ~(HGM_DESC_WINDOW_MASK << HGM_DESC_WINDOW_SHIFT)) | (3u << HGM_DESC_WINDOW_SHIFT);
+      break;
+    case Fault::kDescAlign:
+      switch (pick(0, 2)) {
+        case 0:
+          desc.out_addr += 2;
+          break;
+        case 1:
+          desc.col_addr += 1;
+          break;
+        default:
+          desc.out_stride += 2;
+          break;
+      }
+      break;
+    case Fault::kDescRange:
+      desc.out_stride = (win.dim * (spec.out_bf16 ? 2 : 4) / 4 - 1) * 4;
+      break;
+    case Fault::kGather: {
+      uint64_t row = win.base + static_cast<uint64_t>(win.rows - 1) * win.stride;
+      rule.lo = row;
+      rule.hi = row + 8;
+      const int beats[4] = {0, 1, -2, -1};
+      rule.beat = beats[h_.rng() % 4];
+      injected = rule.resp == kRespSlverr ? HGM_FAULT_GATHER_SLVERR : HGM_FAULT_GATHER_DECERR;
+      h_.gather->rules().push_back(rule);
+      break;
+    }
+    case Fault::kDescRead: {
+      uint64_t slot = soft.ring_base + 64ull * (soft.tail & ((1u << soft.ring_log) - 1));
+      rule.lo = slot;
+      rule.hi = slot + 64;
+      rule.beat = chance(50) ? 0 : -2;
+      injected = HGM_FAULT_DESC_READ;
+      h_.mem_port->rules().push_back(rule);
+      break;
+    }
+    case Fault::kCsrRead: {
+      uint32_t first = h_.memory.read32(desc.rowptr_addr);
+      bool values = spec.weighted && spec.mode != HGM_MODE_MAX && chance(50);
+      uint32_t array = values ? 2 : pick(0, 1);
+      rule.lo = array == 0 ? desc.rowptr_addr : (array == 1 ? desc.col_addr : desc.val_addr) + 4ull * first;
+      rule.hi = rule.lo + 4;
+      injected = HGM_FAULT_CSR_READ;
+      h_.mem_port->rules().push_back(rule);
+      break;
+    }
+    case Fault::kWrite:
+      rule.write = true;
+      rule.lo = desc.out_addr + static_cast<uint64_t>(pick(0, spec.rows - 1)) * desc.out_stride;
+      rule.hi = rule.lo + 4;
+      injected = HGM_FAULT_WRITE_RESP;
+      h_.mem_port->rules().push_back(rule);
+      break;
+  }
+
+  uint64_t id = h_.add_job(q, desc);
+  Job& job = h_.job(id);
+  if (injected) {
+    job.allowed_codes = {injected};
+    job.may_succeed = false;
+  }
+  if (fault != Fault::kNone) {
+    if (!injected && !job.prediction.faulted) h_.fail("test error: the model predicts no fault for an injected one");
+    lane.fault_job = id;
+    ++tally_.injected;
+  }
+  lane.jobs.push_back(id);
+  ++tally_.jobs;
+  if (spec.rows == 0) ++tally_.empty_jobs;
+  return id;
+}
+
+void RandomTest::top_up(unsigned q) {
+  Lane& lane = lanes_[q];
+  QueueSoft& soft = h_.queue(q);
+  if (!adding_ || lane.dip_end != 0 || soft.faulted) return;
+  unsigned room = (1u << lane.ring_log) - static_cast<uint16_t>(soft.tail - soft.head);
+  unsigned count = std::min(room, pick(0, 3));
+  for (unsigned i = 0; i < count; ++i) {
+    Fault fault = Fault::kNone;
+    if (!fault_pending(lane) && chance(12)) fault = static_cast<Fault>(pick(1, 10));
+    add_random_job(q, fault);
+  }
+  if (count) h_.ring_doorbell(q);
+
+  // A rewritten tail changes nothing
+  if (chance(10)) h_.write_reg(HGM_Q(q, HGM_Q_DOORBELL), soft.tail);
+}
+
+// Check each new fault record against the fault registers, then resume
+void RandomTest::handle_faults(unsigned q) {
+  Lane& lane = lanes_[q];
+  QueueSoft& soft = h_.queue(q);
+  if (!soft.faulted || soft.faults == lane.faults_seen) return;
+  uint64_t faulted = 0;
+  for (auto it = lane.jobs.rbegin(); it != lane.jobs.rend() && !faulted; ++it) {
+    if (h_.job(*it).faulted) faulted = *it;
+  }
+  if (!faulted) h_.fail("test error: fault record not found");
+  expect_fault(h_, q, faulted, 0);
+  lane.faults_seen = soft.faults;
+  ++tally_.faults;
+  if (lane.fault_job == faulted) lane.fault_job = 0;
+  h_.resume(q);
+  ++tally_.resumes;
+}
+
+// Random backpressure and latency spread on both ports
+void RandomTest::random_memory() {
+  const unsigned weights[10] = {0, 0, 0, 0, 1, 1, 2, 2, 3, 3};
+  unsigned profile = weights[pick(0, 9)];
+  for (AxiSlave* port : {h_.gather.get(), h_.mem_port.get()}) {
+    PortConfig& c = port->config();
+    const unsigned spread[4][2] = {{192, 384}, {1, 16}, {1, 1500}, {20, 400}};
+    c.read_latency_min = spread[profile][0];
+    c.read_latency_max = spread[profile][1];
+    c.write_latency_min = spread[profile][0] / 2 + 1;
+    c.write_latency_max = spread[profile][1] / 2 + 1;
+    double ready = profile == 0 ? 1.0 : (chance(50) ? 0.5 : 0.9);
+    c.ar_ready = c.aw_ready = c.w_ready = ready;
+    c.r_gap = profile == 0 ? 0.0 : 0.1 * pick(0, 3);
+    c.b_gap = 0.1 * pick(0, 4);
+    c.interleave = 0.1 * pick(2, 9);
+  }
+  h_.note(format("memory profile %u", profile));
+}
+
+// New caps at or above the largest request, or a short dip below it
+void RandomTest::cap_event() {
+  unsigned q = pick(0, HGM_NUM_QUEUES - 1);
+  Lane& lane = lanes_[q];
+  if (!lane.used || lane.dip_end != 0) return;
+  if (!fault_pending(lane) && !h_.queue(q).faulted && chance(30)) {
+    // Jobs dispatched during the dip may be refused with DESC_CAP
+    for (auto& entry : h_.queue(q).outstanding) {
+      Job& job = h_.job(entry.second);
+      job.allowed_codes.insert(HGM_FAULT_DESC_CAP);
+      job.may_succeed = true;
+    }
+    uint32_t reg = HGM_Q_CAP_BEATS + 4 * pick(0, 3);
+    uint32_t value = pick(0, 1);
+    if (reg == HGM_Q_CAP_BEATS || reg == HGM_Q_CAP_SLOTS) value = pick(0, lane.max_beats - 1);
+    if (reg == HGM_Q_CAP_ACC) value = pick(0, lane.max_acc - 1);
+    h_.write_reg(HGM_Q(q, reg), value);
+    lane.dip_end = h_.cycle + pick(500, 3000);
+    ++tally_.cap_dips;
+    return;
+  }
+  lane.caps = random_caps(lane);
+  h_.set_caps(q, lane.caps);
+  ++tally_.cap_writes;
+}
+
+void RandomTest::end_dips(bool all) {
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    Lane& lane = lanes_[q];
+    if (lane.dip_end == 0 || (!all && h_.cycle < lane.dip_end)) continue;
+    h_.set_caps(q, lane.caps);
+    lane.dip_end = 0;
+  }
+}
+
+void RandomTest::remove_rules(int owner) {
+  for (AxiSlave* port : {h_.gather.get(), h_.mem_port.get()}) {
+    auto& rules = port->rules();
+    rules.erase(std::remove_if(rules.begin(), rules.end(),
+                               [&](const ErrorRule& rule) { return owner < 0 || rule.owner == owner; }),
+                rules.end());
+  }
+}
+
+void RandomTest::queue_reset_event() {
+  unsigned q = pick(0, HGM_NUM_QUEUES - 1);
+  Lane& lane = lanes_[q];
+  if (!lane.used || h_.queue(q).outstanding.empty()) return;
+  end_dips(true);
+  h_.note(format("queue reset of queue %u with %zu jobs outstanding", q, h_.queue(q).outstanding.size()));
+  h_.queue_reset(q);
+  remove_rules(static_cast<int>(q));
+  lane.fault_job = 0;
+  lane.faults_seen = h_.queue(q).faults;
+  h_.enable_queue(q, true);
+  ++tally_.queue_resets;
+}
+
+// Quiesce: fetch stops, dispatched jobs finish, then nothing moves
+void RandomTest::quiesce_event() {
+  end_dips(true);
+  h_.write_reg(HGM_CTRL, HGM_CTRL_QUIESCE);
+  uint64_t start = h_.cycle;
+  while (!(h_.read_reg(HGM_STATUS) & HGM_STATUS_QUIESCED)) {
+    if (h_.cycle - start > 200000) h_.fail("QUIESCED never set");
+    h_.run(64);
+  }
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    if (!lanes_[q].used || h_.queue(q).faulted) continue;
+    uint32_t fetch = h_.read_reg(HGM_Q(q, HGM_Q_FETCH)) & 0xFFFF;
+    if (fetch != h_.queue(q).head) {
+      uint32_t state = h_.read_reg(HGM_Q(q, HGM_Q_STATE));
+      uint32_t head = h_.read_reg(HGM_Q(q, HGM_Q_HEAD));
+      h_.fail(format("QUIESCED while queue %u has a job without its record: fetch %u, %u records seen (HEAD %u, "
+                     "Q_STATE %#x)", q, fetch, h_.queue(q).head, head, state));
+    }
+  }
+  uint64_t records = h_.records_seen();
+  uint64_t beats = h_.gather_beats_total();
+  h_.run(1500);
+  if (h_.records_seen() != records || h_.gather_beats_total() != beats) h_.fail("traffic while quiesced");
+  h_.note(format("quiesced after %" PRIu64 " cycles, idle for 1,500", h_.cycle - start - 1500));
+  h_.write_reg(HGM_CTRL, 0);
+  ++tally_.quiesces;
+}
+
+// Chip reset in mid-traffic, a register read in the first cycle after it, then set up again
+void RandomTest::chip_reset_event() {
+  h_.note(format("chip reset with %" PRIu64 " gather and %" PRIu64 " memory bursts outstanding",
+                 static_cast<uint64_t>(h_.gather->reads_outstanding()),
+                 static_cast<uint64_t>(h_.mem_port->reads_outstanding() + h_.mem_port->writes_outstanding())));
+  unsigned length = pick(1, 4);
+  h_.note(format("rst_n low for %u cycles", length));
+  h_.chip_reset(length, true);
+  if (h_.first_cycle_read() != (0x48470100u | h_.instance)) {
+    h_.fail(format("ID read in the first cycle after reset returned %#x", h_.first_cycle_read()));
+  }
+  remove_rules(-1);
+  h_.expect_reg(HGM_STATUS, HGM_STATUS_IDLE, ~0u, "STATUS after reset");
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    if (!lanes_[q].used) continue;
+    h_.expect_reg(HGM_Q(q, HGM_Q_CNT_JOBS), 0, ~0u, "CNT_JOBS after reset");
+    program_lane(q);
+  }
+  ++tally_.chip_resets;
+}
+
+void RandomTest::progress() {
+  uint64_t rows = 0, good = 0;
+  for (const Lane& lane : lanes_) {
+    for (uint64_t id : lane.jobs) {
+      const Job& job = h_.job(id);
+      if (job.record_index == 0 || job.faulted) continue;
+      ++good;
+      rows += job.prediction.rows.size();
+    }
+  }
+  h_.note(format("%" PRIu64 " jobs submitted (%" PRIu64 " empty, %" PRIu64 " with a fault), %" PRIu64
+                 " completed and checked with %" PRIu64 " rows, %" PRIu64 " fault records, %" PRIu64
+                 " gather beats; %" PRIu64 " cap writes, %" PRIu64 " cap dips, %" PRIu64 " queue resets, %" PRIu64
+                 " quiesces, %" PRIu64 " chip resets",
+                 tally_.jobs, tally_.empty_jobs, tally_.injected, good, rows, tally_.faults, h_.gather_beats_total(),
+                 tally_.cap_writes, tally_.cap_dips, tally_.queue_resets, tally_.quiesces, tally_.chip_resets));
+}
+
+void RandomTest::run() {
+  h_.log_records = false;
+  random_memory();
+
+  // Queues, tables and windows
+  unsigned active = HGM_NUM_QUEUES == 4 ? pick(2, 4) : pick(4, 8);
+  std::vector<unsigned> order;
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) order.push_back(q);
+  std::shuffle(order.begin(), order.end(), h_.rng);
+  for (unsigned i = 0; i < active; ++i) build_lane(order[i]);
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    if (!lanes_[q].used) continue;
+    program_lane(q);
+    const Lane& lane = lanes_[q];
+    const char* names[4] = {"fp32", "bf16", "fp16", "int8"};
+    std::string windows;
+    for (const Window& w : lane.windows) windows += w.valid ? format(" %s/%u", names[w.fmt], w.dim) : " -";
+    h_.note(format("queue %u: ring %u, weight %u, quantum %u, caps %u/%u/%u/%u, windows%s", q, 1u << lane.ring_log,
+                   lane.weight, lane.quantum, lane.caps.beats, lane.caps.slots, lane.caps.acc, lane.caps.chunks,
+                   windows.c_str()));
+  }
+
+  // Traffic with control events, and one chip reset near the middle
+  uint64_t start = h_.cycle;
+  uint64_t reset_at = start + kRunCycles * pick(35, 65) / 100;
+  uint64_t next_report = start + 20000;
+  uint64_t next_memory = start + pick(20000, 60000);
+  bool reset_done = false;
+  while (h_.cycle < start + kRunCycles) {
+    for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+      if (!lanes_[q].used) continue;
+      handle_faults(q);
+      top_up(q);
+    }
+    end_dips(false);
+    unsigned event = pick(0, 999);
+    if (event < 40) {
+      cap_event();
+    } else if (event < 43) {
+      queue_reset_event();
+    } else if (event < 47) {
+      quiesce_event();
+    }
+    if (!reset_done && h_.cycle >= reset_at) {
+      chip_reset_event();
+      reset_done = true;
+    }
+    if (h_.cycle >= next_memory) {
+      random_memory();
+      next_memory = h_.cycle + pick(20000, 60000);
+    }
+    if (h_.cycle >= next_report) {
+      progress();
+      next_report += 20000;
+    }
+    h_.run(pick(100, 600));
+  }
+
+  // Drain and check the counters of every queue
+  h_.note("traffic stopped; draining");
+  adding_ = false;
+  end_dips(true);
+  uint64_t drain_start = h_.cycle;
+  for (;;) {
+    bool busy = !h_.all_done();
+    for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+      if (!lanes_[q].used) continue;
+      handle_faults(q);
+      busy = busy || h_.queue(q).faulted;
+    }
+    if (!busy) break;
+    h_.run(256);
+    if (h_.cycle - drain_start > 400000) h_.fail("jobs did not drain");
+  }
+  h_.wait_done();
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    if (lanes_[q].used) h_.check_counters(q);
+  }
+  progress();
+  if (!reset_done) h_.fail("the chip reset never ran");
+}
+
+}  // namespace
+
+void test_random(Harness& h) {
+  RandomTest test(h);
+  test.run();
+}

@@ -1,0 +1,93 @@
+// Gather-port utilisation over table shapes
+
+#include <algorithm>
+#include <cinttypes>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "test_common.h"
+
+namespace {
+
+struct Shape {
+  const char* name;
+  uint32_t fmt;
+  uint32_t dim;
+  double expected;  // fraction of cycles with an R beat that the requirements give
+};
+
+constexpr uint64_t kWarmCycles = 6000;
+constexpr uint64_t kMeasureCycles = 40000;
+
+}  // namespace
+
+// One backlogged queue at a time, 1 to 80 nonzeros a row, target memory spread
+void test_util_sweep(Harness& h) {
+  const Shape shapes[] = {
+      {"FP32 dim 64", HGM_FMT_FP32, 64, 1.0},     {"FP32 dim 1024", HGM_FMT_FP32, 1024, 1.0},
+      {"BF16 dim 32", HGM_FMT_BF16, 32, 1.0},     {"BF16 dim 128", HGM_FMT_BF16, 128, 1.0},
+      {"BF16 dim 1024", HGM_FMT_BF16, 1024, 1.0}, {"INT8 dim 128", HGM_FMT_INT8, 128, 0.5},
+      {"INT8 dim 1024", HGM_FMT_INT8, 1024, 0.5},
+  };
+  const unsigned count = sizeof shapes / sizeof shapes[0];
+  target_memory(h);
+  h.log_records = false;
+
+  // Aligned rows: the stride is padded to whole beats
+  for (unsigned i = 0; i < count; ++i) {
+    uint32_t row_bytes = shapes[i].dim * hgm_model::element_bytes(shapes[i].fmt) + (shapes[i].fmt == HGM_FMT_INT8 ? 8 : 0);
+    TableSpec spec = table(shapes[i].dim > 256 ? 512 : 2048, shapes[i].dim, shapes[i].fmt, Values::kNormal,
+                           static_cast<int>(i));
+    spec.pad = (row_bytes + 63) / 64 * 64 - (row_bytes + 3) / 4 * 4;
+    h.make_table(i, 0, spec);
+    h.configure_queue(i, 4);
+  }
+
+  std::vector<std::string> shortfalls;
+  for (unsigned i = 0; i < count; ++i) {
+    const Shape& shape = shapes[i];
+    const hgm_model::Window& window = h.queue(i).windows[0];
+    uint64_t request = hgm_model::request_beats(window, 0);
+    // Each job carries far more beats than one job's start-up latency, so two dispatched jobs keep the queue busy
+    uint32_t rows = static_cast<uint32_t>(std::max<uint64_t>(4, 12000 / (40 * request)));
+    auto fill = [&] {
+      QueueSoft& soft = h.queue(i);
+      bool added = false;
+      while (static_cast<uint16_t>(soft.tail - soft.head) < 2) {
+        h.add_job(i, h.make_descriptor(i, csr(rows, 1, 80, static_cast<uint16_t>(soft.tail))));
+        added = true;
+      }
+      if (added) h.ring_doorbell(i);
+    };
+
+    // Warm up until the ring has filled, then count R beats
+    uint64_t first = h.gather_beats_total();
+    fill();
+    h.wait_until([&] { return h.gather_beats_total() > first; }, 20000, "first gather beat of " + std::string(shape.name));
+    uint64_t warm_end = h.cycle + kWarmCycles;
+    while (h.cycle < warm_end) {
+      fill();
+      h.run(250);
+    }
+    uint64_t beats = h.gather_beats_total();
+    uint64_t start = h.cycle;
+    while (h.cycle < start + kMeasureCycles) {
+      fill();
+      h.run(250);
+    }
+    double utilisation = static_cast<double>(h.gather_beats_total() - beats) / (h.cycle - start);
+    double floor = 0.9 * shape.expected;
+    h.note(format("utilisation %-13s %2" PRIu64 " beats a nonzero: %6.2f%% of cycles carry a beat (requirement %s, "
+                  "pass at %.0f%%)",
+                  shape.name, request, utilisation * 100, shape.expected == 1.0 ? "full rate" : "half rate",
+                  floor * 100));
+    if (utilisation < floor) shortfalls.push_back(format("%s %.2f%%", shape.name, utilisation * 100));
+    h.wait_done(static_cast<int>(i), false, 400000);
+  }
+  if (!shortfalls.empty()) {
+    std::string list;
+    for (const std::string& item : shortfalls) list += (list.empty() ? "" : ", ") + item;
+    h.fail("utilisation below 90% of the expected rate: " + list);
+  }
+}
