@@ -174,3 +174,64 @@ void test_write_stall(Harness& h) {
   }
   h.check_counters(0);
 }
+
+// Output write errors on one queue, again and again, while three other queues run
+void test_write_fault_isolation(Harness& h) {
+  h.log_records = false;
+  auto latency = [&](unsigned lo, unsigned hi) {
+    for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
+      port->config().read_latency_min = port->config().write_latency_min = lo;
+      port->config().read_latency_max = port->config().write_latency_max = hi;
+    }
+  };
+  latency(1, 16);
+  h.make_table(0, 0, table(256, 200, HGM_FMT_BF16, Values::kNormal, 0));
+  h.make_table(1, 0, table(256, 114, HGM_FMT_BF16, Values::kNormal, 1));
+  h.make_table(2, 0, table(256, 300, HGM_FMT_FP32, Values::kNormal, 2));
+  h.make_table(3, 0, table(256, 87, HGM_FMT_INT8, Values::kNormal, 3));
+  for (unsigned q = 0; q < 4; ++q) h.configure_queue(q, 4);
+
+  auto fill = [&] {
+    for (unsigned q = 1; q < 4; ++q) {
+      QueueSoft& soft = h.queue(q);
+      bool added = false;
+      while (static_cast<uint16_t>(soft.tail - soft.head) < 6) {
+        CsrSpec spec = csr(4 + h.rng() % 5, 0, 12, static_cast<uint16_t>(soft.tail));
+        spec.mode = h.rng() % 3;
+        spec.out_bf16 = h.rng() % 2;
+        h.add_job(q, h.make_descriptor(q, spec));
+        added = true;
+      }
+      if (added) h.ring_doorbell(q);
+    }
+  };
+
+  constexpr int kFaults = 40;
+  for (int round = 0; round < kFaults; ++round) {
+    if (round == kFaults / 2) latency(20, 300);
+    fill();
+    // An early row fails, so later rows of the job and its younger job are still in flight
+    hgm_model::Descriptor desc = h.make_descriptor(0, csr(8, 1, 30, static_cast<uint16_t>(round)));
+    ErrorRule rule;
+    rule.write = true;
+    rule.lo = desc.out_addr + (h.rng() % 2) * desc.out_stride;
+    rule.hi = rule.lo + 4;
+    rule.resp = round % 2 ? kRespSlverr : kRespDecerr;
+    h.mem_port->rules().push_back(rule);
+    uint64_t faulty = h.add_job(0, desc);
+    h.job(faulty).allowed_codes = {HGM_FAULT_WRITE_RESP};
+    h.job(faulty).may_succeed = false;
+    h.add_job(0, h.make_descriptor(0, csr(6, 1, 30, static_cast<uint16_t>(100 + round))));
+    h.ring_doorbell(0);
+    while (!h.job(faulty).done) {
+      fill();
+      h.run(200);
+    }
+    expect_fault(h, 0, faulty, HGM_FAULT_WRITE_RESP);
+    h.resume(0);
+    h.mem_port->rules().clear();
+    if (round % 6 == 5) h.note(format("%d write faults on queue 0; %" PRIu64 " records", round + 1, h.records_seen()));
+  }
+  h.wait_done();
+  for (unsigned q = 0; q < 4; ++q) h.check_counters(q);
+}

@@ -283,6 +283,10 @@ uint64_t RandomTest::add_random_job(unsigned q, Fault fault) {
   }
   if (fault != Fault::kNone) {
     if (!injected && !job.prediction.faulted) h_.fail("test error: the model predicts no fault for an injected one");
+    const char* names[] = {"", "bad index", "row pointer order", "bad mode", "bad window", "bad alignment",
+                           "bad output stride", "gather error", "descriptor read error", "CSR read error",
+                           "write error"};
+    h_.note(format("queue %u index %u: %s", q, job.index, names[static_cast<int>(fault)]));
     lane.fault_job = id;
     ++tally_.injected;
   }
@@ -365,11 +369,13 @@ void RandomTest::cap_event() {
     if (reg == HGM_Q_CAP_ACC) value = pick(0, lane.max_acc - 1);
     h_.write_reg(HGM_Q(q, reg), value);
     lane.dip_end = h_.cycle + pick(500, 3000);
+    h_.note(format("queue %u: cap register %#x lowered to %u until cycle %" PRIu64, q, reg, value, lane.dip_end));
     ++tally_.cap_dips;
     return;
   }
   lane.caps = random_caps(lane);
   h_.set_caps(q, lane.caps);
+  h_.note(format("queue %u: caps %u/%u/%u/%u", q, lane.caps.beats, lane.caps.slots, lane.caps.acc, lane.caps.chunks));
   ++tally_.cap_writes;
 }
 

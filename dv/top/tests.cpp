@@ -1036,6 +1036,7 @@ const TestEntry kTests[] = {
     {"random_s3", test_random, 2000000},
     {"index_wrap", test_index_wrap, 8000000},
     {"write_stall", test_write_stall, 1500000},
+    {"write_fault_isolation", test_write_fault_isolation, 1500000},
     {"util_sweep", test_util_sweep, 2000000},
 };
 
