@@ -235,3 +235,92 @@ void test_write_fault_isolation(Harness& h) {
   h.wait_done();
   for (unsigned q = 0; q < 4; ++q) h.check_counters(q);
 }
+
+// Quiesce set while a job with a bad descriptor is being fetched and aborted
+void test_quiesce_abort(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(64, 32, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  for (unsigned delay = 0; delay < 400; delay += 20) {
+    uint64_t good = h.add_job(0, h.make_descriptor(0, csr(2, 1, 4, static_cast<uint16_t>(delay))));
+    hgm_model::Descriptor desc = h.make_descriptor(0, csr(2, 1, 4, static_cast<uint16_t>(delay + 1)));
+    desc.control |= HGM_DESC_MODE_MASK;
+    uint64_t bad = h.add_job(0, desc);
+    h.ring_doorbell(0);
+    h.run(delay);
+    h.write_reg(HGM_CTRL, HGM_CTRL_QUIESCE);
+
+    // Once quiesced, no record may follow and no queue may still be aborting
+    uint64_t start = h.cycle;
+    while (!(h.read_reg(HGM_STATUS) & HGM_STATUS_QUIESCED)) {
+      if (h.cycle - start > 20000) h.fail("QUIESCED never set");
+      h.run(4);
+    }
+    uint64_t records = h.records_seen();
+    uint32_t state = h.read_reg(HGM_Q(0, HGM_Q_STATE)) & HGM_Q_STATE_MASK;
+    h.run(1000);
+    if (state == HGM_QSTATE_ABORTING || h.records_seen() != records) {
+      h.fail(format("QUIESCED with queue 0 in state %u, %" PRIu64 " records written after it (quiesce %u cycles "
+                    "after the doorbell)", state, h.records_seen() - records, delay));
+    }
+    h.write_reg(HGM_CTRL, 0);
+    h.wait_until([&] { return h.job(bad).done; }, 20000, "fault record");
+    if (!h.job(good).done || h.job(good).faulted) h.fail("the good job did not complete first");
+    expect_fault(h, 0, bad, HGM_FAULT_DESC_MODE);
+    h.resume(0);
+  }
+  h.note("quiesce at 20 delays around a bad-descriptor abort");
+  h.wait_done(0);
+  h.check_counters(0);
+}
+
+// Caps rewritten while jobs of mixed block sizes run, never below the largest request
+void test_cap_mix(Harness& h) {
+  h.log_records = false;
+  struct Shape {
+    uint32_t fmt, dim;
+  } shapes[4] = {{HGM_FMT_FP32, 39}, {HGM_FMT_FP32, 860}, {HGM_FMT_FP16, 474}, {HGM_FMT_INT8, 87}};
+  for (unsigned w = 0; w < 4; ++w) {
+    TableSpec spec = table(128, shapes[w].dim, shapes[w].fmt, Values::kNormal, 0);
+    spec.offset = 4 * (h.rng() % 1024);
+    h.make_table(0, w, spec);
+  }
+  h.make_table(1, 0, table(256, 128, HGM_FMT_BF16, Values::kNormal, 1));
+  h.configure_queue(0, 5);
+  h.configure_queue(1, 4);
+  uint32_t largest = 0;
+  for (unsigned w = 0; w < 4; ++w) largest = std::max(largest, hgm_model::max_request_beats(h.queue(0).windows[w]));
+
+  auto fill = [&] {
+    for (unsigned q = 0; q < 2; ++q) {
+      QueueSoft& soft = h.queue(q);
+      bool added = false;
+      while (static_cast<uint16_t>(soft.tail - soft.head) < 8) {
+        CsrSpec spec = csr(2 + h.rng() % 6, 0, 12, static_cast<uint16_t>(soft.tail));
+        spec.window = q == 0 ? h.rng() % 4 : 0;
+        spec.mode = h.rng() % 3;
+        h.add_job(q, h.make_descriptor(q, spec));
+        added = true;
+      }
+      if (added) h.ring_doorbell(q);
+    }
+  };
+
+  // Random caps at or above the largest request and block, with the chunk cap often at its floor
+  for (int round = 0; round < 40; ++round) {
+    auto above = [&](uint32_t floor) {
+      return h.rng() % 3 == 0 ? 0xFFFFu : floor + static_cast<uint32_t>(h.rng() % 8);
+    };
+    hgm_model::Caps caps{above(largest), above(largest), above(8), h.rng() % 2 ? 2u : above(2)};
+    h.set_caps(0, caps);
+    for (int i = 0; i < 10; ++i) {
+      fill();
+      h.run(300);
+    }
+    if (round % 10 == 9) h.note(format("%d cap writes, %" PRIu64 " records", round + 1, h.records_seen()));
+  }
+  h.set_caps(0, hgm_model::Caps{0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF});
+  h.wait_done();
+  h.check_counters(0);
+  h.check_counters(1);
+}

@@ -286,7 +286,8 @@ uint64_t RandomTest::add_random_job(unsigned q, Fault fault) {
     const char* names[] = {"", "bad index", "row pointer order", "bad mode", "bad window", "bad alignment",
                            "bad output stride", "gather error", "descriptor read error", "CSR read error",
                            "write error"};
-    h_.note(format("queue %u index %u: %s", q, job.index, names[static_cast<int>(fault)]));
+    h_.note(format("queue %u index %u: %s (window %u, %u rows, control %#x)", q, job.index,
+                   names[static_cast<int>(fault)], window, spec.rows, desc.control));
     lane.fault_job = id;
     ++tally_.injected;
   }

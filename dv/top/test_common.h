@@ -111,6 +111,8 @@ void test_random(Harness& h);
 void test_index_wrap(Harness& h);
 void test_write_stall(Harness& h);
 void test_write_fault_isolation(Harness& h);
+void test_quiesce_abort(Harness& h);
+void test_cap_mix(Harness& h);
 void test_util_sweep(Harness& h);
 
 #endif

@@ -1031,12 +1031,12 @@ const TestEntry kTests[] = {
     {"target2_fair", test_target2_fair, 800000},
     {"target3_isolation", test_target3_isolation, 1200000},
     {"target4_latency", test_target4_latency, 1000000},
-    {"random_s1", test_random, 2000000},
-    {"random_s2", test_random, 2000000},
-    {"random_s3", test_random, 2000000},
+    {"random_s<N>", test_random, 2000000},
     {"index_wrap", test_index_wrap, 8000000},
     {"write_stall", test_write_stall, 1500000},
     {"write_fault_isolation", test_write_fault_isolation, 1500000},
+    {"quiesce_abort", test_quiesce_abort, 600000},
+    {"cap_mix", test_cap_mix, 1500000},
     {"util_sweep", test_util_sweep, 2000000},
 };
 
@@ -1056,8 +1056,11 @@ int main(int argc, char** argv) {
   }
   std::string wanted = argv[1];
   std::string label = std::string(HGM_CONFIG_PREFIX) + wanted;
+  // Random tests take their seed from the name, so random_s<N> runs for any N
+  bool random_name = wanted.rfind("random_s", 0) == 0 && wanted.size() > 8 &&
+                     wanted.find_first_not_of("0123456789", 8) == std::string::npos;
   for (const TestEntry& entry : kTests) {
-    if (wanted != entry.name) continue;
+    if (wanted != entry.name && !(random_name && std::string(entry.name) == "random_s<N>")) continue;
     std::printf("[%s] starting, %u queues, %u return slots, seed %#" PRIx64 "\n", label.c_str(), HGM_NUM_QUEUES,
                 HGM_RB_SLOTS, seed_of(label));
     std::fflush(stdout);
