@@ -61,7 +61,7 @@ void test_index_wrap(Harness& h) {
   uint64_t start = h.cycle;
   bool wrap_checked = false;
   while (submitted < kJobs || !h.all_done(0)) {
-    unsigned room = (1u << kRingLog) - static_cast<uint16_t>(soft.tail - soft.head);
+    unsigned room = h.ring_room(0);
     unsigned count = static_cast<unsigned>(std::min<uint64_t>(std::min(room, 64u), kJobs - submitted));
     for (unsigned i = 0; i < count; ++i) {
       Template& entry = templates[submitted % kTemplates];
@@ -323,4 +323,47 @@ void test_cap_mix(Harness& h) {
   h.wait_done();
   h.check_counters(0);
   h.check_counters(1);
+}
+
+// Queue resets one after another while every queue runs mixed formats
+void test_reset_storm(Harness& h) {
+  h.log_records = false;
+  const uint32_t formats[4] = {HGM_FMT_FP32, HGM_FMT_BF16, HGM_FMT_FP16, HGM_FMT_INT8};
+  const unsigned count = std::min(4u, static_cast<unsigned>(HGM_NUM_QUEUES));
+  for (unsigned q = 0; q < count; ++q) {
+    for (unsigned w = 0; w < 4; ++w) {
+      TableSpec spec = table(200, 4 + h.rng() % 600, formats[(q + w) % 4], Values::kNormal, static_cast<int>(q));
+      spec.offset = 4 * (h.rng() % 1024);
+      h.make_table(q, w, spec);
+    }
+    h.configure_queue(q, 4);
+  }
+  auto fill = [&](unsigned q) {
+    QueueSoft& soft = h.queue(q);
+    bool added = false;
+    while (static_cast<uint16_t>(soft.tail - soft.head) < 10) {
+      CsrSpec spec = csr(1 + h.rng() % 6, 0, 14, static_cast<uint16_t>(soft.tail));
+      spec.window = h.rng() % 4;
+      spec.mode = h.rng() % 3;
+      spec.out_bf16 = h.rng() % 2;
+      h.add_job(q, h.make_descriptor(q, spec));
+      added = true;
+    }
+    if (added) h.ring_doorbell(q);
+  };
+
+  constexpr int kResets = 30;
+  for (int round = 0; round < kResets; ++round) {
+    uint64_t until = h.cycle + 500 + h.rng() % 3000;
+    while (h.cycle < until) {
+      for (unsigned q = 0; q < count; ++q) fill(q);
+      h.run(100);
+    }
+    unsigned victim = h.rng() % count;
+    h.queue_reset(victim);
+    h.enable_queue(victim, true);
+    if (round % 10 == 9) h.note(format("%d queue resets, %" PRIu64 " records", round + 1, h.records_seen()));
+  }
+  h.wait_done();
+  for (unsigned q = 0; q < count; ++q) h.check_counters(q);
 }

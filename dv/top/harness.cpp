@@ -663,6 +663,14 @@ void Harness::ring_doorbell(unsigned q) {
   }
 }
 
+// Free ring slots as the block sees them. A record is in memory a few cycles before HEAD moves past it, so
+// a doorbell that counted records could overrun the ring and be dropped.
+unsigned Harness::ring_room(unsigned q) {
+  QueueSoft& soft = queues_[q];
+  uint16_t head = static_cast<uint16_t>(read_reg(HGM_Q(q, HGM_Q_HEAD)));
+  return (1u << soft.ring_log) - static_cast<uint16_t>(soft.tail - head);
+}
+
 void Harness::check_job_outputs(Job& job) {
   uint32_t row_index = 0;
   for (const auto& row : job.prediction.rows) {

@@ -159,6 +159,7 @@ class Harness {
   void predict(Job& job);
   uint64_t submit(unsigned q, const CsrSpec& spec);
   void ring_doorbell(unsigned q);
+  unsigned ring_room(unsigned q);
   Job& job(uint64_t id) { return jobs_.at(id); }
   bool all_done(int q = -1) const;
   void wait_done(int q = -1, bool poll_head = true, uint64_t limit = 0);

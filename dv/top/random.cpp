@@ -301,14 +301,18 @@ void RandomTest::top_up(unsigned q) {
   Lane& lane = lanes_[q];
   QueueSoft& soft = h_.queue(q);
   if (!adding_ || lane.dip_end != 0 || soft.faulted) return;
-  unsigned room = (1u << lane.ring_log) - static_cast<uint16_t>(soft.tail - soft.head);
-  unsigned count = std::min(room, pick(0, 3));
+  unsigned count = pick(0, 3);
+  if (count == 0) return;
+  count = std::min(count, h_.ring_room(q));
   for (unsigned i = 0; i < count; ++i) {
     Fault fault = Fault::kNone;
     if (!fault_pending(lane) && chance(12)) fault = static_cast<Fault>(pick(1, 10));
     add_random_job(q, fault);
   }
-  if (count) h_.ring_doorbell(q);
+  if (count) {
+    h_.ring_doorbell(q);
+    h_.expect_reg(HGM_Q(q, HGM_Q_DOORBELL), soft.tail, 0xFFFF, "DOORBELL after a doorbell within the ring");
+  }
 
   // A rewritten tail changes nothing
   if (chance(10)) h_.write_reg(HGM_Q(q, HGM_Q_DOORBELL), soft.tail);
@@ -551,7 +555,17 @@ void RandomTest::run() {
     }
     if (!busy) break;
     h_.run(256);
-    if (h_.cycle - drain_start > 400000) h_.fail("jobs did not drain");
+    if (h_.cycle - drain_start > 400000) {
+      std::string stuck;
+      for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+        const QueueSoft& soft = h_.queue(q);
+        if (!lanes_[q].used || soft.outstanding.empty()) continue;
+        stuck += format(" queue %u: %zu jobs from index %u, Q_STATE %#x, FETCH %u, HEAD %u;", q, soft.outstanding.size(),
+                        soft.outstanding.begin()->first, h_.read_reg(HGM_Q(q, HGM_Q_STATE)),
+                        h_.read_reg(HGM_Q(q, HGM_Q_FETCH)), h_.read_reg(HGM_Q(q, HGM_Q_HEAD)));
+      }
+      h_.fail("jobs did not drain:" + stuck);
+    }
   }
   h_.wait_done();
   for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {

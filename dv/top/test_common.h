@@ -113,6 +113,7 @@ void test_write_stall(Harness& h);
 void test_write_fault_isolation(Harness& h);
 void test_quiesce_abort(Harness& h);
 void test_cap_mix(Harness& h);
+void test_reset_storm(Harness& h);
 void test_util_sweep(Harness& h);
 
 #endif

@@ -725,7 +725,7 @@ void test_ring_wrap(Harness& h) {
   unsigned submitted = 0;
   while (submitted < 40) {
     QueueSoft& soft = h.queue(0);
-    unsigned room = 4 - static_cast<uint16_t>(soft.tail - soft.head);
+    unsigned room = h.ring_room(0);
     unsigned count = room ? 1 + h.rng() % room : 0;
     for (unsigned j = 0; j < count; ++j) {
       h.add_job(0, h.make_descriptor(0, csr(1 + h.rng() % 3, 1, 6, static_cast<uint16_t>(submitted++))));
@@ -1037,6 +1037,7 @@ const TestEntry kTests[] = {
     {"write_fault_isolation", test_write_fault_isolation, 1500000},
     {"quiesce_abort", test_quiesce_abort, 600000},
     {"cap_mix", test_cap_mix, 1500000},
+    {"reset_storm", test_reset_storm, 1500000},
     {"util_sweep", test_util_sweep, 2000000},
 };
 
