@@ -19,7 +19,7 @@ TOP_FULL_TESTS := fp32_single registers empty_row empty_job fp32_random align_4k
   write_fault_isolation quiesce_abort cap_mix reset_storm
 # Tests also run on the reduced build, named with a reduced_ prefix
 TOP_REDUCED_TESTS := fp32_random abort_outstanding formats many_queues cap_writes random_s1 random_s2 random_s3 \
-  write_stall write_fault_isolation quiesce_abort cap_mix reset_storm index_wrap
+  random_s9 write_stall write_fault_isolation quiesce_abort cap_mix reset_storm index_wrap
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
