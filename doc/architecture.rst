@@ -210,8 +210,8 @@ with ``V`` the vectors of the slice. The accumulate loop of a lane, from an
 accumulator value entering the lane to a result usable by the next operation
 on the same element, forwarding included, is at most 8 cycles. This covers
 every slice of two or more vectors, and FP32 slices of one vector, which take
-two beats. One-beat requests are tag bound at about 0.42 grants per cycle, so
-their hits on one slice are about 9 cycles apart on average. When the spacing
+two beats. One-beat requests are tag bound at about 0.32 grants per cycle at the target
+latency spread, so their hits on one slice are about 12 cycles apart on average. When the spacing
 is shorter, the read-after-write interlock stalls the lanes, which costs
 throughput and never changes a value.
 
@@ -357,8 +357,10 @@ between 192 and 384 cycles (mean 288 cycles).
        leaves 185 cycles for issue, landing and release
    * - Bursts
      - 128 tags x 4 beats (BF16, ``dim`` 128, aligned) = 512
-     - Target 1 just fits. One-beat requests are bound at 128 / about 304
-       cycles of tag hold time, about 0.42 grants per cycle
+     - Target 1 just fits. One-beat requests are bound at 128 / about 395
+       cycles of tag hold time, about 0.32 grants per cycle, because a tag is
+       held until its beat is released in ring order behind the slowest beat
+       of its window
    * - Reduction
      - 32 lanes = 1 vector per cycle
      - BF16 and FP16 take one beat per vector, FP32 two and INT8 half a beat,

@@ -220,12 +220,14 @@ The burst attributes are fixed (``ARSIZE`` and ``AWSIZE`` 5, INCR, cache
 
 R and B pass two register stages. A response handshaken at edge n is
 presented to its client from edge n + 2. ``rready`` and ``bready`` are flops
-that rise at the first edge that sees ``rst_n`` high and then stay high. The port keeps one outstanding
-flag per read ID and per write tag, set at the AR or AW handshake and cleared
-by the last R beat or the B. A response whose ID has no flag set is dropped
-and pulses ``status.mem_id_error`` once for the cycle, even when an R and a B
-are both stray. The clients must therefore keep at most one burst outstanding
-per tag. The checker asserts this.
+that rise at the first edge that sees ``rst_n`` high and then stay high. The port keeps a
+count of outstanding bursts per read ID and per write tag, raised at the AR or
+AW handshake and lowered by the last R beat or the B. A client may keep up to
+seven bursts on one ID, because AXI returns the responses of one ID in order.
+The address channel of an ID whose count is full waits. A response whose ID has
+a zero count is dropped and pulses ``status.mem_id_error`` once for the cycle,
+even when an R and a B are both stray. The checker asserts that no count
+overflows.
 
 Verification
 ~~~~~~~~~~~~
