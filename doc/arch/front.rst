@@ -222,12 +222,12 @@ R and B pass two register stages. A response handshaken at edge n is
 presented to its client from edge n + 2. ``rready`` and ``bready`` are flops
 that rise at the first edge that sees ``rst_n`` high and then stay high. The port keeps a
 count of outstanding bursts per read ID and per write tag, raised at the AR or
-AW handshake and lowered by the last R beat or the B. A client may keep up to
-seven bursts on one ID, because AXI returns the responses of one ID in order.
-The address channel of an ID whose count is full waits. A response whose ID has
-a zero count is dropped and pulses ``status.mem_id_error`` once for the cycle,
-even when an R and a B are both stray. The checker asserts that no count
-overflows.
+AW handshake and lowered by the last R beat or the B. AXI returns the
+responses of one ID in order, so a client may keep up to seven bursts on one
+ID. The port does not hold back an eighth, so the clients must stay within
+seven, and the checker asserts that no count overflows. A response whose ID
+has a zero count is dropped and pulses ``status.mem_id_error`` once for the
+cycle, even when an R and a B are both stray.
 
 Verification
 ~~~~~~~~~~~~
