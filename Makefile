@@ -9,10 +9,10 @@ export TMPDIR ?= /tmp
 REDUCED_PARAMS := -GNUM_QUEUES=4 -GRB_SLOTS=64 -GNUM_TAGS=16 -GACC_VECTORS=64 -GCSR_CHUNKS=16
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
-.PHONY: all lint lint-verilator lint-slang test elab model unit-tests test-log
+.PHONY: all lint lint-verilator lint-slang test elab model unit-tests coverage mutants
 .PHONY: $(addprefix unit-,$(UNIT_TESTS))
 
-all: lint test elab
+all: lint test elab coverage formal mutants
 
 # Lint both builds with Verilator and slang
 lint: lint-verilator lint-slang
@@ -37,16 +37,63 @@ elab:
 	@bash syn/elab.sh full $(BUILD)/elab
 	@bash syn/elab.sh reduced $(BUILD)/elab
 
-# Unit testbenches: dv/unit/NAME/tb.f, optional gen.py
+# Simulation builds share one set of options. Every unit and top-level build is
+# instrumented for coverage, so make coverage merges the data make test leaves
+COVER ?= 1
+SIM_FLAGS := --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+COVER_FLAGS := $(if $(filter 1,$(COVER)),--coverage-line --coverage-user)
+COVER_SOURCES := dv/cover/cover.vlt dv/cover/hgm_unit_cover.sv
+COVER_FILES := $(wildcard dv/cover/*.sv dv/cover/*.vlt dv/cover/*.cpp)
+# Split long model functions, because gcc takes minutes on one that is megabytes long
+SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 1000
+RTL_FILES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
+LOG_DIR := $(BUILD)/logs
+COV_DIR := $(BUILD)/cov
+
+# Cache C++ objects across builds and tree copies (the Verilator runtime alone
+# is most of a small unit's compile)
+ifneq ($(shell command -v ccache),)
+OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+.SECONDEXPANSION:
+.SECONDARY:
+
+# Unit testbenches: dv/unit/NAME/tb.f, optional gen.py. Short runs, so -O1
+UNIT_DIR := $(BUILD)/unit
+
+$(UNIT_DIR)/%/sim: $(RTL_FILES) $(COVER_FILES) $$(wildcard dv/unit/$$*/*) Makefile
+	@mkdir -p $(@D)
+	@echo "unit: building $*"
+	@{ $(VERILATOR) --cc --exe --main --timing $(SIM_FLAGS) $(COVER_FLAGS) $(SPLIT_FLAGS) \
+	     --prefix Vsim -Mdir $(@D)/obj -o ../sim -f dv/unit/$*/tb.f $(COVER_SOURCES) \
+	   && $(MAKE) --no-print-directory -C $(@D)/obj -f Vsim.mk OBJCACHE=$(OBJCACHE) \
+	     OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1; } > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; echo "FAIL: $* (build)"; exit 1; }
+
+$(UNIT_DIR)/%/vectors.done: dv/unit/%/gen.py
+	@mkdir -p $(@D)
+	@python3 dv/unit/$*/gen.py $(@D) > $(@D)/gen.log 2>&1 \
+	  || { cat $(@D)/gen.log; echo "FAIL: $* (vector generation)"; exit 1; }
+	@touch $@
+
+# One unit run, its result lines kept in the log whatever the outcome
+$(LOG_DIR)/unit-%.log: $(UNIT_DIR)/%/sim $$(if $$(wildcard dv/unit/$$*/gen.py),$(UNIT_DIR)/$$*/vectors.done)
+	@mkdir -p $(@D) $(COV_DIR)
+	@$(UNIT_DIR)/$*/sim +verilator+rand+reset+2 +verilator+seed+1 +build_dir=$(UNIT_DIR)/$* \
+	  +verilator+coverage+file+$(COV_DIR)/unit-$*.dat > $@.run 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ] && ! grep -q "^FAIL: " $@.run; then echo "FAIL: $* (exit status $$status)" >> $@.run; fi; \
+	  grep -q -E "^(PASS|FAIL): " $@.run || echo "FAIL: $* (no result line)" >> $@.run; \
+	  mv $@.run $@; grep -E "^(PASS|FAIL): " $@
+
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
-	@mkdir -p $(BUILD)/unit/$*
-	@if [ -f dv/unit/$*/gen.py ]; then python3 dv/unit/$*/gen.py $(BUILD)/unit/$* || { echo "FAIL: $* (vector generation)"; exit 1; }; fi
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -j $(JOBS) -O2 -CFLAGS -O1 --x-assign unique --x-initial unique \
-	  -Mdir $(BUILD)/unit/$*/obj -o sim -f dv/unit/$*/tb.f > $(BUILD)/unit/$*/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/unit/$*/build.log; echo "FAIL: $* (build)"; exit 1; }
-	@$(BUILD)/unit/$*/obj/sim +verilator+rand+reset+2 +verilator+seed+1 +build_dir=$(BUILD)/unit/$* \
-	  || { echo "FAIL: $* (exit status)"; exit 1; }
+	@rm -f $(LOG_DIR)/unit-$*.log
+	@$(MAKE) --no-print-directory $(LOG_DIR)/unit-$*.log
+	@grep -q "^PASS: " $(LOG_DIR)/unit-$*.log && ! grep -q "^FAIL: " $(LOG_DIR)/unit-$*.log
 
 unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -55,24 +102,51 @@ unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 -include dv/murphi/model.mk
 -include formal/formal.mk
 
-# Every self-checking test, then one summary line. A target that fails without a
-# result line of its own is counted as a failure under its own name.
-TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(if $(TOP_TESTS),top-tests) \
-  $(if $(wildcard dv/ref/ref.mk),cross-check) $(if $(wildcard formal/formal.mk),formal) mutants
+# Every self-checking test. A test that leaves no log (a failed build) is
+# counted as a failure under its own name
+TEST_LOGS := $(addprefix $(LOG_DIR)/unit-,$(addsuffix .log,$(UNIT_TESTS))) $(TOP_LOGS) \
+  $(if $(wildcard dv/ref/ref.mk),$(LOG_DIR)/cross-check.log)
+
+$(LOG_DIR)/cross-check.log: $(wildcard dv/ref/* dv/model/* dv/tests/cases/*)
+	@mkdir -p $(@D)
+	@$(MAKE) --no-print-directory cross-check > $@.run 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ] && ! grep -q "^FAIL: " $@.run; then echo "FAIL: cross_check (exit status $$status)" >> $@.run; fi; \
+	  mv $@.run $@; grep -E "^(PASS|FAIL): " $@
+
+.PHONY: test-logs
+test-logs: $(TEST_LOGS)
 
 test:
-	@mkdir -p $(BUILD)
-	@rm -f $(BUILD)/test.log
-	@for target in $(TEST_TARGETS); do \
-	  echo "test: $$target"; \
-	  $(MAKE) --no-print-directory $$target > $(BUILD)/test_$$target.log 2>&1; \
-	  status=$$?; \
-	  cat $(BUILD)/test_$$target.log | tee -a $(BUILD)/test.log | grep -E "^(PASS|FAIL): |^mutants: |target [0-9]:|abort time"; \
-	  if [ $$status -ne 0 ] && ! grep -q "^FAIL: " $(BUILD)/test_$$target.log; then \
-	    echo "FAIL: $$target (exit status $$status without a result line)" | tee -a $(BUILD)/test.log; \
-	  fi; \
-	done
+	@rm -rf $(LOG_DIR) $(COV_DIR)
+	@echo "test: building and running $(words $(TEST_LOGS)) test groups with $(JOBS) jobs"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-logs; true
+	@for log in $(TEST_LOGS); do \
+	  name=$$(basename $$log .log); \
+	  if [ -f $$log ]; then cat $$log; else echo "FAIL: $${name#unit-} (no log, see its build log)"; fi; \
+	done > $(BUILD)/test.log
+	@grep -E "target [0-9]:|abort time" $(BUILD)/test.log || true
 	@bash dv/summary.sh $(BUILD)/test.log dv/known_failures.txt
+
+# Line, branch and cover-point coverage over the unit and top-level runs. Runs
+# the tests first only where make test has not left their logs
+COVER_DATA := $(BUILD)/coverage
+
+coverage:
+	@if [ "$(COVER)" != 1 ]; then echo "FAIL: coverage needs COVER=1 builds"; exit 1; fi
+	@mkdir -p $(COVER_DATA)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-logs > $(COVER_DATA)/tests.log 2>&1; true
+	@{ missing=0; for log in $(filter-out %/cross-check.log,$(TEST_LOGS)); do \
+	    name=$$(basename $$log .log); \
+	    if [ ! -s $(COV_DIR)/$$name.dat ]; then echo "FAIL: coverage_data $$name left no coverage file"; missing=1; fi; \
+	  done; \
+	  echo "coverage: merging $$(ls $(COV_DIR)/*.dat 2>/dev/null | wc -l) coverage files"; \
+	  verilator_coverage --write $(COVER_DATA)/merged.dat $(COV_DIR)/*.dat \
+	    && verilator_coverage --write-info $(COVER_DATA)/merged.info $(COVER_DATA)/merged.dat \
+	    && python3 dv/cover/report.py --data $(COVER_DATA)/merged.dat --info $(COVER_DATA)/merged.info \
+	       --points $(wildcard dv/cover/*.sv); \
+	  status=$$?; [ $$status -eq 0 ] || echo "coverage: report exit status $$status"; \
+	  [ $$missing -eq 0 ] && echo "PASS: coverage_data"; true; } 2>&1 | tee $(COVER_DATA)/coverage.log
+	@bash dv/summary.sh $(COVER_DATA)/coverage.log dv/known_failures.txt
 
 # Full-size synthesis and timing, and the reduced-build layout (outside CI)
 FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -91,7 +165,8 @@ pnr:
 gls:
 	bash dv/gls/run.sh $(BUILD)/flow_full/results/asap7/hgm_full/base/1_2_yosys.v $(BUILD)/gls
 
-# Planted-fault table against the unit tests
+# Planted-fault table against the unit tests, one copy of the tree per row
 .PHONY: mutants
 mutants:
-	@bash dv/mutants/run.sh
+	@MUTANT_WORK=$(CURDIR)/$(BUILD)/mutants MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh | tee $(BUILD)/mutants.log
+	@bash dv/summary.sh $(BUILD)/mutants.log dv/known_failures.txt

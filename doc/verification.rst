@@ -49,12 +49,12 @@ Levels
      - ``make model``
    * - Mutants
      - 30 one-line RTL faults, each applied to a copy and run against the
-       test named in the mutant table
+       test named in the mutant table (see `Mutants`_)
      - ``make mutants``
    * - Coverage
-     - Line and branch coverage of the RTL, and the cover points below. This
-       level is not built yet, so no coverage figure is claimed
-     - ``make coverage`` (planned)
+     - Line and branch coverage of the RTL over the unit and top-level tests,
+       and the cover points below (see `Coverage`_)
+     - ``make coverage``
 
 Testbench memory
 ----------------
@@ -107,11 +107,11 @@ ABORTING and in FAULTED, while the other queues run.
 Cover points
 ------------
 
-Each cover point is to be a concurrent ``cover property`` in a bound checker or
-a counter in the harness, reported by ``make coverage``, which fails when one is
-not hit. That target is not built yet. Until it is, the list is the plan that
-the directed and random tests were written against, and no point is claimed as
-hit.
+Each cover point is a concurrent ``cover property`` in a cover module under
+``dv/cover``, bound to ``hgm_top`` or to a unit. The top-level module watches
+only the ports and the unit interfaces, so it does not depend on a unit's
+internals. Hits are summed over every instance, unit test and top-level test,
+and ``make coverage`` fails on a point that is never hit.
 
 .. list-table::
    :header-rows: 1
@@ -120,78 +120,96 @@ hit.
    * - Cover point
      - Hit when
    * - ``fmt_fp32``, ``fmt_bf16``, ``fmt_fp16``, ``fmt_int8``
-     - A job of each table format completes
+     - A job of each table format completes without a fault
    * - ``mode_sum``, ``mode_sum_weighted``, ``mode_mean``,
        ``mode_mean_weighted``, ``mode_max``
-     - A job of each mode completes
+     - A job of each mode completes without a fault
    * - ``out_fp32``, ``out_bf16``
-     - A row is written in each output format
+     - A row or an empty row enters the output writer in each output format
    * - ``align_class_0`` to ``align_class_15``
-     - A request starts at each 4-byte offset within a 64-byte beat
+     - A request is granted that starts at each 4-byte offset within a 64-byte
+       beat
    * - ``straddle_4k``
-     - A request is split at a 4 KB boundary into two bursts
+     - A request is granted with more bursts than its ranges, so it was split
+       at a 4 KB boundary
    * - ``straddle_4k_int8_header``
-     - An INT8 header range crosses a 4 KB boundary
+     - An INT8 request is granted that starts 4 bytes before a 4 KB boundary,
+       so its 8-byte header crosses it
    * - ``slices_1`` to ``slices_4``
-     - A row of each slice count completes
+     - The last vector of the last slice of a row of each slice count leaves
+       the reduction
    * - ``empty_row``, ``empty_job``, ``all_empty_rows``
-     - An empty row, a job with zero rows, and a job whose rows are all empty
+     - An empty row enters the output writer, a job with zero rows completes,
+       and a job whose rows are all empty completes
    * - ``fault_<code>``
-     - Each of the thirteen fault codes is recorded. ``ADDR_CHECK`` is hit in
-       the gather issuer's unit test by forcing a mismatch
+     - A fault of each of the thirteen codes is reported to the fault manager.
+       ``fault_ADDR_CHECK`` is watched at the gather issuer, whose unit test
+       forces a mismatch
    * - ``index_equal_rows``
-     - A column index equal to ``W_ROWS`` is refused
+     - An ``INDEX_RANGE`` fault names the nonzero whose column word, seen on
+       the CSR read port, equals ``W_ROWS``
    * - ``nan_weight``, ``inf_weight``, ``subnormal_weight``
-     - Each class of special weight reaches a lane
+     - A vector with each class of weight enters the reduction in a sum or mean
    * - ``abort_slots_outstanding``
-     - An abort starts while the queue holds slots whose beats are still
-       outstanding
+     - An abort starts while its queue has gather beats issued and not yet
+       returned
    * - ``abort_grant_to_ar``
-     - An abort starts between a grant and the AR handshake of its burst
+     - An abort starts while its job has a granted request whose last AR has
+       not been sent
    * - ``abort_older_fault``
-     - The older job faults while the younger is aborting
+     - A fault is reported for the older job of a queue while its younger job
+       is aborting
    * - ``error_beat_first``, ``error_beat_middle``, ``error_beat_last``
      - An error response on the first, a middle and the last beat of a gather
-       burst
+       burst of more than one beat (a one-beat burst counts as first)
    * - ``resume``
-     - A queue is resumed from FAULTED and completes later jobs
+     - A queue resumed from FAULTED completes a later job
    * - ``queue_reset_active``, ``queue_reset_aborting``,
        ``queue_reset_faulted``
-     - A queue reset in each state
+     - A queue reset starts in each state
    * - ``quiesce_busy``
-     - Quiesce is set while jobs run and ``QUIESCED`` is reached
+     - ``QUIESCED`` is reached after quiesce was set while a queue was busy
    * - ``ring_wrap_doorbell``
-     - The ring wraps while its doorbell is rewritten, and the tail wraps
-       past 65,535
+     - The doorbell is rewritten while the descriptors between head and the
+       new tail cross the end of the ring
+   * - ``tail_wrap``
+     - The tail wraps past 65,535
    * - ``doorbell_dropped``
      - A doorbell beyond the ring size is dropped
    * - ``doorbell_head_same_cycle``
-     - A doorbell write lands in the cycle that head advances
+     - The tail of a queue changes in the cycle its head advances
    * - ``rw_star_refused``
-     - An RW* write is answered SLVERR
-   * - ``cap_change_mid_job``
-     - Each of the four caps is written while a job of its queue runs
+     - A register write is answered SLVERR, which only a refused RW* write
+       gets
+   * - ``cap_change_beats``, ``cap_change_slots``, ``cap_change_acc``,
+       ``cap_change_chunks``
+     - Each cap changes while its queue is busy
    * - ``cap_floor``
-     - A cap is lowered below the largest request of a running job
+     - A cap is below the largest request of a running job of its queue
    * - ``min_caps``
-     - A job runs with every cap at its minimum (chunks 2)
+     - A job is dispatched with ``CAP_BEATS`` and ``CAP_SLOTS`` equal to its
+       ``max_beats``, ``CAP_ACC`` equal to its largest block and
+       ``CAP_CHUNKS`` at 2 or below
    * - ``weight_zero``
-     - A queue with weight 0 holds work while others run
+     - Another queue is granted while a queue with weight 0 has an offer
    * - ``reorder_depth_1``, ``_8``, ``_64``
-     - A beat is released after at least 1, 8 and 64 later-issued bursts
-       returned before it
+     - A gather burst completes after at least 1, 8 and 64 bursts issued after
+       it have completed
    * - ``ring_full``, ``tags_full``
-     - Every slot or every tag is in use
+     - Every return-buffer slot or every tag is held by granted requests
    * - ``interlock_stall``
-     - The reduction interlock stalls on a read-after-write hazard
+     - The reduction holds a vector back on a read-after-write hazard
    * - ``backpressure_<channel>``
-     - Ready or valid held low for at least 16 cycles on each of gather AR
-       and R, memory AR, R, AW, W and B, and the register AW, W, B, AR and R
+     - A transfer waits 16 cycles on each channel. On ``gather_ar``,
+       ``mem_ar``, ``mem_aw``, ``mem_w`` and the register channels ``reg_aw``,
+       ``reg_w``, ``reg_b``, ``reg_ar`` and ``reg_r``, valid is held without
+       ready. On ``gather_r`` and ``mem_r``, valid is low inside a burst. On
+       ``mem_b``, a write with its last W beat sent has no response
    * - ``unknown_id_gather``, ``unknown_id_mem``
      - A response with an ID that is not outstanding
    * - ``reset_mid_traffic``, ``access_first_cycle``
-     - Block reset with bursts outstanding on both ports, and an access in the
-       first cycle after reset
+     - Block reset with bursts outstanding on both ports, and a register
+       request or a memory response valid in the first cycle after reset
 
 Invariants
 ----------
@@ -322,3 +340,89 @@ one also runs alone as ``make top-<test>``. Measured figures go in the README.
        job, first on an idle block and then under full load from fifteen
        queues. Pass when the loaded latency is at most four times the
        unloaded one
+
+Coverage
+--------
+
+Every unit and top-level simulation is built with Verilator line and
+user coverage, so ``make test`` leaves one coverage file per run in
+``build/cov``. ``make coverage`` merges them with ``verilator_coverage``,
+reports lines and branches per unit from the merged LCOV data, lists every
+cover point with its hit count, and names the files with the most missed
+lines and branches. It runs only the tests that have no result yet, so after
+``make test`` it only merges.
+
+A line is hit when any coverage point on it was hit in any instance. A branch
+is one arm of an ``if``, ``else`` or ``case`` as Verilator counts them. The
+target is 90% of the lines and 90% of the branches of the RTL. The exclusions
+are listed with their reasons in ``dv/cover/cover.vlt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - ``rtl/chk``
+     - Checkers hold assertions only and are not shipped logic
+   * - ``dv``
+     - Testbench, harness and cover modules. Their cover points still count
+
+The run prints a ``PASS:`` or ``FAIL:`` line for ``coverage_lines``,
+``coverage_branches``, ``coverage_data`` (a run that left no coverage file)
+and each cover point that was never hit (``cover_<name>``). These lines go
+through the same known-failures list as the tests, so a shortfall that is
+listed there is reported and does not fail the target.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs, one
+line each, with the old text, the new text and the unit test that must catch
+it. ``make mutants`` applies each row to its own copy of the tree and runs the
+test there, several rows at a time. A row is found by its old text, on the
+drawn line or the nearest line that holds the same text, so edits elsewhere
+in the file do not lose it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - The test failed, by a check or by its cycle watchdog
+   * - survived
+     - The test passed. The row needs a new test or a proof of equivalence
+   * - waived
+     - The test passed and the row is in ``waived.tsv`` with its reason (at
+       most two rows)
+   * - gone
+     - The old text is no longer in the file
+   * - no-build
+     - The mutated copy does not build
+   * - timeout
+     - The wall-clock limit ran out. This is no verdict and fails the target
+
+The run ends with ``mutants: N killed, N waived, N survived, N gone``.
+A row leaves the table only when it is gone or does not build.
+``draw.py retire build/mutants/results.tsv`` moves such rows to
+``retired.tsv`` with the reason, and you commit both tables.
+``draw.py refill TEST FILE...`` then draws one new row for each retired row
+of that test that has no replacement yet, from the unit's files. It uses the
+same operator list and ``shuf`` with a random source made from the seed in
+the table header, so the draw can be repeated. New rows are appended, and the
+retired row records the ID that replaced it.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs ccache and the Python reference packages and runs six
+targets in order, each timed: ``lint``, ``test``, ``elab``, ``coverage``,
+``formal`` and ``mutants``. It fails at the end if any target failed.
+``make test`` builds and runs every test under one make job server with
+``JOBS`` jobs (default: the number of cores). The unit builds compile at
+``-O1``. The top-level builds compile the model at ``-O2`` and its start-up code
+at ``-O1``, because the target runs are long. ccache keeps the Verilator
+runtime and every unchanged file across builds and mutant copies, and a
+binary that is up to date is not rebuilt.

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every mutant of the table against its test, each on a copy of the tree
+# Mutant table run
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
@@ -7,73 +7,69 @@ table="$root/dv/mutants/mutants.tsv"
 waived="$root/dv/mutants/waived.tsv"
 work="${MUTANT_WORK:-$root/build/mutants}"
 jobs="${MUTANT_JOBS:-$(nproc)}"
+limit="${MUTANT_TIMEOUT:-1200}"
 mkdir -p "$work"
 results="$work/results.tsv"
 : > "$results"
 
 # Apply one mutant to a fresh copy and run its test
 run_one() {
-  local id="$1" kind file line old new test
+  local id="$1" kind file line old new test found
   IFS=$'\t' read -r id kind file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$copy/"
 
-  # Find the drawn text on its line, or on the nearest line it moved to
-  line="$(python3 - "$copy/$file" "$line" "$old" <<'PY'
-import sys
-path, line, old = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-hits = [n for n, text in enumerate(open(path).read().split("\n"), 1) if text.strip() == old]
-print(min(hits, key=lambda n: abs(n - line)) if hits else 0)
-PY
-)"
-  if [ "$line" -eq 0 ]; then
-    echo "mutant: $id line gone ($file)"
-    printf '%s\tgone\n' "$id" >> "$results"
+  # Find the old text on its line or the nearest line it moved to
+  found="$(python3 "$root/dv/mutants/draw.py" locate "$copy/$file" "$line" "$old")"
+  if [ "$found" -eq 0 ]; then
+    echo "mutant: $id line gone, old text no longer in $file"
+    printf '%s\tgone\t%s\n' "$id" "$test" >> "$results"
     rm -rf "$copy"
     return
   fi
-  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-lines[line - 1] = lines[line - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-PY
+  python3 "$root/dv/mutants/draw.py" apply "$copy/$file" "$found" "$old" "$new"
 
-  echo "mutant: $id $file:$line against $test"
+  echo "mutant: $id $file:$found against $test"
   local output status verdict
-  output="$(timeout 900 make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=1 "unit-$test" 2>&1)"
+  output="$(timeout "$limit" make -C "$copy" --no-print-directory BUILD="$copy/build" JOBS=1 "unit-$test" 2>&1)"
   status=$?
   if [ "$status" -eq 124 ]; then
     verdict="timeout"
   elif grep -q "^FAIL: $test (build)" <<< "$output"; then
     verdict="no-build"
-  elif grep -q "^PASS: $test" <<< "$output"; then
+  elif grep -q "^PASS: " <<< "$output" && ! grep -q "^FAIL: " <<< "$output"; then
     if cut -f1 "$waived" 2>/dev/null | grep -qx "$id"; then verdict="waived"; else verdict="survived"; fi
   else
     verdict="killed"
   fi
   echo "mutant: $id $verdict"
-  printf '%s\t%s\n' "$id" "$verdict" >> "$results"
+  printf '%s\t%s\t%s\n' "$id" "$verdict" "$test" >> "$results"
   rm -rf "$copy"
 }
 export -f run_one
-export root work results waived table
+export root work results waived table limit
 
-# MUTANT_ONLY picks rows by a pattern, for example "M03|M17"
-tail -n +2 "$table" | cut -f1 | grep -xE "${MUTANT_ONLY:-.*}" \
+# Run the rows in parallel. MUTANT_ONLY picks rows by a pattern, for example "M03|M17"
+grep -v '^#' "$table" | tail -n +2 | cut -f1 | grep -xE "${MUTANT_ONLY:-.*}" \
   | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
-# Summarize
-count() { grep -c $'\t'"$1"'$' "$results"; }
-killed=$(count killed)
-survived=$(count survived)
-echo "mutants: $killed killed, $survived survived, $(count waived) waived, $(count no-build) did not build, $(count gone) lines gone, $(count timeout) timed out"
-if [ "$survived" -eq 0 ] && [ "$(count timeout)" -eq 0 ] && [ "$killed" -gt 0 ]; then
-  echo "PASS: mutants"
-else
-  echo "FAIL: mutants $survived survived, $(count timeout) timed out"
-  exit 1
+# Report every row, then the totals
+count() { cut -f2 "$results" | grep -cx "$1"; }
+while IFS=$'\t' read -r id verdict test; do
+  case "$verdict" in
+    killed | waived) echo "PASS: mutant_$id $verdict by $test" ;;
+    gone) echo "mutant: $id gone, retire it with draw.py retire" ;;
+    no-build) echo "FAIL: mutant_$id does not build, retire it with draw.py retire" ;;
+    timeout) echo "FAIL: mutant_$id wall-clock time-out after $limit s, no verdict" ;;
+    *) echo "FAIL: mutant_$id survived $test" ;;
+  esac
+done < <(sort "$results")
+echo "mutants: $(count killed) killed, $(count waived) waived, $(count survived) survived, $(count gone) gone"
+if [ "$(count no-build)" -gt 0 ] || [ "$(count timeout)" -gt 0 ]; then
+  echo "mutants: $(count no-build) did not build, $(count timeout) timed out"
+fi
+if [ ! -s "$results" ]; then
+  echo "FAIL: mutants no row ran"
 fi

@@ -22,16 +22,20 @@ TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_
 
 .PHONY: top-tests top-build top-selftest $(addprefix top-,$(TOP_TESTS))
 
-# Verilator build of one configuration: $(1) name, $(2) parameters, $(3) C++ defines
+# Verilator build of one configuration: $(1) name, $(2) parameters, $(3) C++ defines.
+# The C++ compile runs under this make's job server. Model code at -O2 because
+# the target runs are long, start-up code at -O1 because it runs once
 define top_build
-$(TOP_DIR)/$(1)/Vhgm_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) dv/top/top.mk
+$(TOP_DIR)/$(1)/Vhgm_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(COVER_FILES) dv/top/top.mk
 	@mkdir -p $(TOP_DIR)/$(1)
 	@echo "top: building the $(1) configuration"
-	@$(VERILATOR) --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	  --x-assign unique --x-initial unique --top-module hgm_top $(2) \
-	  -f rtl/hgm_top.f $(if $(wildcard rtl/hgm_chk.f),-f rtl/hgm_chk.f) \
-	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -I$(CURDIR)/sw $(3)" \
-	  -Mdir $(TOP_DIR)/$(1)/obj -o ../Vhgm_top $(TOP_SOURCES) > $(TOP_DIR)/$(1)/build.log 2>&1 \
+	@{ $(VERILATOR) --cc --exe $(SIM_FLAGS) $(COVER_FLAGS) --top-module hgm_top $(2) $(SPLIT_FLAGS) \
+	     -f rtl/hgm_top.f $(if $(wildcard rtl/hgm_chk.f),-f rtl/hgm_chk.f) \
+	     $(COVER_SOURCES) dv/cover/hgm_top_cover.sv \
+	     -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -I$(CURDIR)/sw $(3)" \
+	     -Mdir $(TOP_DIR)/$(1)/obj -o ../Vhgm_top $(TOP_SOURCES) dv/cover/hgm_cover_save.cpp \
+	   && $$(MAKE) --no-print-directory -C $(TOP_DIR)/$(1)/obj -f Vhgm_top.mk OBJCACHE=$(OBJCACHE) \
+	     OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2; } > $(TOP_DIR)/$(1)/build.log 2>&1 \
 	  || { tail -30 $(TOP_DIR)/$(1)/build.log; echo "FAIL: top-build-$(1) (see $(TOP_DIR)/$(1)/build.log)"; exit 1; }
 endef
 
@@ -49,25 +53,41 @@ $(TOP_DIR)/selftest/test_axi_memory: dv/top/test_axi_memory.cpp dv/top/axi_slave
 	@mkdir -p $(@D)
 	@g++ -std=c++17 -O2 -Idv/model -Idv/top -o $@ dv/top/test_axi_memory.cpp dv/top/axi_slave.cpp
 
-top-selftest: $(TOP_DIR)/selftest/test_model $(TOP_DIR)/selftest/test_axi_memory
-	@$(TOP_DIR)/selftest/test_model
-	@$(TOP_DIR)/selftest/test_axi_memory
+$(LOG_DIR)/top-selftest.log: $(TOP_DIR)/selftest/test_model $(TOP_DIR)/selftest/test_axi_memory
+	@mkdir -p $(@D)
+	@{ $(TOP_DIR)/selftest/test_model && $(TOP_DIR)/selftest/test_axi_memory; } > $@.run 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ] && ! grep -q "^FAIL: " $@.run; then echo "FAIL: top_selftest (exit status $$status)" >> $@.run; fi; \
+	  mv $@.run $@; grep -E "^(PASS|FAIL): " $@
 
-# One test with its progress shown: top-NAME
+top-selftest:
+	@rm -f $(LOG_DIR)/top-selftest.log
+	@$(MAKE) --no-print-directory $(LOG_DIR)/top-selftest.log
+	@! grep -q "^FAIL: " $(LOG_DIR)/top-selftest.log
+
+# One top-level run, its result and measured-figure lines kept in the log
 top_binary = $(if $(filter reduced_%,$(1)),$(TOP_DIR)/reduced/Vhgm_top,$(TOP_DIR)/full/Vhgm_top)
 top_name = $(patsubst reduced_%,%,$(1))
 
-$(addprefix top-,$(TOP_TESTS)): top-%: top-build
-	@set -o pipefail; $(call top_binary,$*) $(call top_name,$*) $(TOP_RUN_ARGS) 2>&1 | tee $(TOP_DIR)/$*.log; \
+$(LOG_DIR)/top-%.log: $$(call top_binary,$$*)
+	@mkdir -p $(@D) $(COV_DIR)
+	@$(call top_binary,$*) $(call top_name,$*) $(TOP_RUN_ARGS) +verilator+coverage+file+$(COV_DIR)/top-$*.dat \
+	  > $@.run 2>&1; status=$$?; \
+	  grep -q -E "^(PASS|FAIL): " $@.run || echo "FAIL: $* no result line (exit status $$status)" >> $@.run; \
+	  mv $@.run $@; grep -E "target [0-9]:|abort time" $@ | sed "s/^/  /"; grep -E "^(PASS|FAIL): " $@
+
+TOP_LOGS := $(addprefix $(LOG_DIR)/top-,$(addsuffix .log,$(TOP_TESTS) selftest))
+
+# One test with its progress shown: top-NAME
+$(addprefix top-,$(TOP_TESTS)): top-%: $$(call top_binary,$$*)
+	@mkdir -p $(COV_DIR)
+	@set -o pipefail; $(call top_binary,$*) $(call top_name,$*) $(TOP_RUN_ARGS) \
+	  +verilator+coverage+file+$(COV_DIR)/top-$*.dat 2>&1 | tee $(TOP_DIR)/$*.log; \
 	  status=$$?; grep -qE '^(PASS|FAIL): ' $(TOP_DIR)/$*.log || echo "FAIL: $* no result line (exit status $$status)"; \
 	  exit $$status
 
 # Every test, in parallel, printing the result and measured-figure lines
-top-tests: top-build top-selftest
-	@printf '%s\n' $(TOP_TESTS) | xargs -P $(JOBS) -I{} bash -c '\
-	  name={}; case $$name in reduced_*) bin=$(TOP_DIR)/reduced/Vhgm_top; test=$${name#reduced_};; \
-	  *) bin=$(TOP_DIR)/full/Vhgm_top; test=$$name;; esac; \
-	  $$bin $$test $(TOP_RUN_ARGS) > $(TOP_DIR)/$$name.log 2>&1; status=$$?; \
-	  grep -E "target [0-9]:|abort time" $(TOP_DIR)/$$name.log | sed "s/^/  /"; \
-	  grep -E "^(PASS|FAIL): " $(TOP_DIR)/$$name.log || echo "FAIL: $$name no result line (exit status $$status)"; \
-	  exit $$status' || { echo "top-tests: some tests failed, logs in $(TOP_DIR)"; exit 1; }
+top-tests:
+	@rm -f $(filter $(LOG_DIR)/top-%,$(TOP_LOGS))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_LOGS); \
+	  ! cat $(TOP_LOGS) 2>/dev/null | grep -q "^FAIL: " && [ $$(cat $(TOP_LOGS) 2>/dev/null | grep -c "^PASS: ") -gt 0 ] \
+	  || { echo "top-tests: some tests failed, logs in $(LOG_DIR)"; exit 1; }

@@ -1,0 +1,2 @@
+dv/cover/cover.vlt
+dv/cover/hgm_unit_cover.sv
