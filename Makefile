@@ -43,7 +43,7 @@ COVER ?= 1
 SIM_FLAGS := --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 COVER_FLAGS := $(if $(filter 1,$(COVER)),--coverage-line --coverage-user)
 COVER_SOURCES := dv/cover/cover.vlt dv/cover/hgm_unit_cover.sv
-COVER_FILES := $(wildcard dv/cover/*.sv dv/cover/*.vlt dv/cover/*.cpp)
+TOP_COVER_FILES := dv/cover/hgm_top_cover.sv dv/cover/hgm_cover_save.cpp
 # Split long model functions, because gcc takes minutes on one that is megabytes long
 SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 1000
 RTL_FILES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
@@ -66,7 +66,7 @@ endif
 # Unit testbenches: dv/unit/NAME/tb.f, optional gen.py. Short runs, so -O1
 UNIT_DIR := $(BUILD)/unit
 
-$(UNIT_DIR)/%/sim: $(RTL_FILES) $(COVER_FILES) $$(wildcard dv/unit/$$*/*) Makefile
+$(UNIT_DIR)/%/sim: $(RTL_FILES) $(COVER_SOURCES) $$(wildcard dv/unit/$$*/*) Makefile
 	@mkdir -p $(@D)
 	@echo "unit: building $*"
 	@{ $(VERILATOR) --cc --exe --main --timing $(SIM_FLAGS) $(COVER_FLAGS) $(SPLIT_FLAGS) \
@@ -84,10 +84,12 @@ $(UNIT_DIR)/%/vectors.done: dv/unit/%/gen.py
 # One unit run, its result lines kept in the log whatever the outcome
 $(LOG_DIR)/unit-%.log: $(UNIT_DIR)/%/sim $$(if $$(wildcard dv/unit/$$*/gen.py),$(UNIT_DIR)/$$*/vectors.done)
 	@mkdir -p $(@D) $(COV_DIR)
-	@$(UNIT_DIR)/$*/sim +verilator+rand+reset+2 +verilator+seed+1 +build_dir=$(UNIT_DIR)/$* \
+	@start=$$(date +%s); \
+	  $(UNIT_DIR)/$*/sim +verilator+rand+reset+2 +verilator+seed+1 +build_dir=$(UNIT_DIR)/$* \
 	  +verilator+coverage+file+$(COV_DIR)/unit-$*.dat > $@.run 2>&1; status=$$?; \
 	  if [ $$status -ne 0 ] && ! grep -q "^FAIL: " $@.run; then echo "FAIL: $* (exit status $$status)" >> $@.run; fi; \
 	  grep -q -E "^(PASS|FAIL): " $@.run || echo "FAIL: $* (no result line)" >> $@.run; \
+	  echo "time: unit-$* $$(( $$(date +%s) - start )) s" >> $@.run; \
 	  mv $@.run $@; grep -E "^(PASS|FAIL): " $@
 
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
@@ -122,9 +124,11 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-logs; true
 	@for log in $(TEST_LOGS); do \
 	  name=$$(basename $$log .log); \
-	  if [ -f $$log ]; then cat $$log; else echo "FAIL: $${name#unit-} (no log, see its build log)"; fi; \
+	  name=$${name#unit-}; name=$${name#top-}; \
+	  if [ -f $$log ]; then cat $$log; else echo "FAIL: $$name (no log, see its build log)"; fi; \
 	done > $(BUILD)/test.log
 	@grep -E "target [0-9]:|abort time" $(BUILD)/test.log || true
+	@grep -h "^time: " $(BUILD)/test.log | sort -k3 -n -r | head -5 | sed "s/^time: /test: slowest run /"
 	@bash dv/summary.sh $(BUILD)/test.log dv/known_failures.txt
 
 # Line, branch and cover-point coverage over the unit and top-level runs. Runs
@@ -135,16 +139,15 @@ coverage:
 	@if [ "$(COVER)" != 1 ]; then echo "FAIL: coverage needs COVER=1 builds"; exit 1; fi
 	@mkdir -p $(COVER_DATA)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-logs > $(COVER_DATA)/tests.log 2>&1; true
-	@{ missing=0; for log in $(filter-out %/cross-check.log,$(TEST_LOGS)); do \
+	@{ missing=0; for log in $(filter-out %/cross-check.log %/top-selftest.log,$(TEST_LOGS)); do \
 	    name=$$(basename $$log .log); \
 	    if [ ! -s $(COV_DIR)/$$name.dat ]; then echo "FAIL: coverage_data $$name left no coverage file"; missing=1; fi; \
 	  done; \
 	  echo "coverage: merging $$(ls $(COV_DIR)/*.dat 2>/dev/null | wc -l) coverage files"; \
 	  verilator_coverage --write $(COVER_DATA)/merged.dat $(COV_DIR)/*.dat \
-	    && verilator_coverage --write-info $(COVER_DATA)/merged.info $(COVER_DATA)/merged.dat \
-	    && python3 dv/cover/report.py --data $(COVER_DATA)/merged.dat --info $(COVER_DATA)/merged.info \
-	       --points $(wildcard dv/cover/*.sv); \
-	  status=$$?; [ $$status -eq 0 ] || echo "coverage: report exit status $$status"; \
+	    && verilator_coverage --annotate $(COVER_DATA)/annotated --annotate-min 1 $(COVER_DATA)/merged.dat > $(COVER_DATA)/annotate.log \
+	    && python3 dv/cover/report.py --data $(COVER_DATA)/merged.dat --points $(wildcard dv/cover/*.sv); \
+	  status=$$?; [ $$status -eq 0 ] || echo "FAIL: coverage_report exit status $$status"; \
 	  [ $$missing -eq 0 ] && echo "PASS: coverage_data"; true; } 2>&1 | tee $(COVER_DATA)/coverage.log
 	@bash dv/summary.sh $(COVER_DATA)/coverage.log dv/known_failures.txt
 

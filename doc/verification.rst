@@ -347,15 +347,17 @@ Coverage
 Every unit and top-level simulation is built with Verilator line and
 user coverage, so ``make test`` leaves one coverage file per run in
 ``build/cov``. ``make coverage`` merges them with ``verilator_coverage``,
-reports lines and branches per unit from the merged LCOV data, lists every
-cover point with its hit count, and names the files with the most missed
-lines and branches. It runs only the tests that have no result yet, so after
-``make test`` it only merges.
+reports lines and branches per unit, lists every cover point with its hit
+count, names the files with the most missed lines and branches, and writes
+annotated sources to ``build/coverage/annotated``. It runs only the tests that
+have no result yet, so after ``make test`` it only merges.
 
-A line is hit when any coverage point on it was hit in any instance. A branch
-is one arm of an ``if``, ``else`` or ``case`` as Verilator counts them. The
-target is 90% of the lines and 90% of the branches of the RTL. The exclusions
-are listed with their reasons in ``dv/cover/cover.vlt``.
+Every point is summed over instances, builds and runs before it is counted. A
+line is hit when a line or branch point that spans it was hit. A branch is an
+``if`` or ``else`` arm from Verilator's branch points, or an ``else if`` or
+``case`` arm, which Verilator records as line points only. The target is 90%
+of the lines and 90% of the branches of the RTL. The exclusions are listed
+with their reasons in ``dv/cover/cover.vlt``.
 
 .. list-table::
    :header-rows: 1

@@ -143,18 +143,27 @@ module hgm_top_cover
   logic empty_fire;
   logic rst_prev = 1'b1;
 
-  assign grant_fire = grant_valid && grant_ready && !grant_info.req.empty;
-  assign gather_ar_fire = m_gather_arvalid && m_gather_arready;
-  assign gather_r_fire = m_gather_rvalid && m_gather_rready;
-  assign mem_ar_fire = m_mem_arvalid && m_mem_arready;
-  assign mem_r_fire = m_mem_rvalid && m_mem_rready;
-  assign mem_aw_fire = m_mem_awvalid && m_mem_awready;
-  assign mem_w_fire = m_mem_wvalid && m_mem_wready;
-  assign mem_b_fire = m_mem_bvalid && m_mem_bready;
-  assign final_fire = final_valid && final_ready;
-  assign empty_fire = empty_valid && empty_ready;
+  assign grant_fire = rst_n && grant_valid && grant_ready && !grant_info.req.empty;
+  assign gather_ar_fire = rst_n && m_gather_arvalid && m_gather_arready;
+  assign gather_r_fire = rst_n && m_gather_rvalid && m_gather_rready;
+  assign mem_ar_fire = rst_n && m_mem_arvalid && m_mem_arready;
+  assign mem_r_fire = rst_n && m_mem_rvalid && m_mem_rready;
+  assign mem_aw_fire = rst_n && m_mem_awvalid && m_mem_awready;
+  assign mem_w_fire = rst_n && m_mem_wvalid && m_mem_wready;
+  assign mem_b_fire = rst_n && m_mem_bvalid && m_mem_bready;
+  assign final_fire = rst_n && final_valid && final_ready;
+  assign empty_fire = rst_n && empty_valid && empty_ready;
 
-  always_ff @(posedge clk) rst_prev <= rst_n;
+  // Start high so that time zero is not taken for the end of a reset. The
+  // counters mean nothing until the first reset has ended
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_prev <= rst_n;
+    if (rst_n && !rst_prev) begin
+      started <= 1'b1;
+    end
+  end
 
   // Job table
   job_t jobs[NUM_QUEUES][JOB_SLOTS];
@@ -191,7 +200,7 @@ module hgm_top_cover
   job_t grant_job;
   job_t final_job;
 
-  assign done_ok = done_valid && !done_fault && job_live[done_queue][done_job];
+  assign done_ok = rst_n && done_valid && !done_fault && job_live[done_queue][done_job];
   assign done_fields = jobs[done_queue][done_job];
   assign grant_job = jobs[grant_info.qid][grant_info.req.job];
   assign final_job = jobs[final_info.meta.qid][final_info.meta.job];
@@ -277,7 +286,7 @@ module hgm_top_cover
   always_comb begin
     older_fault = 1'b0;
     for (int s = 0; s < FAULT_SRCS; s++) begin
-      if (fault_valid[s]) begin
+      if (rst_n && fault_valid[s]) begin
         older_fault |= abort_jobs[fault_info[s].qid][!fault_info[s].job]
             && newest[fault_info[s].qid] != fault_info[s].job;
       end
@@ -290,7 +299,7 @@ module hgm_top_cover
   always_comb begin
     fault_seen = '0;
     for (int s = 0; s < FAULT_SRCS; s++) begin
-      if (fault_valid[s]) begin
+      if (rst_n && fault_valid[s]) begin
         fault_seen[fault_info[s].code] = 1'b1;
       end
     end
@@ -463,16 +472,31 @@ module hgm_top_cover
       && qcfg[job_qid].cap_acc == CAP_W'(acc_class_vectors(job_fields.max_acc_class))
       && qcfg[job_qid].cap_chunks <= CAP_W'(MIN_CHUNK_CAP);
 
-  // Column words equal to the row count, matched to a later index fault
-  logic [ADDR_W-1:0] csr_tag_addr[1 << MEM_TAG_W];
-  logic [QUEUE_W-1:0] csr_tag_queue[1 << MEM_TAG_W];
-  logic [JSLOT_W-1:0] csr_tag_job[1 << MEM_TAG_W];
+  // Column words equal to the row count, matched to a later index fault. The
+  // streamer keeps several one-beat reads in flight under one tag, and each
+  // tag returns in order, so every tag keeps a short queue of addresses
+  localparam int CSR_TAGS = 1 << MEM_TAG_W;
+  localparam int CSR_DEPTH = 8;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [QUEUE_W-1:0] qid;
+    logic [JSLOT_W-1:0] slot;
+  } csr_read_t;
+
+  csr_read_t csr_reads[CSR_TAGS][CSR_DEPTH];
+  logic [2:0] csr_head[CSR_TAGS];
+  logic [2:0] csr_tail[CSR_TAGS];
   logic [ADDR_W-1:0] equal_addr[NUM_QUEUES][JOB_SLOTS];
   logic equal_seen[NUM_QUEUES][JOB_SLOTS];
   logic index_equal_hit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      for (int t = 0; t < CSR_TAGS; t++) begin
+        csr_head[t] <= '0;
+        csr_tail[t] <= '0;
+      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int j = 0; j < JOB_SLOTS; j++) begin
           equal_seen[q][j] <= 1'b0;
@@ -480,26 +504,29 @@ module hgm_top_cover
       end
     end else begin
       if (csr_r_valid) begin
-        logic [ADDR_W-1:0] beat_addr;
+        csr_read_t read;
         job_t owner;
 
-        beat_addr = csr_tag_addr[csr_r_tag];
-        owner = jobs[csr_tag_queue[csr_r_tag]][csr_tag_job[csr_r_tag]];
+        read = csr_reads[csr_r_tag][csr_head[csr_r_tag]];
+        owner = jobs[read.qid][read.slot];
         for (int w = 0; w < CSR_WORDS; w++) begin
           logic [ADDR_W-1:0] word_addr;
 
-          word_addr = beat_addr + ADDR_W'(4 * w);
+          word_addr = read.addr + ADDR_W'(4 * w);
           if (word_addr >= owner.col_addr && csr_r_data[32*w+:32] == owner.window.rows) begin
-            equal_addr[csr_tag_queue[csr_r_tag]][csr_tag_job[csr_r_tag]] <= word_addr;
-            equal_seen[csr_tag_queue[csr_r_tag]][csr_tag_job[csr_r_tag]] <= 1'b1;
+            equal_addr[read.qid][read.slot] <= word_addr;
+            equal_seen[read.qid][read.slot] <= 1'b1;
           end
         end
-        csr_tag_addr[csr_r_tag] <= beat_addr + ADDR_W'(MEM_BEAT_BYTES);
+        csr_head[csr_r_tag] <= csr_head[csr_r_tag] + 1'b1;
       end
       if (csr_ar_valid && csr_ar_ready) begin
-        csr_tag_addr[csr_ar_tag] <= csr_ar_addr & ~ADDR_W'(MEM_BEAT_BYTES - 1);
-        csr_tag_queue[csr_ar_tag] <= csr_ar_queue;
-        csr_tag_job[csr_ar_tag] <= csr_ar_job;
+        csr_reads[csr_ar_tag][csr_tail[csr_ar_tag]] <= '{
+            addr: csr_ar_addr & ~ADDR_W'(MEM_BEAT_BYTES - 1),
+            qid: csr_ar_queue,
+            slot: csr_ar_job
+        };
+        csr_tail[csr_ar_tag] <= csr_tail[csr_ar_tag] + 1'b1;
       end
     end
   end
@@ -508,7 +535,7 @@ module hgm_top_cover
     fault_t bad;
 
     bad = fault_info[FSRC_CSR];
-    index_equal_hit = fault_valid[FSRC_CSR] && bad.code == FAULT_INDEX_RANGE
+    index_equal_hit = rst_n && fault_valid[FSRC_CSR] && bad.code == FAULT_INDEX_RANGE
         && equal_seen[bad.qid][bad.job]
         && equal_addr[bad.qid][bad.job] == jobs[bad.qid][bad.job].col_addr + ADDR_W'({bad.nnz, 2'b00});
   end
@@ -564,15 +591,18 @@ module hgm_top_cover
   end
 
   // Traffic outstanding on both ports at reset
-  logic [COUNT_W-1:0] mem_out;
+  logic [COUNT_W-1:0] mem_reads_out;
+  logic [COUNT_W-1:0] mem_writes_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mem_out <= '0;
+      mem_reads_out  <= '0;
+      mem_writes_out <= '0;
     end else begin
-      mem_out <= mem_out + COUNT_W'(mem_ar_fire) + COUNT_W'(mem_aw_fire)
-          - COUNT_W'(mem_r_fire && m_mem_rlast && mem_out != '0)
-          - COUNT_W'(mem_b_fire && mem_out > 1);
+      mem_reads_out <= mem_reads_out + COUNT_W'(mem_ar_fire)
+          - COUNT_W'(mem_r_fire && m_mem_rlast && mem_reads_out != '0);
+      mem_writes_out <= mem_writes_out + COUNT_W'(mem_aw_fire)
+          - COUNT_W'(mem_b_fire && mem_writes_out != '0);
     end
   end
 
@@ -718,7 +748,8 @@ module hgm_top_cover
   unknown_id_gather: cover property (@(posedge clk) rst_n && gather_id_error);
   unknown_id_mem: cover property (@(posedge clk) rst_n && mem_id_error);
   reset_mid_traffic: cover property (@(posedge clk)
-      !rst_n && rst_prev && gather_bursts_out != '0 && mem_out != '0);
+      started && !rst_n && rst_prev && gather_bursts_out != '0
+      && (mem_reads_out != '0 || mem_writes_out != '0));
   access_first_cycle: cover property (@(posedge clk)
       rst_n && !rst_prev && (s_axil_awvalid || s_axil_wvalid || s_axil_arvalid
                              || m_gather_rvalid || m_mem_rvalid || m_mem_bvalid));

@@ -26,7 +26,7 @@ TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_
 # The C++ compile runs under this make's job server. Model code at -O2 because
 # the target runs are long, start-up code at -O1 because it runs once
 define top_build
-$(TOP_DIR)/$(1)/Vhgm_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(COVER_FILES) dv/top/top.mk
+$(TOP_DIR)/$(1)/Vhgm_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(COVER_SOURCES) $(TOP_COVER_FILES) dv/top/top.mk
 	@mkdir -p $(TOP_DIR)/$(1)
 	@echo "top: building the $(1) configuration"
 	@{ $(VERILATOR) --cc --exe $(SIM_FLAGS) $(COVER_FLAGS) --top-module hgm_top $(2) $(SPLIT_FLAGS) \
@@ -70,12 +70,15 @@ top_name = $(patsubst reduced_%,%,$(1))
 
 $(LOG_DIR)/top-%.log: $$(call top_binary,$$*)
 	@mkdir -p $(@D) $(COV_DIR)
-	@$(call top_binary,$*) $(call top_name,$*) $(TOP_RUN_ARGS) +verilator+coverage+file+$(COV_DIR)/top-$*.dat \
+	@start=$$(date +%s); \
+	  $(call top_binary,$*) $(call top_name,$*) $(TOP_RUN_ARGS) +verilator+coverage+file+$(COV_DIR)/top-$*.dat \
 	  > $@.run 2>&1; status=$$?; \
 	  grep -q -E "^(PASS|FAIL): " $@.run || echo "FAIL: $* no result line (exit status $$status)" >> $@.run; \
+	  echo "time: top-$* $$(( $$(date +%s) - start )) s" >> $@.run; \
 	  mv $@.run $@; grep -E "target [0-9]:|abort time" $@ | sed "s/^/  /"; grep -E "^(PASS|FAIL): " $@
 
-TOP_LOGS := $(addprefix $(LOG_DIR)/top-,$(addsuffix .log,$(TOP_TESTS) selftest))
+# Long target runs first, so they do not finish last
+TOP_LOGS := $(addprefix $(LOG_DIR)/top-,$(addsuffix .log,$(filter target%,$(TOP_TESTS)) $(filter-out target%,$(TOP_TESTS)) selftest))
 
 # One test with its progress shown: top-NAME
 $(addprefix top-,$(TOP_TESTS)): top-%: $$(call top_binary,$$*)
