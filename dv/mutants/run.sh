@@ -70,6 +70,9 @@ echo "mutants: $(count killed) killed, $(count waived) waived, $(count survived)
 if [ "$(count no-build)" -gt 0 ] || [ "$(count timeout)" -gt 0 ]; then
   echo "mutants: $(count no-build) did not build, $(count timeout) timed out"
 fi
+if [ "$(grep -cv '^\s*$' "$waived" 2>/dev/null)" -gt 2 ]; then
+  echo "FAIL: mutants_waived more than two rows in waived.tsv"
+fi
 if [ ! -s "$results" ]; then
   echo "FAIL: mutants no row ran"
 fi
