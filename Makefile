@@ -47,7 +47,9 @@ TOP_COVER_FILES := dv/cover/hgm_top_cover.sv dv/cover/hgm_cover_save.cpp
 # Split long model functions, because gcc takes minutes on one that is megabytes long
 SPLIT_FLAGS := --output-split 20000 --output-split-cfuncs 1000
 RTL_FILES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
-LOG_DIR := $(BUILD)/logs
+# Builds without coverage keep their own binaries and logs
+SIM_SUFFIX := $(if $(filter 1,$(COVER)),,-nocov)
+LOG_DIR := $(BUILD)/logs$(SIM_SUFFIX)
 COV_DIR := $(BUILD)/cov
 
 # Cache C++ objects across builds and tree copies (the Verilator runtime alone
@@ -64,7 +66,7 @@ endif
 .SECONDARY:
 
 # Unit testbenches: dv/unit/NAME/tb.f, optional gen.py. Short runs, so -O1
-UNIT_DIR := $(BUILD)/unit
+UNIT_DIR := $(BUILD)/unit$(SIM_SUFFIX)
 
 $(UNIT_DIR)/%/sim: $(RTL_FILES) $(COVER_SOURCES) $$(wildcard dv/unit/$$*/*) Makefile
 	@mkdir -p $(@D)

@@ -425,6 +425,12 @@ targets in order, each timed: ``lint``, ``test``, ``elab``, ``coverage``,
 ``make test`` builds and runs every test under one make job server with
 ``JOBS`` jobs (default: the number of cores). The unit builds compile at
 ``-O1``. The top-level builds compile the model at ``-O2`` and its start-up code
-at ``-O1``, because the target runs are long. ccache keeps the Verilator
-runtime and every unchanged file across builds and mutant copies, and a
-binary that is up to date is not rebuilt.
+at ``-O1``, because the target runs are long. Verilator splits the model into
+functions of about 1,000 statements, because gcc takes many minutes on a
+single function of several megabytes. ccache keeps the Verilator runtime and
+every unchanged file across builds and mutant copies, and a binary that is up
+to date is not rebuilt.
+
+Coverage instrumentation makes the long top-level runs about twice as slow.
+``make COVER=0 test`` builds without it when you only need the results, and
+``make coverage`` then refuses to run.

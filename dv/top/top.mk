@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 REDUCED_PARAMS ?= -GNUM_QUEUES=4 -GRB_SLOTS=64 -GNUM_TAGS=16 -GACC_VECTORS=64 -GCSR_CHUNKS=16
 
-TOP_DIR := $(BUILD)/top
+TOP_DIR := $(BUILD)/top$(SIM_SUFFIX)
 TOP_SOURCES := dv/top/tests.cpp dv/top/harness.cpp dv/top/axi_slave.cpp dv/model/hgm_model.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h) dv/model/hgm_model.h sw/hgm_regs.h
 TOP_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
