@@ -141,7 +141,6 @@ module hgm_top_cover
   logic mem_b_fire;
   logic final_fire;
   logic empty_fire;
-  logic rst_prev = 1'b1;
 
   assign grant_fire = rst_n && grant_valid && grant_ready && !grant_info.req.empty;
   assign gather_ar_fire = rst_n && m_gather_arvalid && m_gather_arready;
@@ -156,6 +155,7 @@ module hgm_top_cover
 
   // Start high so that time zero is not taken for the end of a reset. The
   // counters mean nothing until the first reset has ended
+  logic rst_prev = 1'b1;
   logic started = 1'b0;
 
   always_ff @(posedge clk) begin
