@@ -106,10 +106,10 @@ unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 -include dv/murphi/model.mk
 -include formal/formal.mk
 
-# Every self-checking test. A test that leaves no log (a failed build) is
-# counted as a failure under its own name
-TEST_LOGS := $(addprefix $(LOG_DIR)/unit-,$(addsuffix .log,$(UNIT_TESTS))) $(TOP_LOGS) \
-  $(if $(wildcard dv/ref/ref.mk),$(LOG_DIR)/cross-check.log)
+# Every self-checking test, the long top-level builds and runs first. A test
+# that leaves no log (a failed build) is counted as a failure under its own name
+TEST_LOGS := $(TOP_LOGS) $(if $(wildcard dv/ref/ref.mk),$(LOG_DIR)/cross-check.log) \
+  $(addprefix $(LOG_DIR)/unit-,$(addsuffix .log,$(UNIT_TESTS)))
 
 $(LOG_DIR)/cross-check.log: $(wildcard dv/ref/* dv/model/* dv/tests/cases/*)
 	@mkdir -p $(@D)
