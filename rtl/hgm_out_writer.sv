@@ -159,6 +159,7 @@ module hgm_out_writer
 
   slice_req_t               prep_req;
   logic       [  NNZ_W-1:0] prep_nnz;
+  logic                     prep_read;
   logic       [QUEUE_W-1:0] prep_qid;
   logic       [JSLOT_W-1:0] prep_job;
   logic       [ ADDR_W-1:0] prep_out_addr;
@@ -205,6 +206,7 @@ module hgm_out_writer
       .in_valid      (slice_start),
       .in_req        (prep_req),
       .in_row_nnz    (prep_nnz),
+      .job_read      (prep_read),
       .job_qid       (prep_qid),
       .job_slot      (prep_job),
       .job_out_addr  (prep_out_addr),
@@ -683,6 +685,7 @@ module hgm_out_writer
       .done_valid       (record.done_valid),
       .done_qid         (record.done_queue),
       .done_job         (record.done_job),
+      .prep_read        (prep_read),
       .prep_qid         (prep_qid),
       .prep_job         (prep_job),
       .prep_out_addr    (prep_out_addr),

@@ -1,16 +1,21 @@
-// Binary32 multiply, one lane
+// Binary32 multiply by the shared scale, one lane
 
-module hgm_out_fmul (
-    input  logic        clk,
-    input  logic        enable,
-    input  logic [31:0] a,
-    input  logic [31:0] b,
-    output logic [31:0] product
+module hgm_out_fmul
+  import hgm_out_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        enable,
+    input  logic        [         31:0] a,
+    input  fmul_scale_t                 scale,
+    input  logic        [         23:0] scale_significand,
+    input  logic        [FMUL_TZ_W-1:0] scale_zeros,
+    output logic        [         31:0] product
 );
 
   localparam logic [31:0] FP32_INF = 32'h7f80_0000;
-  localparam int EXP_W = 11;
+  localparam int EXP_W = FMUL_EXP_W;
   localparam int STICKY_SHIFT_MAX = 26;
+  localparam int STICKY_W = FMUL_TZ_W + 1;
 
   function automatic logic [4:0] leading_zeros24(input logic [23:0] value);
     logic [4:0] count;
@@ -23,6 +28,17 @@ module hgm_out_fmul (
     return count;
   endfunction
 
+  function automatic logic [4:0] trailing_zeros24(input logic [23:0] value);
+    logic [4:0] count;
+    count = 5'd23;
+    for (int i = 23; i >= 0; i--) begin
+      if (value[i]) begin
+        count = 5'(i);
+      end
+    end
+    return count;
+  endfunction
+
   typedef struct packed {
     logic nan;
     logic infinite;
@@ -30,82 +46,77 @@ module hgm_out_fmul (
     logic sign;
   } special_t;
 
-  // Unpack and normalize subnormal operands
+  // Unpack and normalize a subnormal operand
   logic     [     23:0] a_significand;
-  logic     [     23:0] b_significand;
   logic     [      4:0] a_shift;
-  logic     [      4:0] b_shift;
   logic                 a_nan;
-  logic                 b_nan;
   logic                 a_inf;
-  logic                 b_inf;
   logic                 a_zero;
-  logic                 b_zero;
 
   special_t             unpack_special;
   logic     [     23:0] unpack_a;
-  logic     [     23:0] unpack_b;
   logic     [EXP_W-1:0] unpack_exponent;
 
   assign a_significand = {a[30:23] != 8'd0, a[22:0]};
-  assign b_significand = {b[30:23] != 8'd0, b[22:0]};
   assign a_shift = leading_zeros24(a_significand);
-  assign b_shift = leading_zeros24(b_significand);
   assign a_nan = (a[30:23] == 8'hff) && (a[22:0] != '0);
-  assign b_nan = (b[30:23] == 8'hff) && (b[22:0] != '0);
   assign a_inf = (a[30:23] == 8'hff) && (a[22:0] == '0);
-  assign b_inf = (b[30:23] == 8'hff) && (b[22:0] == '0);
   assign a_zero = (a[30:0] == '0);
-  assign b_zero = (b[30:0] == '0);
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      unpack_special.nan <= a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf);
-      unpack_special.infinite <= a_inf || b_inf;
-      unpack_special.zero <= a_zero || b_zero;
-      unpack_special.sign <= a[31] ^ b[31];
+      unpack_special.nan <= a_nan || scale.nan || (a_inf && scale.zero) || (a_zero && scale.infinite);
+      unpack_special.infinite <= a_inf || scale.infinite;
+      unpack_special.zero <= a_zero || scale.zero;
+      unpack_special.sign <= a[31] ^ scale.sign;
       unpack_a <= a_significand << a_shift;
-      unpack_b <= b_significand << b_shift;
-      unpack_exponent <= EXP_W'(a[30:23] == 8'd0 ? 8'd1 : a[30:23])
-                       + EXP_W'(b[30:23] == 8'd0 ? 8'd1 : b[30:23])
-                       - EXP_W'(a_shift) - EXP_W'(b_shift);
+      unpack_exponent <= EXP_W'(a[30:23] == 8'd0 ? 8'd1 : a[30:23]) - EXP_W'(a_shift)
+                       + scale.exponent;
     end
   end
 
-  // Partial products
-  special_t             partial_special;
-  logic     [     35:0] partial_low;
-  logic     [     35:0] partial_high;
-  logic     [EXP_W-1:0] partial_exponent;
+  // Partial products, and the trailing zeros of the exact product
+  special_t                 partial_special;
+  logic     [         35:0] partial_low;
+  logic     [         35:0] partial_high;
+  logic     [    EXP_W-1:0] partial_exponent;
+  logic     [FMUL_TZ_W-1:0] partial_zeros;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       partial_special <= unpack_special;
-      partial_low <= unpack_a * unpack_b[11:0];
-      partial_high <= unpack_a * unpack_b[23:12];
+      partial_low <= unpack_a * scale_significand[11:0];
+      partial_high <= unpack_a * scale_significand[23:12];
       partial_exponent <= unpack_exponent;
+      partial_zeros <= FMUL_TZ_W'(trailing_zeros24(unpack_a)) + scale_zeros;
     end
   end
 
   // Full product
-  special_t             full_special;
-  logic     [     47:0] full_product;
-  logic     [EXP_W-1:0] full_exponent;
+  special_t                 full_special;
+  logic     [         47:0] full_product;
+  logic     [    EXP_W-1:0] full_exponent;
+  logic     [FMUL_TZ_W-1:0] full_zeros;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       full_special  <= partial_special;
       full_product  <= {12'd0, partial_low} + {partial_high, 12'd0};
       full_exponent <= partial_exponent;
+      full_zeros    <= partial_zeros;
     end
   end
 
   // Put the leading one at bit 47 and find the subnormal shift
-  special_t             norm_special;
-  logic     [     47:0] norm_product;
-  logic     [EXP_W-1:0] norm_exponent;
-  logic     [      4:0] norm_extra;
-  logic     [EXP_W-1:0] biased;
+  special_t                 norm_special;
+  // Bits below the round position count only through the trailing zeros
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [         47:0] norm_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [    EXP_W-1:0] norm_exponent;
+  logic     [          4:0] norm_extra;
+  logic     [FMUL_TZ_W-1:0] norm_zeros;
+  logic     [    EXP_W-1:0] biased;
 
   assign biased = full_exponent - EXP_W'(127) + EXP_W'(full_product[47]);
 
@@ -114,6 +125,7 @@ module hgm_out_fmul (
       norm_special  <= full_special;
       norm_product  <= full_product[47] ? full_product : {full_product[46:0], 1'b0};
       norm_exponent <= biased;
+      norm_zeros    <= full_zeros + FMUL_TZ_W'(!full_product[47]);
       if (!biased[EXP_W-1] && biased != '0) begin
         norm_extra <= '0;
       end else if ($signed(biased) <= $signed(-EXP_W'(STICKY_SHIFT_MAX - 1))) begin
@@ -124,25 +136,25 @@ module hgm_out_fmul (
     end
   end
 
-  // Shift into the result position with a sticky bit
+  // Shift into the result position. Every bit below the round bit is set
+  // somewhere only if the product has fewer trailing zeros than that
+  // position, so the sticky bit needs no mask of the shifted-out bits.
   special_t             shift_special;
   logic     [     23:0] shift_significand;
   logic                 shift_round;
   logic                 shift_sticky;
   logic     [EXP_W-1:0] shift_exponent;
   logic                 shift_subnormal;
-  logic     [     47:0] shifted;
-  logic     [     47:0] lost_mask;
+  logic     [     24:0] shifted;
 
-  assign shifted   = norm_product >> norm_extra;
-  assign lost_mask = ~(48'hffff_ffff_ffff << norm_extra);
+  assign shifted = norm_product[47:23] >> norm_extra;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       shift_special <= norm_special;
-      shift_significand <= shifted[47:24];
-      shift_round <= shifted[23];
-      shift_sticky <= (shifted[22:0] != '0) || ((norm_product & lost_mask) != '0);
+      shift_significand <= shifted[24:1];
+      shift_round <= shifted[0];
+      shift_sticky <= STICKY_W'(norm_zeros) < STICKY_W'(23) + STICKY_W'(norm_extra);
       shift_exponent <= norm_exponent;
       shift_subnormal <= (norm_extra != '0);
     end

@@ -46,16 +46,63 @@ module hgm_out_format
     end
   end
 
+  // Unpack the scale once for every lane
+  function automatic logic [4:0] leading_zeros24(input logic [23:0] value);
+    logic [4:0] count;
+    count = 5'd23;
+    for (int i = 0; i < 24; i++) begin
+      if (value[i]) begin
+        count = 5'(23 - i);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [4:0] trailing_zeros24(input logic [23:0] value);
+    logic [4:0] count;
+    count = 5'd23;
+    for (int i = 23; i >= 0; i--) begin
+      if (value[i]) begin
+        count = 5'(i);
+      end
+    end
+    return count;
+  endfunction
+
+  logic        [         23:0] scale_raw;
+  logic        [          4:0] scale_shift;
+  fmul_scale_t                 scale_op;
+  logic        [         23:0] scale_significand;
+  logic        [FMUL_TZ_W-1:0] scale_zeros;
+
+  assign scale_raw = {scale[30:23] != 8'd0, scale[22:0]};
+  assign scale_shift = leading_zeros24(scale_raw);
+  assign scale_op.nan = (scale[30:23] == 8'hff) && (scale[22:0] != '0);
+  assign scale_op.infinite = (scale[30:23] == 8'hff) && (scale[22:0] == '0);
+  assign scale_op.zero = (scale[30:0] == '0);
+  assign scale_op.sign = scale[31];
+  assign scale_op.exponent = FMUL_EXP_W'(scale[30:23] == 8'd0 ? 8'd1 : scale[30:23])
+                           - FMUL_EXP_W'(scale_shift);
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      scale_significand <= scale_raw << scale_shift;
+      scale_zeros <= FMUL_TZ_W'(trailing_zeros24(scale_raw)) + FMUL_TZ_W'(scale_shift);
+    end
+  end
+
   // Scale every lane
   logic [WORD_LANES-1:0][31:0] products;
 
   for (genvar lane = 0; lane < WORD_LANES; lane++) begin : g_lane
     hgm_out_fmul u_fmul (
-        .clk    (clk),
-        .enable (enable),
-        .a      (lanes[lane]),
-        .b      (scale),
-        .product(products[lane])
+        .clk              (clk),
+        .enable           (enable),
+        .a                (lanes[lane]),
+        .scale            (scale_op),
+        .scale_significand(scale_significand),
+        .scale_zeros      (scale_zeros),
+        .product          (products[lane])
     );
   end
 

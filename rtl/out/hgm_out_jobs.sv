@@ -31,6 +31,7 @@ module hgm_out_jobs
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [   QUEUE_W-1:0] prep_qid,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           prep_read,
     input  logic          [   JSLOT_W-1:0] prep_job,
     output logic          [    ADDR_W-1:0] prep_out_addr,
     output logic          [          31:0] prep_out_stride,
@@ -48,11 +49,16 @@ module hgm_out_jobs
 );
 
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  localparam int FIELDS_W = $bits(job_fields_t);
+  localparam int FIELD_ENTRIES = NUM_QUEUES * JOB_SLOTS;
+  localparam int FLOP_RAM_MAX_BITS = 4096;
+  localparam int MACRO_MIN_DEPTH = 64;
 
-  logic [     ADDR_W-1:0] out_addr_all    [NUM_QUEUES][JOB_SLOTS];
-  logic [           31:0] stride_all      [NUM_QUEUES][JOB_SLOTS];
-  logic [      ROW_W-1:0] rows_all        [NUM_QUEUES][JOB_SLOTS];
-  logic [    SLICE_W-1:0] last_slice_all  [NUM_QUEUES][JOB_SLOTS];
+  // A table too large for flops is padded to the smallest register-file macro
+  localparam int FIELD_DEPTH = (FIELD_ENTRIES * FIELDS_W > FLOP_RAM_MAX_BITS
+                                && FIELD_ENTRIES < MACRO_MIN_DEPTH) ? MACRO_MIN_DEPTH : FIELD_ENTRIES;
+  localparam int FIELD_ADDR_W = $clog2(FIELD_DEPTH);
+
   logic [ DESC_IDX_W-1:0] desc_index_all  [NUM_QUEUES][JOB_SLOTS];
   logic [  JOB_TAG_W-1:0] job_tag_all     [NUM_QUEUES][JOB_SLOTS];
 
@@ -107,10 +113,6 @@ module hgm_out_jobs
       logic [REMAINING_W-1:0] remaining_next;
       logic                   remaining_zero;
       logic [  PENDING_W-1:0] pending;
-      logic [     ADDR_W-1:0] out_addr;
-      logic [           31:0] stride;
-      logic [      ROW_W-1:0] rows;
-      logic [    SLICE_W-1:0] last_slice;
       logic [ DESC_IDX_W-1:0] desc_index;
       logic [  JOB_TAG_W-1:0] job_tag;
 
@@ -161,13 +163,9 @@ module hgm_out_jobs
         end
       end
 
-      // Fields of the dispatched job
+      // Record fields of the dispatched job
       always_ff @(posedge clk) begin
         if (dispatch_hit) begin
-          out_addr <= job.fields.out_addr;
-          stride <= job.fields.out_stride;
-          rows <= job.fields.rows;
-          last_slice <= job.fields.last_slice;
           desc_index <= job.fields.desc_index;
           job_tag <= job.fields.job_tag;
         end
@@ -176,20 +174,45 @@ module hgm_out_jobs
       assign blocked[s] = bad || errored || completing;
       assign finished[s] = remaining_zero;
       assign pending_zero[q][s] = (pending == '0);
-      assign out_addr_all[q][s] = out_addr;
-      assign stride_all[q][s] = stride;
-      assign rows_all[q][s] = rows;
-      assign last_slice_all[q][s] = last_slice;
       assign desc_index_all[q][s] = desc_index;
       assign job_tag_all[q][s] = job_tag;
     end
   end
 
-  // Read ports
-  assign prep_out_addr = out_addr_all[QUEUE_BITS'(prep_qid)][prep_job];
-  assign prep_out_stride = stride_all[QUEUE_BITS'(prep_qid)][prep_job];
-  assign prep_rows = rows_all[QUEUE_BITS'(prep_qid)][prep_job];
-  assign prep_last_slice = last_slice_all[QUEUE_BITS'(prep_qid)][prep_job];
+  // Slice fields of every job, read a cycle before use
+  job_fields_t                    fields_in;
+  job_fields_t                    fields_out;
+  logic        [FIELD_ADDR_W-1:0] fields_wr_addr;
+  logic        [FIELD_ADDR_W-1:0] fields_rd_addr;
+
+  assign fields_in = '{
+          out_addr: job.fields.out_addr,
+          out_stride: job.fields.out_stride,
+          rows: job.fields.rows,
+          last_slice: job.fields.last_slice
+      };
+  assign fields_wr_addr = FIELD_ADDR_W'({job.qid[QUEUE_BITS-1:0], job.slot});
+  assign fields_rd_addr = FIELD_ADDR_W'({prep_qid[QUEUE_BITS-1:0], prep_job});
+
+  hgm_ram_1r1w #(
+      .WIDTH(FIELDS_W),
+      .DEPTH(FIELD_DEPTH)
+  ) u_fields (
+      .clk    (clk),
+      .wr_en  (job.valid || job.bad_valid),
+      .wr_addr(fields_wr_addr),
+      .wr_data(fields_in),
+      .rd_en  (prep_read),
+      .rd_addr(fields_rd_addr),
+      .rd_data(fields_out)
+  );
+
+  assign prep_out_addr = fields_out.out_addr;
+  assign prep_out_stride = fields_out.out_stride;
+  assign prep_rows = fields_out.rows;
+  assign prep_last_slice = fields_out.last_slice;
+
+  // Record fields
   assign record_desc_index = desc_index_all[QUEUE_BITS'(record_qid)][record_job];
   assign record_job_tag = job_tag_all[QUEUE_BITS'(record_qid)][record_job];
 

@@ -13,6 +13,18 @@ package hgm_out_pkg;
   localparam int REMAINING_W = ROW_W + 4;
   localparam int CPL_INDEX_BYTES_LOG = 4;
 
+  // Scale operand of the output multipliers, shared by every lane
+  localparam int FMUL_EXP_W = 11;
+  localparam int FMUL_TZ_W = 6;
+
+  typedef struct packed {
+    logic nan;
+    logic infinite;
+    logic zero;
+    logic sign;
+    logic [FMUL_EXP_W-1:0] exponent;
+  } fmul_scale_t;
+
   // A row slice on its way into the address and reciprocal pipeline
   typedef struct packed {
     logic [QUEUE_W-1:0] qid;
@@ -71,6 +83,14 @@ package hgm_out_pkg;
     WKIND_CPL   = 2'd1,
     WKIND_FAULT = 2'd2
   } wkind_e;
+
+  // Job fields read per slice, one table RAM entry per queue and job slot
+  typedef struct packed {
+    logic [ADDR_W-1:0] out_addr;
+    logic [31:0] out_stride;
+    logic [ROW_W-1:0] rows;
+    logic [SLICE_W-1:0] last_slice;
+  } job_fields_t;
 
   // Write tag table entry
   typedef struct packed {

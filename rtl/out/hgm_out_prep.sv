@@ -9,6 +9,7 @@ module hgm_out_prep
     input  logic                     in_valid,
     input  slice_req_t               in_req,
     input  logic       [  NNZ_W-1:0] in_row_nnz,
+    output logic                     job_read,
     output logic       [QUEUE_W-1:0] job_qid,
     output logic       [JSLOT_W-1:0] job_slot,
     input  logic       [ ADDR_W-1:0] job_out_addr,
@@ -26,25 +27,37 @@ module hgm_out_prep
   fp32_t                  recip_value;
   logic       [REQ_W-1:0] recip_payload;
   slice_req_t             recip_req;
+  logic                   early_valid;
+  logic       [REQ_W-1:0] early_payload;
+  // Only the queue and job of the early payload are needed, to address the table
+  /* verilator lint_off UNUSEDSIGNAL */
+  slice_req_t             early_req;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hgm_out_recip #(
       .PAYLOAD_W(REQ_W)
   ) u_recip (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (in_valid),
-      .in_count   (in_row_nnz),
-      .in_payload (in_req),
-      .out_valid  (recip_valid),
-      .out_recip  (recip_value),
-      .out_payload(recip_payload)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (in_valid),
+      .in_count    (in_row_nnz),
+      .in_payload  (in_req),
+      .next_valid  (early_valid),
+      .next_payload(early_payload),
+      .out_valid   (recip_valid),
+      .out_recip   (recip_value),
+      .out_payload (recip_payload)
   );
 
   assign recip_req = slice_req_t'(recip_payload);
-  assign job_qid   = recip_req.qid;
-  assign job_slot  = recip_req.job;
 
-  // Read the job fields
+  // Read the job fields from the table RAM a cycle ahead
+  assign early_req = slice_req_t'(early_payload);
+  assign job_read  = early_valid;
+  assign job_qid   = early_req.qid;
+  assign job_slot  = early_req.job;
+
+  // Take the job fields
   logic                     fields_valid;
   slice_req_t               fields_req;
   fp32_t                    fields_recip;

@@ -1,11 +1,9 @@
-// RAM queue with a prefetched head
+// RAM queue with the read register as head
 
 module hgm_out_queue #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 64,
-    localparam int ADDR_BITS = $clog2(DEPTH),
-    localparam int HEAD_DEPTH = 3,
-    localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1)
+    localparam int ADDR_BITS = $clog2(DEPTH)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -17,31 +15,28 @@ module hgm_out_queue #(
     output logic [WIDTH-1:0] out_data
 );
 
-  logic [   ADDR_BITS-1:0] write_index;
-  logic [   ADDR_BITS-1:0] read_index;
-  logic [     ADDR_BITS:0] stored;
-  logic                    push;
-  logic                    read;
-  logic                    read_pending;
-  logic [       WIDTH-1:0] read_data;
-  logic [HEAD_COUNT_W-1:0] head_count;
-  // The read-ahead condition leaves room for every read in flight
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                    head_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ADDR_BITS-1:0] write_index;
+  logic [ADDR_BITS-1:0] read_index;
+  logic [  ADDR_BITS:0] stored;
+  logic                 push;
+  logic                 read;
+  logic                 head_valid;
 
   assign in_ready = (stored != (ADDR_BITS + 1)'(DEPTH));
   assign push = in_valid && in_ready;
 
-  // Read ahead while the head buffer can take the data
-  assign read = (stored != '0) && (head_count + HEAD_COUNT_W'(read_pending) < HEAD_COUNT_W'(HEAD_DEPTH));
+  // Refill the head in the cycle it is taken. The RAM holds its read data
+  // between reads, so the head needs no register of its own.
+  assign read = (stored != '0) && (!head_valid || out_ready);
+
+  assign out_valid = head_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_index <= '0;
       read_index <= '0;
       stored <= '0;
-      read_pending <= 1'b0;
+      head_valid <= 1'b0;
     end else begin
       if (push) begin
         write_index <= write_index + 1'b1;
@@ -50,7 +45,7 @@ module hgm_out_queue #(
         read_index <= read_index + 1'b1;
       end
       stored <= stored + (ADDR_BITS + 1)'(push) - (ADDR_BITS + 1)'(read);
-      read_pending <= read;
+      head_valid <= read || (head_valid && !out_ready);
     end
   end
 
@@ -64,22 +59,7 @@ module hgm_out_queue #(
       .wr_data(in_data),
       .rd_en  (read),
       .rd_addr(read_index),
-      .rd_data(read_data)
-  );
-
-  hgm_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(HEAD_DEPTH)
-  ) u_head (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_pending),
-      .in_ready (head_in_ready),
-      .in_data  (read_data),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (out_data),
-      .count    (head_count)
+      .rd_data(out_data)
   );
 
 endmodule

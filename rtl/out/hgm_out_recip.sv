@@ -9,6 +9,8 @@ module hgm_out_recip #(
     input  logic                 in_valid,
     input  logic [         31:0] in_count,
     input  logic [PAYLOAD_W-1:0] in_payload,
+    output logic                 next_valid,
+    output logic [PAYLOAD_W-1:0] next_payload,
     output logic                 out_valid,
     output logic [         31:0] out_recip,
     output logic [PAYLOAD_W-1:0] out_payload
@@ -110,6 +112,10 @@ module hgm_out_recip #(
       step_payload[i] <= step_payload[i-1];
     end
   end
+
+  // The payload a cycle ahead, for table reads that line up with the result
+  assign next_valid   = step_valid[STEPS];
+  assign next_payload = step_payload[STEPS];
 
   // Round to nearest even and pack
   logic [23:0] significand;

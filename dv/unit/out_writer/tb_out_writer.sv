@@ -267,6 +267,7 @@ module tb_out_writer;
 
   // Priority probe: row AWs seen after the fault record was accepted
   bit probe_armed = 0;
+  bit hold_feed = 0;
   int probe_rows_before = 0;
   int probe_rows_after = 0;
   bit probe_record_seen = 0;
@@ -504,6 +505,7 @@ module tb_out_writer;
       @(negedge clk);
       final_vec.valid = 1'b0;
       if (!rst_n || $urandom_range(0, 3) == 0) continue;
+      if (hold_feed) continue;
       item = pick_job(0);
       if (item == null) continue;
       slice = item.vec_slices.pop_front();
@@ -544,6 +546,7 @@ module tb_out_writer;
       @(negedge clk);
       empty.valid = 1'b0;
       if (!rst_n || $urandom_range(0, 5) != 0) continue;
+      if (hold_feed) continue;
       item = pick_job(1);
       if (item == null) continue;
       slice = item.empty_slices.pop_front();
@@ -966,6 +969,9 @@ module tb_out_writer;
     run_traffic();
     while (live[0][0] == null && live[0][1] == null) @(posedge clk);
     repeat (600) @(posedge clk);
+
+    // Hold new slices back, so that every row burst after the record was queued before it
+    hold_feed   = 1;
     probe_armed = 1;
     fork
       begin
@@ -974,7 +980,9 @@ module tb_out_writer;
       end
     join_none
     abort_and_record(0, live[0][0] != null ? 0 : 1, FAULT_INDEX_RANGE, 2, 5);
+    repeat (300) @(posedge clk);
     probe_armed = 0;
+    hold_feed   = 0;
     $display("tb: row bursts between fault record request and record: %0d, after it: %0d",
              probe_rows_before, probe_rows_after);
     if (!probe_record_seen) fail("fault record was never written");
