@@ -8,6 +8,7 @@ module hgm_out_fmul
     input  logic        [         31:0] a,
     input  fmul_scale_t                 scale,
     input  logic        [         23:0] scale_significand,
+    input  logic        [         25:0] scale_triple,
     input  logic        [FMUL_TZ_W-1:0] scale_zeros,
     output logic        [         31:0] product
 );
@@ -16,6 +17,9 @@ module hgm_out_fmul
   localparam int EXP_W = FMUL_EXP_W;
   localparam int STICKY_SHIFT_MAX = 26;
   localparam int STICKY_W = FMUL_TZ_W + 1;
+  localparam int DIGITS = 12;
+  localparam int ROW_W = 26;
+  localparam int PROD_W = 48;
 
   function automatic logic [4:0] leading_zeros24(input logic [23:0] value);
     logic [4:0] count;
@@ -37,6 +41,14 @@ module hgm_out_fmul
       end
     end
     return count;
+  endfunction
+
+  // Carry-save add of three rows, carry in the upper half
+  function automatic logic [2*PROD_W-1:0] add3(
+      input logic [PROD_W-1:0] x, input logic [PROD_W-1:0] y, input logic [PROD_W-1:0] z);
+    logic [PROD_W-1:0] carry;
+    carry = ((x & y) | (x & z) | (y & z)) << 1;
+    return {carry, x ^ y ^ z};
   endfunction
 
   typedef struct packed {
@@ -75,18 +87,54 @@ module hgm_out_fmul
     end
   end
 
-  // Partial products, and the trailing zeros of the exact product
+  // Radix-4 rows from the shared multiples of the scale, reduced to two.
+  // The carry out of bit 47 is dropped, which is exact because the product fits.
+  logic [PROD_W-1:0] rows[DIGITS];
+  logic [PROD_W-1:0] level1[8];
+  logic [PROD_W-1:0] level2[6];
+  logic [PROD_W-1:0] level3[4];
+  logic [PROD_W-1:0] level4[3];
+  logic [PROD_W-1:0] level5[2];
+
+  always_comb begin
+    for (int k = 0; k < DIGITS; k++) begin
+      logic [ROW_W-1:0] row;
+      unique case (unpack_a[2*k+:2])
+        2'd0: row = '0;
+        2'd1: row = ROW_W'(scale_significand);
+        2'd2: row = ROW_W'({scale_significand, 1'b0});
+        default: row = scale_triple;
+      endcase
+      rows[k] = PROD_W'(row) << (2 * k);
+    end
+    for (int g = 0; g < 4; g++) begin
+      {level1[2*g+1], level1[2*g]} = add3(rows[3*g], rows[3*g+1], rows[3*g+2]);
+    end
+    for (int g = 0; g < 2; g++) begin
+      {level2[2*g+1], level2[2*g]} = add3(level1[3*g], level1[3*g+1], level1[3*g+2]);
+    end
+    level2[4] = level1[6];
+    level2[5] = level1[7];
+    for (int g = 0; g < 2; g++) begin
+      {level3[2*g+1], level3[2*g]} = add3(level2[3*g], level2[3*g+1], level2[3*g+2]);
+    end
+    {level4[1], level4[0]} = add3(level3[0], level3[1], level3[2]);
+    level4[2] = level3[3];
+    {level5[1], level5[0]} = add3(level4[0], level4[1], level4[2]);
+  end
+
+  // Product in carry-save form, and the trailing zeros of the exact product
   special_t                 partial_special;
-  logic     [         35:0] partial_low;
-  logic     [         35:0] partial_high;
+  logic     [   PROD_W-1:0] partial_sum;
+  logic     [   PROD_W-1:0] partial_carry;
   logic     [    EXP_W-1:0] partial_exponent;
   logic     [FMUL_TZ_W-1:0] partial_zeros;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       partial_special <= unpack_special;
-      partial_low <= unpack_a * scale_significand[11:0];
-      partial_high <= unpack_a * scale_significand[23:12];
+      partial_sum <= level5[0];
+      partial_carry <= level5[1];
       partial_exponent <= unpack_exponent;
       partial_zeros <= FMUL_TZ_W'(trailing_zeros24(unpack_a)) + scale_zeros;
     end
@@ -101,7 +149,7 @@ module hgm_out_fmul
   always_ff @(posedge clk) begin
     if (enable) begin
       full_special  <= partial_special;
-      full_product  <= {12'd0, partial_low} + {partial_high, 12'd0};
+      full_product  <= partial_sum + partial_carry;
       full_exponent <= partial_exponent;
       full_zeros    <= partial_zeros;
     end

@@ -72,11 +72,14 @@ module hgm_out_format
   logic        [         23:0] scale_raw;
   logic        [          4:0] scale_shift;
   fmul_scale_t                 scale_op;
+  logic        [         23:0] scale_normal;
   logic        [         23:0] scale_significand;
+  logic        [         25:0] scale_triple;
   logic        [FMUL_TZ_W-1:0] scale_zeros;
 
   assign scale_raw = {scale[30:23] != 8'd0, scale[22:0]};
   assign scale_shift = leading_zeros24(scale_raw);
+  assign scale_normal = scale_raw << scale_shift;
   assign scale_op.nan = (scale[30:23] == 8'hff) && (scale[22:0] != '0);
   assign scale_op.infinite = (scale[30:23] == 8'hff) && (scale[22:0] == '0);
   assign scale_op.zero = (scale[30:0] == '0);
@@ -86,7 +89,8 @@ module hgm_out_format
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      scale_significand <= scale_raw << scale_shift;
+      scale_significand <= scale_normal;
+      scale_triple <= {2'b00, scale_normal} + {1'b0, scale_normal, 1'b0};
       scale_zeros <= FMUL_TZ_W'(trailing_zeros24(scale_raw)) + FMUL_TZ_W'(scale_shift);
     end
   end
@@ -101,6 +105,7 @@ module hgm_out_format
         .a                (lanes[lane]),
         .scale            (scale_op),
         .scale_significand(scale_significand),
+        .scale_triple     (scale_triple),
         .scale_zeros      (scale_zeros),
         .product          (products[lane])
     );
