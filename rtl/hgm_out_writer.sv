@@ -244,21 +244,17 @@ module hgm_out_writer
 
   // Write tags
 
-  logic  [  WTAG_BITS:0] tag_tail;
-  logic  [  WTAG_BITS:0] tag_head;
-  logic  [  WTAG_BITS:0] tags_used;
-  logic  [  WR_TAGS-1:0] tag_returned;
-  wtag_t                 tag_table    [WR_TAGS];
-  logic  [WTAG_BITS-1:0] tag_first;
-  logic  [WTAG_BITS-1:0] tag_second;
-  logic                  tag_one_free;
-  logic                  tag_two_free;
-
-  assign tags_used = tag_tail - tag_head;
-  assign tag_one_free = (tags_used < (WTAG_BITS + 1)'(WR_TAGS));
-  assign tag_two_free = (tags_used < (WTAG_BITS + 1)'(WR_TAGS - 1));
-  assign tag_first = tag_tail[WTAG_BITS-1:0];
-  assign tag_second = tag_first + 1'b1;
+  logic         [    WTAG_BITS-1:0]       tag_first;
+  logic         [    WTAG_BITS-1:0]       tag_second;
+  logic                                   tag_one_free;
+  logic                                   tag_two_free;
+  wtag_t                                  alloc_entry;
+  logic                                   written_valid;
+  logic         [      QUEUE_W-1:0]       written_qid;
+  logic         [      JSLOT_W-1:0]       written_job;
+  logic         [     HALVES_W-1:0]       written_halves;
+  logic                                   written_error;
+  logic         [        ROW_W-1:0]       written_row;
 
   // Scheduler
 
@@ -459,45 +455,55 @@ module hgm_out_writer
     end
   end
 
-  // Tag allocation and return
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_tail <= '0;
-    end else if (record_go) begin
-      tag_tail <= tag_tail + 1'b1;
-    end else if (commit_go) begin
-      tag_tail <= tag_tail + (slice.split ? (WTAG_BITS + 1)'(2) : (WTAG_BITS + 1)'(1));
-    end
-  end
-
-  always_ff @(posedge clk) begin
+  // Record tags carry no row, row tags count their B responses as halves
+  always_comb begin
     if (record_go) begin
-      tag_table[tag_first] <= '{
+      alloc_entry = '{
           kind: record_pending_fault ? WKIND_FAULT : WKIND_CPL,
           qid: record_pending_qid,
           job: record_pending_job,
           halves: '0,
           row: '0
       };
-    end else if (commit_go) begin
-      tag_table[tag_first] <= '{
+    end else begin
+      alloc_entry = '{
           kind: WKIND_ROW,
           qid: slice.req.qid,
           job: slice.req.job,
           halves: slice.split ? HALVES_W'(1) : HALVES_W'(2),
           row: slice.req.row
       };
-      if (slice.split) begin
-        tag_table[tag_second] <= '{
-            kind: WKIND_ROW,
-            qid: slice.req.qid,
-            job: slice.req.job,
-            halves: HALVES_W'(1),
-            row: slice.req.row
-        };
-      end
     end
   end
+
+  hgm_out_tags #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .WR_TAGS   (WR_TAGS)
+  ) u_tags (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_valid   (record_go || commit_go),
+      .alloc_split   (commit_go && slice.split),
+      .alloc_entry   (alloc_entry),
+      .tag_first     (tag_first),
+      .tag_second    (tag_second),
+      .one_free      (tag_one_free),
+      .two_free      (tag_two_free),
+      .b_valid_in    (mem_wr.b_valid),
+      .b_tag_in      (WTAG_BITS'(mem_wr.b_tag)),
+      .b_resp_in     (mem_wr.b_resp),
+      .written_valid (written_valid),
+      .written_qid   (written_qid),
+      .written_job   (written_job),
+      .written_halves(written_halves),
+      .written_error (written_error),
+      .written_row   (written_row),
+      .done_valid    (record.done_valid),
+      .done_queue    (record.done_queue),
+      .done_job      (record.done_job),
+      .done_fault    (record.done_fault),
+      .complete_event(status.complete_event)
+  );
 
   // Scale, format and W beats
 
@@ -563,79 +569,6 @@ module hgm_out_writer
       .aw_len   (mem_wr.aw_len),
       .aw_tag   (mem_wr.aw_tag)
   );
-
-  // B responses
-
-  logic                  b_valid;
-  logic  [WTAG_BITS-1:0] b_tag;
-  logic                  b_error;
-  wtag_t                 b_entry;
-  logic                  written_valid;
-  logic  [  QUEUE_W-1:0] written_qid;
-  logic  [  JSLOT_W-1:0] written_job;
-  logic  [ HALVES_W-1:0] written_halves;
-  logic                  written_error;
-  logic  [    ROW_W-1:0] written_row;
-  logic                  tag_release;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid <= 1'b0;
-    end else begin
-      b_valid <= mem_wr.b_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    b_tag   <= WTAG_BITS'(mem_wr.b_tag);
-    b_error <= (mem_wr.b_resp != RESP_OKAY);
-  end
-
-  assign b_entry = tag_table[b_tag];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      written_valid <= 1'b0;
-      record.done_valid <= 1'b0;
-      status.complete_event <= '0;
-    end else begin
-      written_valid <= b_valid && (b_entry.kind == WKIND_ROW);
-      record.done_valid <= b_valid && (b_entry.kind != WKIND_ROW);
-      status.complete_event <= '0;
-      if (b_valid && b_entry.kind == WKIND_CPL) begin
-        status.complete_event[QUEUE_BITS'(b_entry.qid)] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    written_qid <= b_entry.qid;
-    written_job <= b_entry.job;
-    written_halves <= b_entry.halves;
-    written_error <= b_error;
-    written_row <= b_entry.row;
-    record.done_queue <= b_entry.qid;
-    record.done_job <= b_entry.job;
-    record.done_fault <= (b_entry.kind == WKIND_FAULT);
-  end
-
-  // Retire tags in ring order once their B has returned
-  assign tag_release = (tags_used != '0) && tag_returned[tag_head[WTAG_BITS-1:0]];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_head <= '0;
-      tag_returned <= '0;
-    end else begin
-      if (tag_release) begin
-        tag_head <= tag_head + 1'b1;
-        tag_returned[tag_head[WTAG_BITS-1:0]] <= 1'b0;
-      end
-      if (b_valid) begin
-        tag_returned[b_tag] <= 1'b1;
-      end
-    end
-  end
 
   // A failed row write faults its job
   assign fault.valid[FSRC_OUT] = written_valid && written_error;

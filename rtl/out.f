@@ -8,5 +8,6 @@ rtl/out/hgm_out_beats.sv
 rtl/out/hgm_out_aw.sv
 rtl/out/hgm_out_jobs.sv
 rtl/out/hgm_out_record.sv
+rtl/out/hgm_out_tags.sv
 rtl/hgm_out_writer.sv
 rtl/hgm_fault_mgr.sv

@@ -187,6 +187,11 @@ module hgm_out_writer_chk
       && !(live[QUEUE_BITS'(done_queue)][~done_job]
            && (sequence_number[QUEUE_BITS'(done_queue)][~done_job] - sequence_number[QUEUE_BITS'(done_queue)][done_job]) >= 16'h8000));
 
+  // The second tag of a split slice is written in the next cycle, which must allocate nothing
+  a_second_tag_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_go && slice.split |=> !commit_go && !record_go);
+
   // The slice queue never refuses the prepared slice
   a_slice_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) prep_valid |-> slice_in_ready);
