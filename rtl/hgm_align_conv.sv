@@ -315,18 +315,20 @@ module hgm_align_conv
   // Dequant lanes, which every format passes at the same latency
 
   dq_scale_t scale_op;
+  logic [hgm_dp_pkg::DQ_MANT_W+1:0] scale_triple;
   dq_addend_t addend_op;
   dq_norm_t norm_op;
   logic [LANES-1:0][31:0] lane_result;
 
   hgm_dequant_prep u_prep (
-      .clk      (clk),
-      .advance  (extract_advance),
-      .scale    (scale_x),
-      .bias     (bias_x),
-      .scale_op (scale_op),
-      .addend_op(addend_op),
-      .norm_op  (norm_op)
+      .clk         (clk),
+      .advance     (extract_advance),
+      .scale       (scale_x),
+      .bias        (bias_x),
+      .scale_op    (scale_op),
+      .scale_triple(scale_triple),
+      .addend_op   (addend_op),
+      .norm_op     (norm_op)
   );
 
   // The lane valid copies repeat ctrl valid and are compared by the checker
@@ -336,18 +338,19 @@ module hgm_align_conv
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     hgm_dequant u_dequant (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .advance   (advance_copy[LANE_COPY+lane]),
-        .in_valid  (ctrl[EXTRACT_STAGE].valid),
-        .pass      (pass),
-        .pass_value(element[lane]),
-        .q         (raw_x[lane*8+:8]),
-        .scale_op  (scale_op),
-        .addend_op (addend_op),
-        .norm_op   (norm_op),
-        .out_valid (lane_valid[lane]),
-        .result    (lane_result[lane])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .advance     (advance_copy[LANE_COPY+lane]),
+        .in_valid    (ctrl[EXTRACT_STAGE].valid),
+        .pass        (pass),
+        .pass_value  (element[lane]),
+        .q           (raw_x[lane*8+:8]),
+        .scale_op    (scale_op),
+        .scale_triple(scale_triple),
+        .addend_op   (addend_op),
+        .norm_op     (norm_op),
+        .out_valid   (lane_valid[lane]),
+        .result      (lane_result[lane])
     );
   end
 

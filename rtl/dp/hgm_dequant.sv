@@ -16,18 +16,19 @@ module hgm_dequant
   import hgm_dp_pkg::dq_addend_t;
   import hgm_dp_pkg::dq_norm_t;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              advance,
-    input  logic              in_valid,
-    input  logic              pass,
-    input  logic       [31:0] pass_value,
-    input  logic       [ 7:0] q,
-    input  dq_scale_t         scale_op,
-    input  dq_addend_t        addend_op,
-    input  dq_norm_t          norm_op,
-    output logic              out_valid,
-    output logic       [31:0] result
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       advance,
+    input  logic                       in_valid,
+    input  logic                       pass,
+    input  logic       [         31:0] pass_value,
+    input  logic       [          7:0] q,
+    input  dq_scale_t                  scale_op,
+    input  logic       [DQ_MANT_W+1:0] scale_triple,
+    input  dq_addend_t                 addend_op,
+    input  dq_norm_t                   norm_op,
+    output logic                       out_valid,
+    output logic       [         31:0] result
 );
 
   localparam int MANT_LSB = DQ_WIN_W - DQ_MANT_W;
@@ -78,7 +79,36 @@ module hgm_dequant
   assign q_zero = q_mag == '0;
   assign prod_sign = scale_op.sign ^ q_sign;
   assign eff_sub = prod_sign ^ scale_op.bias[31];
-  assign product = DQ_PROD_W'(scale_op.mant) * DQ_PROD_W'(q_mag);
+
+  // Radix-4 rows from the shared multiples of the scale, two carry-save levels
+  localparam int DIGITS = DQ_Q_W / 2;
+  localparam int ROW_W = DQ_MANT_W + 2;
+
+  logic [DQ_PROD_W-1:0] rows[DIGITS];
+  logic [DQ_PROD_W-1:0] first_sum;
+  logic [DQ_PROD_W-1:0] first_carry;
+  logic [DQ_PROD_W-1:0] second_sum;
+  logic [DQ_PROD_W-1:0] second_carry;
+
+  always_comb begin
+    for (int k = 0; k < DIGITS; k++) begin
+      logic [ROW_W-1:0] row;
+      unique case (q_mag[2*k+:2])
+        2'd0: row = '0;
+        2'd1: row = ROW_W'(scale_op.mant);
+        2'd2: row = ROW_W'({scale_op.mant, 1'b0});
+        default: row = scale_triple;
+      endcase
+      rows[k] = DQ_PROD_W'(row) << (2 * k);
+    end
+    first_sum = rows[0] ^ rows[1] ^ rows[2];
+    first_carry = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
+    second_sum = first_sum ^ first_carry ^ rows[3];
+    second_carry = ((first_sum & first_carry) | (first_sum & rows[3]) | (first_carry & rows[3])) << 1;
+  end
+
+  // The product of a 24-bit significand and a magnitude of at most 128 fits
+  assign product = second_sum + second_carry;
 
   // A zero q is +0, so scale and bias decide the sign of a zero result
   always_comb begin

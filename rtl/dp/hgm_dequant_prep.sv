@@ -12,13 +12,14 @@ module hgm_dequant_prep
   import hgm_dp_pkg::dq_addend_t;
   import hgm_dp_pkg::dq_norm_t;
 (
-    input  logic              clk,
-    input  logic              advance,
-    input  logic       [31:0] scale,
-    input  logic       [31:0] bias,
-    output dq_scale_t         scale_op,
-    output dq_addend_t        addend_op,
-    output dq_norm_t          norm_op
+    input  logic                       clk,
+    input  logic                       advance,
+    input  logic       [         31:0] scale,
+    input  logic       [         31:0] bias,
+    output dq_scale_t                  scale_op,
+    output logic       [DQ_MANT_W+1:0] scale_triple,
+    output dq_addend_t                 addend_op,
+    output dq_norm_t                   norm_op
 );
 
   localparam int ALIGN_W = DQ_WIN_W + DQ_MANT_W - 1;
@@ -45,12 +46,15 @@ module hgm_dequant_prep
   logic bias_inf;
   logic bias_nan;
 
-  assign scale_exp = effective_exp(scale[30:23]);
-  assign bias_exp  = effective_exp(bias[30:23]);
-  assign scale_nan = scale[30:23] == 8'hff && scale[22:0] != '0;
-  assign bias_zero = bias[30:0] == '0;
-  assign bias_inf  = bias[30:23] == 8'hff && bias[22:0] == '0;
-  assign bias_nan  = bias[30:23] == 8'hff && bias[22:0] != '0;
+  logic [DQ_MANT_W-1:0] scale_mant;
+
+  assign scale_mant = {scale[30:23] != 8'd0, scale[22:0]};
+  assign scale_exp  = effective_exp(scale[30:23]);
+  assign bias_exp   = effective_exp(bias[30:23]);
+  assign scale_nan  = scale[30:23] == 8'hff && scale[22:0] != '0;
+  assign bias_zero  = bias[30:0] == '0;
+  assign bias_inf   = bias[30:23] == 8'hff && bias[22:0] == '0;
+  assign bias_nan   = bias[30:23] == 8'hff && bias[22:0] != '0;
 
   // Place the bias against the product. A bias more than 33 binades above
   // the product LSB sits at the top of the window instead, where the
@@ -89,7 +93,8 @@ module hgm_dequant_prep
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      scale_op.mant <= {scale[30:23] != 8'd0, scale[22:0]};
+      scale_op.mant <= scale_mant;
+      scale_triple <= (DQ_MANT_W + 2)'(scale_mant) + (DQ_MANT_W + 2)'({scale_mant, 1'b0});
       scale_op.sign <= scale[31];
       scale_op.zero <= scale[30:0] == '0;
       scale_op.infinite <= scale[30:23] == 8'hff && scale[22:0] == '0;

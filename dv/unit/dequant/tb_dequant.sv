@@ -21,33 +21,36 @@ module tb_dequant;
   logic [LANES-1:0] out_valid;
   logic [LANES-1:0][31:0] result;
   dq_scale_t scale_op;
+  logic [DQ_MANT_W+1:0] scale_triple;
   dq_addend_t addend_op;
   dq_norm_t norm_op;
 
   hgm_dequant_prep u_prep (
-      .clk      (clk),
-      .advance  (advance),
-      .scale    (scale),
-      .bias     (bias),
-      .scale_op (scale_op),
-      .addend_op(addend_op),
-      .norm_op  (norm_op)
+      .clk         (clk),
+      .advance     (advance),
+      .scale       (scale),
+      .bias        (bias),
+      .scale_op    (scale_op),
+      .scale_triple(scale_triple),
+      .addend_op   (addend_op),
+      .norm_op     (norm_op)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     hgm_dequant u_dut (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .advance   (advance),
-        .in_valid  (in_valid),
-        .pass      (pass),
-        .pass_value(lane_in[lane]),
-        .q         (lane_in[lane][7:0]),
-        .scale_op  (scale_op),
-        .addend_op (addend_op),
-        .norm_op   (norm_op),
-        .out_valid (out_valid[lane]),
-        .result    (result[lane])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .advance     (advance),
+        .in_valid    (in_valid),
+        .pass        (pass),
+        .pass_value  (lane_in[lane]),
+        .q           (lane_in[lane][7:0]),
+        .scale_op    (scale_op),
+        .scale_triple(scale_triple),
+        .addend_op   (addend_op),
+        .norm_op     (norm_op),
+        .out_valid   (out_valid[lane]),
+        .result      (result[lane])
     );
   end
 
