@@ -21,28 +21,6 @@ module hgm_out_fmul
   localparam int ROW_W = 26;
   localparam int PROD_W = 48;
 
-  function automatic logic [4:0] leading_zeros24(input logic [23:0] value);
-    logic [4:0] count;
-    count = 5'd23;
-    for (int i = 0; i < 24; i++) begin
-      if (value[i]) begin
-        count = 5'(23 - i);
-      end
-    end
-    return count;
-  endfunction
-
-  function automatic logic [4:0] trailing_zeros24(input logic [23:0] value);
-    logic [4:0] count;
-    count = 5'd23;
-    for (int i = 23; i >= 0; i--) begin
-      if (value[i]) begin
-        count = 5'(i);
-      end
-    end
-    return count;
-  endfunction
-
   // Carry-save add of three rows, carry in the upper half
   function automatic logic [2*PROD_W-1:0] add3(
       input logic [PROD_W-1:0] x, input logic [PROD_W-1:0] y, input logic [PROD_W-1:0] z);

@@ -47,28 +47,6 @@ module hgm_out_format
   end
 
   // Unpack the scale once for every lane
-  function automatic logic [4:0] leading_zeros24(input logic [23:0] value);
-    logic [4:0] count;
-    count = 5'd23;
-    for (int i = 0; i < 24; i++) begin
-      if (value[i]) begin
-        count = 5'(23 - i);
-      end
-    end
-    return count;
-  endfunction
-
-  function automatic logic [4:0] trailing_zeros24(input logic [23:0] value);
-    logic [4:0] count;
-    count = 5'd23;
-    for (int i = 23; i >= 0; i--) begin
-      if (value[i]) begin
-        count = 5'(i);
-      end
-    end
-    return count;
-  endfunction
-
   logic        [         23:0] scale_raw;
   logic        [          4:0] scale_shift;
   fmul_scale_t                 scale_op;

@@ -25,6 +25,29 @@ package hgm_out_pkg;
     logic [FMUL_EXP_W-1:0] exponent;
   } fmul_scale_t;
 
+  // Zero counts of a 24-bit significand, 23 for zero
+  function automatic logic [4:0] leading_zeros24(input logic [23:0] value);
+    logic [4:0] count;
+    count = 5'd23;
+    for (int i = 0; i < 24; i++) begin
+      if (value[i]) begin
+        count = 5'(23 - i);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [4:0] trailing_zeros24(input logic [23:0] value);
+    logic [4:0] count;
+    count = 5'd23;
+    for (int i = 23; i >= 0; i--) begin
+      if (value[i]) begin
+        count = 5'(i);
+      end
+    end
+    return count;
+  endfunction
+
   // A row slice on its way into the address and reciprocal pipeline
   typedef struct packed {
     logic [QUEUE_W-1:0] qid;
