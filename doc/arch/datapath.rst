@@ -89,8 +89,8 @@ at the same latency.
      - Preparation (once per vector)
    * - 0
      - Sign and magnitude of ``q``
-     - Unpack ``scale`` and ``bias``, alignment shift, window exponent and
-       normalization limit
+     - Unpack ``scale`` and ``bias``, three times the significand, alignment
+       shift, window exponent and normalization limit
    * - 1
      - 24 x 8 product, special results
      - Align the bias with a sticky bit, upper part plus and minus one
@@ -107,6 +107,13 @@ at the same latency.
      -
 
 From ``q`` to ``result`` takes 5 advances (``DQ_LATENCY``).
+
+The product is formed from the multiples of the scale significand ``M``
+that every lane shares. The preparation registers ``3M`` (``scale_triple``)
+next to ``M``. A lane splits the magnitude of ``q`` into four radix-4 digits,
+selects ``0``, ``M``, ``2M`` or ``3M`` for each, and adds the four rows with
+two carry-save levels and one carry-propagate adder. This replaces an
+8-row array multiplier in each of the 32 lanes.
 
 The window holds, from bit 0, a sticky bit, two spare bits, the 31-bit
 product and a two-bit gap below the 24-bit bias field at the top. The bias is
@@ -337,17 +344,24 @@ synthesized flat.
      - +628 ps
      - ``addend`` input to the stage 3 window exponent
    * - ``hgm_align_conv``
-     - 155,097
-     - +223 ps
-     - Shared scale significand to the dequant product
+     - 149,774
+     - +241 ps
+     - ``abort.jobs`` input to ``beat.ready``
    * - ``hgm_reduce``
      - 398,461
      - +510 ps
      - ``abort.jobs`` input to ``abort.drained``
 
-In the aligner, ``beat.ready`` has +265 ps (from the ``abort.jobs`` input) and
-the word shifter +1,172 ps. Each bit of the shared scale significand drives
-256 multiplier inputs, and synthesis buffers it as a chain. The stall register
+In the aligner, the worst internal path has +378 ps, from the aligned bias
+to the window of a dequant lane. Before the dequant product was built from
+shared multiples, the aligner had 155,097 cells and +223 ps, on a path from
+the shared scale significand through an 8-row array multiplier. Each bit of
+the scale significand and of ``scale_triple`` drives 128 row selects, and
+synthesis buffers it as a chain. The 32 dequant lanes are about 70% of the
+aligner (2,896 generic gates each in a Yosys run that keeps the hierarchy,
+against 26,449 for the aligner's own extraction, widening and control). The
+lane count is set by the rate of one INT8 vector per cycle, so it cannot be
+lowered. The stall register
 copies are kept in both netlists (33 in the aligner, 34 in the reduction
 unit). None of these figures includes placement or wires, so the high-fanout
 nets (the stall copies, the shared scale operands and ``clk``) must be

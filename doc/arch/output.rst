@@ -19,6 +19,23 @@ the completion and fault records. It is a chain of decoupled stages:
    BF16) and packs them into a word.
 #. The beat builder shifts the word stream to the start offset of the slice,
    adds the byte strobes and drives W.
+#. The tag unit (``hgm_out_tags``) gives every burst a write tag and turns
+   each B response into a row count or a finished record.
+
+The item and slice queues use the read register of their RAM as the queue
+head. The next entry is read in the cycle the head is taken, so either queue
+delivers one entry per cycle with no head buffer of its own. This relies on
+the RAM wrapper holding its read data between reads, as the register-file
+macros and the flop model both do. Each queue holds 65 entries (64 in the RAM
+and the head).
+
+The job fields that slice preparation needs (``out_addr``, ``out_stride``,
+``rows`` and ``last_slice``) are kept in a table RAM with one entry per queue
+and job slot, written at dispatch. The reciprocal unit hands the queue and job
+of a slice to the table one cycle before its result, so the fields arrive in
+step with it. At full size the 32 entries of 130 bits are placed in a 64-entry
+table so that the wrapper maps them to register-file macros. The descriptor
+index and job tag of the records stay in flops.
 
 Vectors of one request must arrive in order and must not be interleaved with
 another request. An empty slice is taken only between requests. The
@@ -35,6 +52,16 @@ pipeline. Subnormal inputs and results are kept, ``Inf`` times the reciprocal
 is ``Inf``, and every NaN becomes ``0x7FC00000``. BF16 output rounds the
 binary32 result to nearest even, and NaN becomes ``0x7FC0``. Empty slices
 write ``+0`` in every mode.
+
+The 16 multipliers (``hgm_out_fmul``) share one scale per word. The format
+pipeline unpacks the scale once and registers its normalized significand
+``B`` and ``3B``. Each lane splits its own normalized significand into 12
+radix-4 digits, selects ``0``, ``B``, ``2B`` or ``3B`` for each, and reduces
+the 12 rows to a sum and a carry word in five carry-save levels. The next
+stage adds the two into the 48-bit product. The sticky bit of the rounding
+comes from trailing zeros, because the exact product has as many trailing
+zeros as its two significands together, so no mask of the shifted-out bits is
+needed. The multiply takes 6 cycles.
 
 The reciprocal unit (``hgm_out_recip``) is a restoring divider with one
 quotient bit per stage. The count ``n`` is shifted left until its leading one
@@ -75,6 +102,12 @@ is one or two bursts. Bytes outside the slice are never strobed.
 
 W may run ahead of AW. The memory port must accept W before its AW.
 
+The tag unit allocates tags from a ring of 64 in AW order and retires them in
+that order once their B responses have returned. Its tag table is a RAM with
+one write port. A split slice takes two tags, and the entry of the second tag
+is written in the cycle after the first, when the scheduler never allocates.
+Its B response cannot arrive before its AW, which leaves the unit later.
+
 Completion and fault records
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -108,6 +141,75 @@ slice. Slices that already have their AW issued are written completely.
 ``abort.drained[DRAIN_OUT][q]`` is high when no slice of an aborted job of the
 queue is queued, open or waiting for a B response. During a queue reset it
 also waits for a record of that queue that is still in flight.
+
+Synthesis and timing
+^^^^^^^^^^^^^^^^^^^^
+
+The writer was synthesized on its own with ``syn/unit_timing.sh
+hgm_out_writer rtl/out.f`` at full size and timed at the slow corner at
+2,083 ps before placement, on data pins only. The flow synthesizes the unit
+flat. The per-module split below comes from a separate Yosys run that keeps
+the hierarchy (``read_slang --keep-hierarchy``, then ``synth -noabc``), so it
+counts generic gates, not ASAP7 cells.
+
+.. list-table:: ``hgm_out_writer`` before placement
+   :header-rows: 1
+
+   * - Figure
+     - Earlier design
+     - This design
+   * - ASAP7 cells
+     - 189,116
+     - 135,694
+   * - Flops
+     - 26,210
+     - 18,291
+   * - Register-file macros (64 x 64)
+     - 20
+     - 23
+   * - Cell area without macros
+     - 25,937 um2
+     - 18,467 um2
+   * - Worst setup slack
+     - +181.7 ps
+     - +143.3 ps
+
+The worst path of both designs runs from the ``job.fields`` input through the
+dispatch halves target to ``remaining_zero`` of a job slot.
+
+.. list-table:: Largest modules, generic gates
+   :header-rows: 1
+
+   * - Module
+     - Earlier design
+     - This design
+   * - 16 multipliers (``hgm_out_fmul``)
+     - 86,432
+     - 73,808
+   * - Job table (``hgm_out_jobs``)
+     - 25,562
+     - 17,371
+   * - Reciprocal (``hgm_out_recip``)
+     - 11,351
+     - 11,351
+   * - Slice preparation (``hgm_out_prep``, without the reciprocal)
+     - 8,747
+     - 8,747
+   * - Scheduler, input stage and write tags
+     - 14,868
+     - 10,047
+   * - Item queue head buffer
+     - 5,187
+     - none
+   * - Whole unit
+     - 164,622
+     - 133,582
+
+The multipliers lost their per-lane scale unpack, the sticky mask and half of
+their partial-product rows. The job table lost the per-slot copies of the four
+slice fields, which now sit in the table RAM, and the queues lost their
+three-entry head buffers. The tag table has one write port, so its flops need
+no second data multiplexer.
 
 Fault manager
 ~~~~~~~~~~~~~
@@ -200,7 +302,8 @@ Tests
        counts from 1 to ``2^32 - 1``. Random AW and W backpressure and B
        responses reordered across IDs. Two B errors with abort, release and
        fault record. A reset in mid-traffic with a dispatch in the first
-       cycle after it. A fault record taken ahead of 32 queued row bursts.
+       cycle after it. A fault record taken ahead of 32 queued row bursts,
+       with new slices held back so that only queued rows are counted.
        The reciprocal sweep described above. Expected values come from
        ``gen.py`` (softfloatpy and ml-dtypes)
    * - ``make unit-fault_mgr``
