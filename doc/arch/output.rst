@@ -304,8 +304,10 @@ Tests
        fault record. A reset in mid-traffic with a dispatch in the first
        cycle after it. A fault record taken ahead of 32 queued row bursts,
        with new slices held back so that only queued rows are counted.
-       The reciprocal sweep described above. Expected values come from
-       ``gen.py`` (softfloatpy and ml-dtypes)
+       The reciprocal sweep described above. A sweep of 20,000 words
+       through a second format pipeline, half FP32 and half BF16, with
+       reciprocals and arbitrary scales, subnormals, infinities and NaNs.
+       Expected values come from ``gen.py`` (softfloatpy and ml-dtypes)
    * - ``make unit-fault_mgr``
      - Directed cases: a fault in job n+1 while job n drains, a fault in job n
        while n+1 issues, several faults on one queue, an older job faulting

@@ -187,7 +187,28 @@ def main():
         handle.write(f"{len(counts):x}\n")
         for count in counts:
             handle.write(f"{count:x} {recip32(count):x}\n")
-    print(f"gen: wrote stimulus to {build_dir}, {len(counts)} reciprocal counts")
+
+    # Multiplier sweep: one scale per word, with NaN and signalling NaN lanes and scales
+    words = 20000
+    with open(os.path.join(build_dir, "fmul.txt"), "w") as handle:
+        handle.write(f"{words:x}\n")
+        for index in range(words):
+            out_fmt = OUT_BF16 if index % 2 else OUT_FP32
+            if index % 4 < 2:
+                scale = recip32(rng.choice([rng.randint(1, 300), rng.getrandbits(32) | 1]))
+            else:
+                scale = rng.choice([random_value(rng), rng.getrandbits(32), 0x7F800001])
+            lanes = [random_value(rng) if rng.random() < 0.8 else rng.getrandbits(32) for _ in range(16)]
+            word = 0
+            if out_fmt == OUT_FP32:
+                for lane in range(8):
+                    word |= mul32(lanes[lane], scale) << (32 * lane)
+            else:
+                for lane in range(16):
+                    word |= to_bf16(mul32(lanes[lane], scale)) << (16 * lane)
+            fields = " ".join(f"{value:x}" for value in lanes)
+            handle.write(f"{out_fmt} {scale:x} {fields} {word:064x}\n")
+    print(f"gen: wrote stimulus to {build_dir}, {len(counts)} reciprocal counts, {words} multiplier words")
 
 
 if __name__ == "__main__":

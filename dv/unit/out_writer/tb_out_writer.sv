@@ -2,6 +2,7 @@
 
 module tb_out_writer;
   import hgm_pkg::*;
+  import hgm_out_pkg::WORD_LANES;
 
   localparam int NQ = 4;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -860,6 +861,71 @@ module tb_out_writer;
     recip_done = 1;
   endtask
 
+  // Multiplier sweep on a second format pipeline
+
+  logic                            mul_in_valid;
+  logic     [WORD_LANES-1:0][31:0] mul_in_lanes;
+  logic     [          31:0]       mul_in_scale;
+  out_fmt_e                        mul_in_fmt;
+  logic                            mul_out_valid;
+  logic     [MEM_DATA_W-1:0]       mul_out_word;
+  logic     [MEM_DATA_W-1:0]       mul_expected    [$];
+  int                              mul_checked = 0;
+  int                              mul_errors = 0;
+  bit                              mul_done = 0;
+
+  hgm_out_format u_mul_format (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (1'b1),
+      .in_valid (mul_in_valid),
+      .in_lanes (mul_in_lanes),
+      .in_scale (mul_in_scale),
+      .in_fmt   (mul_in_fmt),
+      .out_valid(mul_out_valid),
+      .out_word (mul_out_word)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && mul_out_valid) begin
+      automatic logic [MEM_DATA_W-1:0] expected_word = mul_expected.pop_front();
+      if (mul_out_word !== expected_word) begin
+        mul_errors++;
+        if (mul_errors < 5)
+          fail($sformatf("multiplier word: got %h expected %h", mul_out_word, expected_word));
+      end
+      mul_checked++;
+    end
+  end
+
+  task automatic mul_sweep();
+    int fd;
+    int code;
+    int count;
+    int fmt;
+    string build_dir;
+    void'($value$plusargs("build_dir=%s", build_dir));
+    fd   = $fopen({build_dir, "/fmul.txt"}, "r");
+    code = $fscanf(fd, "%h", count);
+    $display("tb: multiplier sweep of %0d words", count);
+    for (int i = 0; i < count; i++) begin
+      logic [MEM_DATA_W-1:0] expected_word;
+      @(negedge clk);
+      code = $fscanf(fd, "%d %h", fmt, mul_in_scale);
+      for (int lane = 0; lane < WORD_LANES; lane++) code = $fscanf(fd, "%h", mul_in_lanes[lane]);
+      code = $fscanf(fd, "%h", expected_word);
+      mul_in_fmt = out_fmt_e'(fmt);
+      mul_in_valid = 1'b1;
+      mul_expected.push_back(expected_word);
+    end
+    $fclose(fd);
+    @(negedge clk);
+    mul_in_valid = 1'b0;
+    while (mul_expected.size() != 0) @(posedge clk);
+    $display("tb: multiplier sweep checked %0d words, %0d wrong", mul_checked, mul_errors);
+    mul_done = 1;
+  endtask
+
   // Phases
 
   task automatic start_set();
@@ -913,6 +979,7 @@ module tb_out_writer;
   initial begin
     recip_in_valid = 1'b0;
     recip_in_count = '0;
+    mul_in_valid = 1'b0;
     stall_w = 0;
     stall_b = 0;
     load_queues();
@@ -923,6 +990,7 @@ module tb_out_writer;
 
     fork
       recip_sweep();
+      mul_sweep();
     join_none
 
     // Main traffic with write-response faults
@@ -935,7 +1003,8 @@ module tb_out_writer;
     if (complete_events != completions) fail("complete_event count differs from completions");
 
     // Reset in mid-traffic, then a dispatch in the first cycle after it
-    while (!recip_done) @(posedge clk);
+    while (!recip_done || !mul_done) @(posedge clk);
+    if (mul_checked == 0) fail("multiplier sweep checked nothing");
     $display("tb: phase reset");
     load_set("set_reset.txt");
     start_set();
@@ -991,7 +1060,8 @@ module tb_out_writer;
     wait_all_finished("phase record priority", 400000);
     stop_and_wait();
 
-    while (!recip_done) @(posedge clk);
+    while (!recip_done || !mul_done) @(posedge clk);
+    if (mul_checked == 0) fail("multiplier sweep checked nothing");
     if (vec_requests_sent == 0) fail("no final vectors were sent");
     if (errors != 0) begin
       $display("FAIL: out_writer %0d errors", errors);
