@@ -804,14 +804,16 @@ module tb_out_writer;
   hgm_out_recip #(
       .PAYLOAD_W(32)
   ) u_recip (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (recip_in_valid),
-      .in_count   (recip_in_count),
-      .in_payload (recip_in_count),
-      .out_valid  (recip_out_valid),
-      .out_recip  (recip_out),
-      .out_payload(recip_out_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (recip_in_valid),
+      .in_count    (recip_in_count),
+      .in_payload  (recip_in_count),
+      .next_valid  (),
+      .next_payload(),
+      .out_valid   (recip_out_valid),
+      .out_recip   (recip_out),
+      .out_payload (recip_out_count)
   );
 
   always @(posedge clk) begin
