@@ -112,8 +112,8 @@ The product is formed from the multiples of the scale significand ``M``
 that every lane shares. The preparation registers ``3M`` (``scale_triple``)
 next to ``M``. A lane splits the magnitude of ``q`` into four radix-4 digits,
 selects ``0``, ``M``, ``2M`` or ``3M`` for each, and adds the four rows with
-two carry-save levels and one carry-propagate adder. This replaces an
-8-row array multiplier in each of the 32 lanes.
+two carry-save levels and one carry-propagate adder, so a lane adds four rows
+where a plain 24 x 8 multiplier adds eight.
 
 The window holds, from bit 0, a sticky bit, two spare bits, the 31-bit
 product and a two-bit gap below the 24-bit bias field at the top. The bias is
@@ -361,8 +361,7 @@ synthesis buffers it as a chain. The 32 dequant lanes are about 70% of the
 aligner (2,896 generic gates each in a Yosys run that keeps the hierarchy,
 against 26,449 for the aligner's own extraction, widening and control). The
 lane count is set by the rate of one INT8 vector per cycle, so it cannot be
-lowered. The stall register
-copies are kept in both netlists (33 in the aligner, 34 in the reduction
-unit). None of these figures includes placement or wires, so the high-fanout
-nets (the stall copies, the shared scale operands and ``clk``) must be
-checked again after placement.
+lowered. The stall register copies are kept in both netlists (33 in the
+aligner, 34 in the reduction unit). None of these figures includes placement
+or wires, so the high-fanout nets (the stall copies, the shared scale operands
+and ``clk``) must be checked again after placement.
