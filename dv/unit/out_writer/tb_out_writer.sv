@@ -2,6 +2,7 @@
 
 module tb_out_writer;
   import hgm_pkg::*;
+  import hgm_out_pkg::WORD_LANES;
 
   localparam int NQ = 4;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -267,6 +268,7 @@ module tb_out_writer;
 
   // Priority probe: row AWs seen after the fault record was accepted
   bit probe_armed = 0;
+  bit hold_feed = 0;
   int probe_rows_before = 0;
   int probe_rows_after = 0;
   bit probe_record_seen = 0;
@@ -504,6 +506,7 @@ module tb_out_writer;
       @(negedge clk);
       final_vec.valid = 1'b0;
       if (!rst_n || $urandom_range(0, 3) == 0) continue;
+      if (hold_feed) continue;
       item = pick_job(0);
       if (item == null) continue;
       slice = item.vec_slices.pop_front();
@@ -544,6 +547,7 @@ module tb_out_writer;
       @(negedge clk);
       empty.valid = 1'b0;
       if (!rst_n || $urandom_range(0, 5) != 0) continue;
+      if (hold_feed) continue;
       item = pick_job(1);
       if (item == null) continue;
       slice = item.empty_slices.pop_front();
@@ -800,14 +804,16 @@ module tb_out_writer;
   hgm_out_recip #(
       .PAYLOAD_W(32)
   ) u_recip (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (recip_in_valid),
-      .in_count   (recip_in_count),
-      .in_payload (recip_in_count),
-      .out_valid  (recip_out_valid),
-      .out_recip  (recip_out),
-      .out_payload(recip_out_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (recip_in_valid),
+      .in_count    (recip_in_count),
+      .in_payload  (recip_in_count),
+      .next_valid  (),
+      .next_payload(),
+      .out_valid   (recip_out_valid),
+      .out_recip   (recip_out),
+      .out_payload (recip_out_count)
   );
 
   always @(posedge clk) begin
@@ -855,6 +861,71 @@ module tb_out_writer;
     while (recip_expected.size() != 0) @(posedge clk);
     $display("tb: reciprocal sweep checked %0d counts, %0d wrong", recip_checked, recip_errors);
     recip_done = 1;
+  endtask
+
+  // Multiplier sweep on a second format pipeline
+
+  logic                            mul_in_valid;
+  logic     [WORD_LANES-1:0][31:0] mul_in_lanes;
+  logic     [          31:0]       mul_in_scale;
+  out_fmt_e                        mul_in_fmt;
+  logic                            mul_out_valid;
+  logic     [MEM_DATA_W-1:0]       mul_out_word;
+  logic     [MEM_DATA_W-1:0]       mul_expected    [$];
+  int                              mul_checked = 0;
+  int                              mul_errors = 0;
+  bit                              mul_done = 0;
+
+  hgm_out_format u_mul_format (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (1'b1),
+      .in_valid (mul_in_valid),
+      .in_lanes (mul_in_lanes),
+      .in_scale (mul_in_scale),
+      .in_fmt   (mul_in_fmt),
+      .out_valid(mul_out_valid),
+      .out_word (mul_out_word)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && mul_out_valid) begin
+      automatic logic [MEM_DATA_W-1:0] expected_word = mul_expected.pop_front();
+      if (mul_out_word !== expected_word) begin
+        mul_errors++;
+        if (mul_errors < 5)
+          fail($sformatf("multiplier word: got %h expected %h", mul_out_word, expected_word));
+      end
+      mul_checked++;
+    end
+  end
+
+  task automatic mul_sweep();
+    int fd;
+    int code;
+    int count;
+    int fmt;
+    string build_dir;
+    void'($value$plusargs("build_dir=%s", build_dir));
+    fd   = $fopen({build_dir, "/fmul.txt"}, "r");
+    code = $fscanf(fd, "%h", count);
+    $display("tb: multiplier sweep of %0d words", count);
+    for (int i = 0; i < count; i++) begin
+      logic [MEM_DATA_W-1:0] expected_word;
+      @(negedge clk);
+      code = $fscanf(fd, "%d %h", fmt, mul_in_scale);
+      for (int lane = 0; lane < WORD_LANES; lane++) code = $fscanf(fd, "%h", mul_in_lanes[lane]);
+      code = $fscanf(fd, "%h", expected_word);
+      mul_in_fmt = out_fmt_e'(fmt);
+      mul_in_valid = 1'b1;
+      mul_expected.push_back(expected_word);
+    end
+    $fclose(fd);
+    @(negedge clk);
+    mul_in_valid = 1'b0;
+    while (mul_expected.size() != 0) @(posedge clk);
+    $display("tb: multiplier sweep checked %0d words, %0d wrong", mul_checked, mul_errors);
+    mul_done = 1;
   endtask
 
   // Phases
@@ -910,6 +981,7 @@ module tb_out_writer;
   initial begin
     recip_in_valid = 1'b0;
     recip_in_count = '0;
+    mul_in_valid = 1'b0;
     stall_w = 0;
     stall_b = 0;
     load_queues();
@@ -920,6 +992,7 @@ module tb_out_writer;
 
     fork
       recip_sweep();
+      mul_sweep();
     join_none
 
     // Main traffic with write-response faults
@@ -932,7 +1005,8 @@ module tb_out_writer;
     if (complete_events != completions) fail("complete_event count differs from completions");
 
     // Reset in mid-traffic, then a dispatch in the first cycle after it
-    while (!recip_done) @(posedge clk);
+    while (!recip_done || !mul_done) @(posedge clk);
+    if (mul_checked == 0) fail("multiplier sweep checked nothing");
     $display("tb: phase reset");
     load_set("set_reset.txt");
     start_set();
@@ -966,6 +1040,9 @@ module tb_out_writer;
     run_traffic();
     while (live[0][0] == null && live[0][1] == null) @(posedge clk);
     repeat (600) @(posedge clk);
+
+    // Hold new slices back, so that every row burst after the record was queued before it
+    hold_feed   = 1;
     probe_armed = 1;
     fork
       begin
@@ -974,7 +1051,9 @@ module tb_out_writer;
       end
     join_none
     abort_and_record(0, live[0][0] != null ? 0 : 1, FAULT_INDEX_RANGE, 2, 5);
+    repeat (300) @(posedge clk);
     probe_armed = 0;
+    hold_feed   = 0;
     $display("tb: row bursts between fault record request and record: %0d, after it: %0d",
              probe_rows_before, probe_rows_after);
     if (!probe_record_seen) fail("fault record was never written");
@@ -983,7 +1062,8 @@ module tb_out_writer;
     wait_all_finished("phase record priority", 400000);
     stop_and_wait();
 
-    while (!recip_done) @(posedge clk);
+    while (!recip_done || !mul_done) @(posedge clk);
+    if (mul_checked == 0) fail("multiplier sweep checked nothing");
     if (vec_requests_sent == 0) fail("no final vectors were sent");
     if (errors != 0) begin
       $display("FAIL: out_writer %0d errors", errors);
