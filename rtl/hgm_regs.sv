@@ -225,6 +225,21 @@ module hgm_regs
     end
   end
 
+  // Keep a queue busy while it is ABORTING. The drain release frees the faulting
+  // job's slot before its record is written, and the slot counts until the record.
+  logic [NUM_QUEUES-1:0] queue_idle;
+  logic any_aborting;
+
+  always_comb begin
+    any_aborting = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_idle[q] = !status.busy[q] && abort.state[q] != QSTATE_ABORTING;
+      if (abort.state[q] == QSTATE_ABORTING) begin
+        any_aborting = 1'b1;
+      end
+    end
+  end
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_open
     assign config_open[q] = !qcfg_reg[q].enable && abort.state[q] == QSTATE_DISABLED
         && !status.busy[q];
@@ -568,7 +583,7 @@ module hgm_regs
           Q_CTRL: queue_rdata[q] = 32'(qcfg_reg[q].enable);
           Q_STATE: begin
             queue_rdata[q][2:0] = abort.state[q];
-            queue_rdata[q][8]   = !status.busy[q];
+            queue_rdata[q][8]   = queue_idle[q];
             queue_rdata[q][9]   = int_status[q][INT_DOORBELL];
           end
           Q_WEIGHT: queue_rdata[q] = 32'(qcfg_reg[q].weight);
@@ -600,7 +615,7 @@ module hgm_regs
       REG_ID: global_rdata = {ID_MAGIC, ID_VERSION, 5'b00000, instance_id};
       REG_BUILD: global_rdata = BUILD_VALUE;
       REG_CTRL: global_rdata = 32'(quiesce_reg);
-      REG_STATUS: global_rdata = {30'b0, ~|status.busy, status.quiesced};
+      REG_STATUS: global_rdata = {30'b0, &queue_idle, status.quiesced && !any_aborting};
       REG_ERR_STATUS: global_rdata = 32'(err_status);
       REG_IRQ_SUMMARY: global_rdata = 32'(pending);
       default: ;

@@ -62,6 +62,13 @@ A cause set in the cycle of its own W1C stays set. ``ERR_STATUS`` follows the
 same rule for ``gather_id_error`` and ``mem_id_error``. The three counters are
 32 bits, wrap and are cleared only by ``rst_n``.
 
+A queue reads as idle (``Q_STATE.IDLE``, and the queue's share of
+``STATUS.IDLE``) when ``status.busy`` is low and its state is not ABORTING.
+``STATUS.QUIESCED`` is ``status.quiesced`` with no queue in ABORTING. The
+state term is needed because the drain release frees the faulting job's slot
+before its fault record is written, and the interface counts that slot until
+the record.
+
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
 
@@ -249,9 +256,10 @@ against each other. You run them with ``make unit-regs``,
        strobes, RW* refusal while enabled, not DISABLED or busy, doorbell
        limit with head wrap and the largest ring, W1C and W1S, set against
        clear in one cycle, ``irq``, reset during a transfer and an access in
-       the first cycle after reset, 6,000 random accesses with backpressure
-       against a reference model
-     - Passes, 12,000 checks
+       the first cycle after reset, ``IDLE`` and ``QUIESCED`` in every queue
+       state, 6,000 random accesses with backpressure against a reference
+       model
+     - Passes, 12,296 checks
    * - ``desc_fetch``
      - Ring wrap, every fault code and the valid limits, each cap, two jobs
        per queue, fault of the younger job, abort of two dispatched jobs,

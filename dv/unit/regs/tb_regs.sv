@@ -371,6 +371,11 @@ module tb_regs;
   endfunction
 
   // Expected read value of any address
+  // A queue in ABORTING still owes its fault record, so it is never idle
+  function automatic bit queue_idle(int q);
+    return !in_busy[q] && in_state[q] != QS_ABORTING;
+  endfunction
+
   function automatic logic [31:0] model_read(int unsigned addr);
     int unsigned q;
     int unsigned offset;
@@ -397,7 +402,8 @@ module tb_regs;
       value = in_quiesced ? hgm_const("HGM_STATUS_QUIESCED") : 0;
       value |= hgm_const("HGM_STATUS_IDLE");
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        if (in_busy[i]) value &= ~hgm_const("HGM_STATUS_IDLE");
+        if (!queue_idle(i)) value &= ~hgm_const("HGM_STATUS_IDLE");
+        if (in_state[i] == QS_ABORTING) value &= ~hgm_const("HGM_STATUS_QUIESCED");
       end
       return value;
     end
@@ -432,7 +438,7 @@ module tb_regs;
     if (offset == O_CTRL) return m_enable[q] ? hgm_const("HGM_Q_CTRL_ENABLE") : 0;
     if (offset == O_STATE) begin
       value = in_state[q] & hgm_const("HGM_Q_STATE_MASK");
-      if (!in_busy[q]) value |= hgm_const("HGM_Q_STATE_IDLE");
+      if (queue_idle(q)) value |= hgm_const("HGM_Q_STATE_IDLE");
       if ((m_int_status[q] & INT_DOORBELL) != 0) value |= hgm_const("HGM_Q_STATE_DB_DROPPED");
       return value;
     end
@@ -1095,6 +1101,27 @@ module tb_regs;
     check_cfg();
   endtask
 
+  // IDLE and QUIESCED stay low while a queue is ABORTING with no slot held
+  task automatic test_idle_aborting();
+    int q;
+    int unsigned qstates[$];
+
+    q = 3;
+    qstates = '{QS_ACTIVE, QS_ABORTING, QS_FAULTED, QS_RESETTING, QS_DISABLED};
+    sync();
+    in_quiesced = 1'b1;
+    drive_inputs();
+    foreach (qstates[i]) begin
+      set_state(q, qstates[i]);
+      read_check(hgm_queue_reg(q, O_STATE));
+      read_check(A_STATUS);
+    end
+    set_state(q, QS_DISABLED);
+    sync();
+    in_quiesced = 1'b0;
+    drive_inputs();
+  endtask
+
   // Doorbell limit against head, with head wrapping through 16 bits
   task automatic test_doorbell();
     int q;
@@ -1412,6 +1439,10 @@ module tb_regs;
 
     $display("regs: protected writes");
     test_protection();
+    sync();
+
+    $display("regs: idle and quiesced in every queue state");
+    test_idle_aborting();
     sync();
 
     $display("regs: doorbell limit");
