@@ -306,8 +306,9 @@ order), ml-dtypes and NumPy, never from the design.
        are mixed in. Random bubbles and stalls and a reset in mid-traffic
    * - ``align_conv``
      - 1,000 random requests over all formats, slices, start offsets and
-       lengths, with bubbles, backpressure, an abort and a reset in
-       mid-traffic
+       lengths, with bubbles, backpressure, a reset in mid-traffic and an
+       abort that begins just after a vector of the job leaves in
+       mid-request
    * - ``reduce``
      - Interleaved chains over 64 accumulator vectors with random spacing
        down to back-to-back hits, sum, mean and max with NaN, infinities and

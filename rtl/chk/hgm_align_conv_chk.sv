@@ -49,18 +49,27 @@ module hgm_align_conv_chk
   assert property (@(posedge clk) disable iff (!rst_n) !in_full |-> beat_ready);
 
   // Vectors of one request leave in index order. A request of an aborted
-  // job may stop short, so any vector can follow one of its vectors.
+  // job may stop short, so any vector can follow one of its vectors. The abort
+  // can begin after the last vector that left, so it is watched until the next.
   logic last_vec_seen;
   logic cut_short;
   logic [VEC_IN_SLICE_W-1:0] next_index;
+  logic [QUEUE_W-1:0] open_qid;
+  logic [JSLOT_W-1:0] open_job;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_index <= '0;
       cut_short  <= 1'b0;
+      open_qid   <= '0;
+      open_job   <= '0;
     end else if (vec_valid && vec_ready) begin
       next_index <= vec_info.last_vec ? '0 : vec_info.vec_index + 1'b1;
       cut_short  <= abort_jobs[vec_info.meta.qid][vec_info.meta.job];
+      open_qid   <= vec_info.meta.qid;
+      open_job   <= vec_info.meta.job;
+    end else if (abort_jobs[open_qid][open_job]) begin
+      cut_short <= 1'b1;
     end
   end
 

@@ -45,6 +45,8 @@ module tb_align_conv;
   int abort_total;
   int abort_sent;
   int abort_state;
+  bit cut_pending;
+  bit cut_ready;
   int idle_cycles;
   int vector_cycles;
   logic [159:0] noise;
@@ -139,6 +141,8 @@ module tb_align_conv;
     foreach (beats[i]) if (is_abort_job(beats[i].info.meta)) abort_total++;
     abort_sent  = 0;
     abort_state = 0;
+    cut_pending = 0;
+    cut_ready   = 0;
     $display("align_conv: phase %s, %0d beats, %0d vectors expected, %0d beats of the aborted job",
              phase, beats.size(), expected.size(), abort_total);
   endtask
@@ -148,6 +152,7 @@ module tb_align_conv;
     vec_item_t want;
     if (is_abort_job(vec.info.meta)) begin
       if (abort_state == 3) fail("vector of the aborted job after release");
+      if (!vec.info.last_vec) cut_pending = 1;
       skipped++;
       return;
     end
@@ -172,12 +177,14 @@ module tb_align_conv;
     if (received % PROGRESS_STEP == 0) $display("align_conv: %0d vectors checked", received);
   endtask
 
-  // Abort the job half way through its beats, release it once the unit
-  // reports drained and every beat of it has been offered
+  // Abort the job half way through its beats, in the cycle after one of its
+  // vectors left in mid-request with no vector behind it in the skid, so that the
+  // rest of that request is cut after it. Release it once the unit reports
+  // drained and every beat has been offered.
   task automatic abort_control();
     unique case (abort_state)
       0:
-      if (abort_total > 0 && abort_sent * 2 >= abort_total) begin
+      if (abort_total > 0 && abort_sent * 2 >= abort_total && cut_ready && !vec.valid) begin
         abort.jobs[ABORT_QID][ABORT_JOB] = 1'b1;
         abort_state = 1;
         $display("align_conv: abort asserted after %0d of %0d beats", abort_sent, abort_total);
@@ -191,6 +198,8 @@ module tb_align_conv;
       end
       default: ;
     endcase
+    cut_ready   = cut_pending;
+    cut_pending = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (q != ABORT_QID && !abort.drained[DRAIN_ALIGN][q]) fail("queue without abort not drained");
     end
