@@ -53,6 +53,7 @@ module hgm_out_writer
   logic  [JSLOT_W-1:0] in_job;
   logic                prefer_empty;
   logic                abandon_now;
+  logic                abandon_fire;
   logic                take_empty;
   logic                vec_take;
   logic                empty_take;
@@ -73,8 +74,11 @@ module hgm_out_writer
   assign vec_aborted = abort.jobs[QUEUE_BITS'(vec_meta.qid)][vec_meta.job];
   assign empty_aborted = abort.jobs[QUEUE_BITS'(empty.meta.qid)][empty.meta.job];
 
-  // Close an open request whose job was aborted, so that its slice can be dropped whole
+  // Close an open request whose job was aborted, so that its slice can be dropped whole.
+  // The marker waits for room in the item queue, because the scheduler pairs every
+  // closed slice with its terminal item.
   assign abandon_now = in_open && abort.jobs[QUEUE_BITS'(in_qid)][in_job];
+  assign abandon_fire = abandon_now && item_in_ready;
   assign take_empty = !in_open && empty.valid && (prefer_empty || !final_vec.valid);
 
   assign final_vec.ready = rst_n && item_in_ready && !abandon_now && !take_empty;
@@ -85,7 +89,7 @@ module hgm_out_writer
   assign vec_keep = vec_take && (vec_first ? !vec_aborted : in_open);
   assign empty_keep = empty_take && !empty_aborted;
   assign slice_start = (vec_take && vec_first && !vec_aborted) || empty_keep;
-  assign slice_close = (vec_keep && final_vec.info.last_vec) || empty_keep || abandon_now;
+  assign slice_close = (vec_keep && final_vec.info.last_vec) || empty_keep || abandon_fire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,7 +98,7 @@ module hgm_out_writer
       in_job <= '0;
       prefer_empty <= 1'b0;
     end else begin
-      if (abandon_now) begin
+      if (abandon_fire) begin
         in_open <= 1'b0;
       end else if (vec_take) begin
         if (vec_first) begin

@@ -137,7 +137,9 @@ Abort
 While ``abort.jobs[q][j]`` is set, new slices of that job are dropped at the
 input. A slice that is open when the abort arrives is closed with a marker and
 then dropped whole by the scheduler, so no burst is ever started for part of a
-slice. Slices that already have their AW issued are written completely.
+slice. The marker is an item like any other. While the item queue is full the
+slice stays open and no final vector is taken, because the scheduler pairs
+each slice with the items up to its terminal one. Slices that already have their AW issued are written completely.
 ``abort.drained[DRAIN_OUT][q]`` is high when no slice of an aborted job of the
 queue is queued, open or waiting for a B response. During a queue reset it
 also waits for a record of that queue that is still in flight.
@@ -297,13 +299,14 @@ Tests
    * - Test
      - What it runs
    * - ``make unit-out_writer``
-     - 74 jobs on four queues with FP32 and BF16 output, sum, mean and max,
+     - 82 jobs on four queues with FP32 and BF16 output, sum, mean and max,
        dimensions 4 to 1,024, rows near 4 KB boundaries, empty rows and mean
        counts from 1 to ``2^32 - 1``. Random AW and W backpressure and B
        responses reordered across IDs. Two B errors with abort, release and
        fault record. A reset in mid-traffic with a dispatch in the first
        cycle after it. A fault record taken ahead of 32 queued row bursts,
        with new slices held back so that only queued rows are counted.
+       An abort of an open request while the item queue is full.
        The reciprocal sweep described above. A sweep of 20,000 words
        through a second format pipeline, half FP32 and half BF16, with
        reciprocals and arbitrary scales, subnormals, infinities and NaNs.

@@ -42,7 +42,11 @@ module hgm_out_writer_chk
     input logic       [   QUEUE_W-1:0] record_qid,
     input queue_cfg_t                  qcfg          [NUM_QUEUES],
     input logic                        prep_valid,
-    input logic                        slice_in_ready
+    input logic                        slice_in_ready,
+    input logic                        in_open,
+    input logic                        item_in_valid,
+    input logic                        item_in_ready,
+    input item_t                       item_in
 );
 
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -196,6 +200,15 @@ module hgm_out_writer_chk
   a_slice_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) prep_valid |-> slice_in_ready);
 
+  // An item waiting for the item queue is never withdrawn, and an open slice closes only
+  // with its terminal item, so the scheduler pairs every slice with its own items
+  a_item_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_in_valid && !item_in_ready |=> item_in_valid);
+  a_open_until_terminal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_open && !(item_in_valid && item_in_ready && item_in.terminal) |=> in_open);
+
   // Vectors of one request arrive in order and together
   logic in_request;
   // Only the request fields of the previous vector are compared
@@ -257,5 +270,9 @@ bind hgm_out_writer hgm_out_writer_chk #(
     .record_qid    (record_pending_qid),
     .qcfg          (cfg.qcfg),
     .prep_valid    (prep_out_valid),
-    .slice_in_ready(slice_in_ready)
+    .slice_in_ready(slice_in_ready),
+    .in_open       (in_open),
+    .item_in_valid (item_in_valid),
+    .item_in_ready (item_in_ready),
+    .item_in       (item_in)
 );

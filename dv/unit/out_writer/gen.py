@@ -208,6 +208,10 @@ def main():
                     word |= to_bf16(mul32(lanes[lane], scale)) << (16 * lane)
             fields = " ".join(f"{value:x}" for value in lanes)
             handle.write(f"{out_fmt} {scale:x} {fields} {word:064x}\n")
+    # Abort while the item queue is full: wide rows on every queue
+    jobs = [make_job(rng, i % QUEUES, 60 + i // QUEUES, next_region(), rows=4, dim=1024) for i in range(8)]
+    write_set(os.path.join(build_dir, "set_full.txt"), jobs)
+
     print(f"gen: wrote stimulus to {build_dir}, {len(counts)} reciprocal counts, {words} multiplier words")
 
 

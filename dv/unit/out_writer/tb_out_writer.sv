@@ -1062,6 +1062,40 @@ module tb_out_writer;
     wait_all_finished("phase record priority", 400000);
     stop_and_wait();
 
+    // Abort of an open request while the item queue is full. The closing marker must wait
+    // for room, or the scheduler pairs later slices with the wrong items.
+    $display("tb: phase abort with a full item queue");
+    clear_state();
+    load_set("set_full.txt");
+    start_set();
+    run_traffic();
+    for (int attempt = 0; attempt < 20 && !(dut.in_open && !dut.item_in_ready); attempt++) begin
+      stall_w = 0;
+      repeat ($urandom_range(1, 40)) @(posedge clk);
+      stall_w = 1;
+      for (int wait_cycles = 0; wait_cycles < 3000; wait_cycles++) begin
+        @(posedge clk);
+        if (dut.in_open && !dut.item_in_ready) break;
+      end
+    end
+    if (!(dut.in_open && !dut.item_in_ready)) begin
+      fail("the item queue never filled while a request was open");
+      stall_w = 0;
+    end else begin
+      automatic int q = int'(dut.in_qid);
+      automatic int s = int'(dut.in_job);
+      $display("tb: item queue full with queue %0d slot %0d open, aborting it", q, s);
+      fork
+        begin
+          repeat (200) @(posedge clk);
+          stall_w = 0;
+        end
+      join_none
+      abort_and_record(q, s, FAULT_INDEX_RANGE, 1, 3);
+    end
+    wait_all_finished("phase full item queue", 400000);
+    stop_and_wait();
+
     while (!recip_done || !mul_done) @(posedge clk);
     if (mul_checked == 0) fail("multiplier sweep checked nothing");
     if (vec_requests_sent == 0) fail("no final vectors were sent");
