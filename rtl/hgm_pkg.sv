@@ -12,6 +12,7 @@ package hgm_pkg;
   localparam int JSLOT_W = 1;
   localparam int STREAMS = 4;
   localparam int STREAM_W = 2;
+  localparam int OFFER_DEPTH = 2;
   localparam int LANES = 32;
   localparam int WINDOWS = 4;
   localparam int WINDOW_W = 2;

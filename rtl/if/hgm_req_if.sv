@@ -1,24 +1,28 @@
-// Per-queue request offers from the CSR streamer to the arbiter
+// Request offers from the CSR streamer to the arbiter
 
 interface hgm_req_if #(
     parameter int NUM_QUEUES = hgm_pkg::MAX_QUEUES
 );
   import hgm_pkg::*;
 
-  // An offer stays stable until taken or until the streamer swaps it after no_block
-  logic [NUM_QUEUES-1:0] valid;
-  req_t offer[NUM_QUEUES];
+  localparam int NUM_OFFERS = NUM_QUEUES * STREAMS;
 
-  // Offer taken this cycle
-  logic [NUM_QUEUES-1:0] take;
+  // One offer register queue per (queue, stream), index queue * STREAMS + stream.
+  // The streamer pushes from flops and keeps at most OFFER_DEPTH entries of a
+  // stream that have not yet been taken or dropped.
+  logic [NUM_OFFERS-1:0] push;
+  req_t offer[NUM_OFFERS];
 
-  // Offer passed over because its row slice could not get an accumulator block
-  logic [NUM_QUEUES-1:0] no_block;
+  // Oldest entry of the stream granted this cycle
+  logic [NUM_OFFERS-1:0] take;
 
-  // Queue has a running job whose requests are not all offered yet, so the arbiter
+  // Oldest entry of the stream discarded because its job is aborted or its queue is flushed
+  logic [NUM_OFFERS-1:0] drop;
+
+  // Queue has a running job whose requests are not all pushed yet, so the arbiter
   // keeps its deficit while the next offer is being prepared
   logic [NUM_QUEUES-1:0] backlog;
 
-  modport stream(output valid, offer, backlog, input take, no_block);
-  modport arb(input valid, offer, backlog, output take, no_block);
+  modport stream(output push, offer, backlog, input take, drop);
+  modport arb(input push, offer, backlog, output take, drop);
 endinterface
