@@ -1,3 +1,4 @@
+rtl/arb/hgm_arb_offer.sv
 rtl/arb/hgm_arb_drr.sv
 rtl/arb/hgm_arb_waiters.sv
 rtl/arb/hgm_arb_block_search.sv

@@ -20,21 +20,24 @@ module hgm_fair_arb
 );
 
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  localparam int NUM_OFFERS = NUM_QUEUES * STREAMS;
   localparam int TAG_BITS = $clog2(NUM_TAGS);
   localparam int SLOT_BITS = $clog2(RB_SLOTS);
   localparam int ACC_BITS = $clog2(ACC_VECTORS);
   localparam int TAG_COUNT_W = TAG_BITS + 1;
   localparam int SLOT_COUNT_W = SLOT_BITS + 1;
   localparam int ACC_COUNT_W = ACC_BITS + 1;
-  localparam int CAP_CMP_W = CAP_W + 1;
+  localparam int ROOM_CALC_W = CAP_W + 2;
+  localparam int ROOM_W = 6;
+  localparam int ROOM_MAX = (1 << ROOM_W) - 1;
   localparam int COST_W = WRITE_BEATS_W;
   localparam int CREDIT_W = WEIGHT_W + QUANTUM_W;
-  localparam int DEFICIT_W = CREDIT_W + 2;
+  localparam int DEFICIT_W = CREDIT_W + 1;
   localparam int PENDING_W = 2;
-  localparam int MAX_COST = (1 << COST_W) - 1;
-  localparam int DEFER_CYCLES = 4;
-  localparam int BANK_SHIFT = 2;
-  localparam int DEFER_W = $clog2(DEFER_CYCLES + 1);
+  localparam int RESOURCES = 3;
+  localparam int RES_BEATS = 0;
+  localparam int RES_SLOTS = 1;
+  localparam int RES_ACC = 2;
 
   initial begin
     if (NUM_QUEUES > MAX_QUEUES || (NUM_TAGS & (NUM_TAGS - 1)) != 0
@@ -44,57 +47,73 @@ module hgm_fair_arb
     end
   end
 
-  // Configuration, registered ahead of use
-  logic [CREDIT_W-1:0] credit[NUM_QUEUES];
-  logic [COST_W-1:0] carry[NUM_QUEUES];
-  logic [COST_W-1:0] bank[NUM_QUEUES];
+  // Job limits and effective settings
   logic [BEATS_W-1:0] job_beats[NUM_QUEUES][JOB_SLOTS];
   logic [ACC_CLASS_W-1:0] job_acc_class[NUM_QUEUES][JOB_SLOTS];
+  logic [COST_W-1:0] job_largest[NUM_QUEUES][JOB_SLOTS];
   logic [BEATS_W-1:0] floor_beats[NUM_QUEUES];
   logic [ACC_CLASS_W-1:0] floor_acc_class[NUM_QUEUES];
-  logic [CAP_W-1:0] cap_beats[NUM_QUEUES];
-  logic [CAP_W-1:0] cap_slots[NUM_QUEUES];
-  logic [CAP_W-1:0] cap_acc[NUM_QUEUES];
+  logic [COST_W-1:0] largest[NUM_QUEUES];
+  logic [CAP_W-1:0] cap[NUM_QUEUES][RESOURCES];
+  logic [CREDIT_W-1:0] credit[NUM_QUEUES];
+  logic [DEFICIT_W-1:0] limit[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] has_credit;
 
-  // Resource counts
-  logic [SLOT_COUNT_W-1:0] beats_out[NUM_QUEUES];
-  logic [SLOT_COUNT_W-1:0] slots_held[NUM_QUEUES];
-  logic [ACC_COUNT_W-1:0] acc_held[NUM_QUEUES];
+  // Abort view, registered so that no abort input reaches req.take
+  logic [JOB_SLOTS-1:0] kill[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] barred[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] released;
+  logic [NUM_QUEUES-1:0] flush_release;
+  logic [JOB_SLOTS-1:0] aborted_seen[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] sweep_jobs[NUM_QUEUES];
+  logic [JOB_SLOTS-1:0] sweep_busy[NUM_QUEUES];
+
+  // Offer registers
+  logic [STREAMS-1:0] head_valid[NUM_QUEUES];
+  logic [STREAMS-1:0] head_dead[NUM_QUEUES];
+  req_t head_req[NUM_QUEUES][STREAMS];
+  logic [COST_W-1:0] head_cost[NUM_QUEUES][STREAMS];
+  logic [JOB_SLOTS-1:0] live_jobs[NUM_QUEUES][STREAMS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  logic [NUM_OFFERS-1:0] overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_QUEUES-1:0] backlog;
+
+  // Head decode
+  logic [STREAMS-1:0] needs_block[NUM_QUEUES];
+  logic [BEATS_W-1:0] gather_beats[NUM_QUEUES][STREAMS];
+  logic [BURSTS_W-1:0] gather_bursts[NUM_QUEUES][STREAMS];
+  logic [ACC_CLASS_W-1:0] head_class[NUM_QUEUES][STREAMS];
+  logic [ROOM_W-1:0] usage[NUM_QUEUES][STREAMS][RESOURCES];
+  logic [ACC_BITS-1:0] head_block[NUM_QUEUES][STREAMS];
+
+  // Eligibility
+  logic [STREAMS-1:0] ready[NUM_QUEUES];
+  logic [STREAMS-1:0] fits[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] work;
+  logic [NUM_QUEUES-1:0] blocked;
+  logic [JSLOT_W-1:0] blocked_job[NUM_QUEUES];
+
+  // Resource counts and rooms
+  logic [ROOM_CALC_W-1:0] count[NUM_QUEUES][RESOURCES];
+  logic [ROOM_W-1:0] room[NUM_QUEUES][RESOURCES];
+  logic [NUM_QUEUES-1:0] beat_freed;
+  logic [NUM_QUEUES-1:0] slot_freed;
+  logic tag_freed;
+  logic slot_freed_any;
+  logic [ACC_COUNT_W-1:0] acc_freed[NUM_QUEUES];
   logic [TAG_BITS-1:0] tag_head;
   logic [TAG_COUNT_W-1:0] tags_free;
   logic [SLOT_BITS-1:0] slot_head;
   logic [SLOT_COUNT_W-1:0] slots_free;
 
-  // Evaluation registers, one cycle ahead of the pick
-  logic [NUM_QUEUES-1:0] eval_work;
-  logic [NUM_QUEUES-1:0] eval_backlog;
-  // Abort view of the offer, registered so that no input reaches req.take in the same cycle.
-  // An abort therefore stops grants one cycle after abort.jobs rises.
-  logic [NUM_QUEUES-1:0] stop;
-  logic [NUM_QUEUES-1:0] eval_ready;
-  logic [NUM_QUEUES-1:0] eval_caps_ok;
-  logic [NUM_QUEUES-1:0] eval_res_ok;
-  logic [NUM_QUEUES-1:0] eval_no_block;
-  logic [NUM_QUEUES-1:0] eval_no_space;
-  logic [NUM_QUEUES-1:0] eval_own_fit;
-  logic [ACC_BITS-1:0] eval_own_base[NUM_QUEUES];
-
-  // Per-queue views of the current offer
-  logic [NUM_QUEUES-1:0] needs_block;
-  logic [BEATS_W-1:0] gather_beats[NUM_QUEUES];
-  logic [BURSTS_W-1:0] gather_bursts[NUM_QUEUES];
-  logic [COST_W-1:0] cost[NUM_QUEUES];
-  logic [COST_W-1:0] largest[NUM_QUEUES];
-  logic [ACC_CLASS_W-1:0] offer_class[NUM_QUEUES];
-
   // Allocator
-  logic [NUM_QUEUES-1:0] own_fit;
-  logic [ACC_BITS-1:0] own_base[NUM_QUEUES];
+  logic [ACC_CLASSES-1:0] own_fit[NUM_QUEUES];
+  logic [ACC_BITS-1:0] own_base[NUM_QUEUES][ACC_CLASSES];
   logic [ACC_CLASSES-1:0] cand_ok;
   logic [ACC_CLASSES-1:0] cand_pending;
   logic [ACC_BITS-1:0] cand_base[ACC_CLASSES];
-  logic [JOB_SLOTS-1:0] sweep_busy[NUM_QUEUES];
-  logic [JOB_SLOTS-1:0] sweep_jobs[NUM_QUEUES];
   logic freed_valid;
   logic [QUEUE_BITS-1:0] freed_queue;
   logic [ACC_CLASS_W-1:0] freed_class;
@@ -118,36 +137,26 @@ module hgm_fair_arb
   logic [JSLOT_W-1:0] waiting_job[NUM_QUEUES];
 
   // Scheduler
-  logic pick_slot;
-  logic pick;
-  logic drr_late;
-  logic defer;
-  logic [DEFER_W-1:0] defer_count;
-  logic drr_found;
-  logic [QUEUE_BITS-1:0] drr_winner;
-  logic [NUM_QUEUES-1:0] drr_passed;
-  logic [QUEUE_BITS-1:0] drr_pointer;
+  logic [STREAMS-1:0] granted[NUM_QUEUES];
+  logic commit;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
+  logic chosen;
+  logic [QUEUE_BITS-1:0] chosen_queue;
+  logic turn_change;
+  logic turn_active;
   logic [DEFICIT_W-1:0] deficit[NUM_QUEUES];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic settle;
-
-  // Hold
-  logic hold_valid;
-  logic hold_fresh;
-  logic [QUEUE_BITS-1:0] hold_queue;
-  logic hold_commit;
-  logic hold_drop;
-  logic hold_no_block;
+  logic [QUEUE_BITS-1:0] pointer;
 
   // Commit
-  logic pick_commit;
-  logic commit;
   logic [QUEUE_BITS-1:0] commit_queue;
+  logic [STREAM_W-1:0] commit_stream;
   req_t commit_req;
   logic commit_needs_block;
   logic [ACC_BITS-1:0] commit_block;
+  logic [BEATS_W-1:0] commit_beats;
+  logic [BURSTS_W-1:0] commit_bursts;
   logic [ACC_BITS-1:0] row_base[NUM_QUEUES][STREAMS];
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
@@ -157,14 +166,28 @@ module hgm_fair_arb
   logic skid_ready;
   logic skid_valid;
   logic [PENDING_W-1:0] pending[NUM_QUEUES][JOB_SLOTS];
-  logic [JOB_SLOTS-1:0] aborted_seen[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] flush_release;
 
-  // Current abort view of a job
-  function automatic logic job_stopped(input logic [QUEUE_BITS-1:0] q,
-                                       input logic [JSLOT_W-1:0] job_slot);
-    return abort.jobs[int'(q)][job_slot] || abort.flush[int'(q)] || abort.release_q[int'(q)]
-        || sweep_busy[q][job_slot];
+  // Largest write of an empty slice, for any output alignment
+  function automatic logic [COST_W-1:0] write_bound(input logic [DIM_W-1:0] dim,
+                                                    input out_fmt_e out_fmt);
+    logic [DIM_W-1:0] elems;
+    logic [DIM_W+2:0] bytes;
+    elems = (dim > DIM_W'(SLICE_ELEMS)) ? DIM_W'(SLICE_ELEMS) : dim;
+    bytes = (out_fmt == OUT_BF16) ? (DIM_W + 3)'(elems) << 1 : (DIM_W + 3)'(elems) << 2;
+    return COST_W'((bytes + (DIM_W + 3)'(62)) >> 5);
+  endfunction
+
+  // Room left after a use, held between 0 and ROOM_MAX
+  function automatic logic [ROOM_W-1:0] room_of(input logic [ROOM_CALC_W-1:0] spare,
+                                                input logic [ROOM_W-1:0] use_now);
+    logic signed [ROOM_CALC_W-1:0] left;
+    left = $signed(spare) - $signed(ROOM_CALC_W'(use_now));
+    if (left < 0) begin
+      return '0;
+    end else if (left > $signed(ROOM_CALC_W'(ROOM_MAX))) begin
+      return ROOM_W'(ROOM_MAX);
+    end
+    return ROOM_W'(left);
   endfunction
 
   // Store job limits at dispatch
@@ -174,27 +197,30 @@ module hgm_fair_arb
         if (!rst_n || flush_release[q]) begin
           job_beats[q][j] <= '0;
           job_acc_class[q][j] <= '0;
+          job_largest[q][j] <= '0;
         end else if (job.valid && job.qid == QUEUE_W'(q) && job.slot == JSLOT_W'(j)) begin
           job_beats[q][j] <= job.fields.max_beats;
           job_acc_class[q][j] <= job.fields.max_acc_class;
+          job_largest[q][j] <= (write_bound(
+              job.fields.window.dim, job.fields.out_fmt
+          ) > COST_W'(job.fields.max_beats)) ? write_bound(
+              job.fields.window.dim, job.fields.out_fmt
+          ) : COST_W'(job.fields.max_beats);
         end
       end
     end
   end
 
-  // Effective caps and credit. The deficit bound uses bank, BANK_TURNS credits capped at MAX_COST
-  // and at least the largest job request, so a queue whose offers stall for a few turns makes the
-  // turns up later instead of losing them. Carry is the same with one credit.
+  // Effective caps, credit and deficit limit
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [BEATS_W-1:0] beats_floor;
       logic [ACC_CLASS_W-1:0] class_floor;
+      logic [COST_W-1:0] cost_floor;
       logic [CAP_W-1:0] acc_floor;
-      logic [COST_W-1:0] credit_carry;
-      logic [COST_W-1:0] credit_bank;
-      logic [CREDIT_W+BANK_SHIFT-1:0] credit_turns;
       beats_floor = '0;
       class_floor = '0;
+      cost_floor  = '0;
       for (int j = 0; j < JOB_SLOTS; j++) begin
         if (job_beats[q][j] > beats_floor) begin
           beats_floor = job_beats[q][j];
@@ -202,190 +228,190 @@ module hgm_fair_arb
         if (job_acc_class[q][j] > class_floor) begin
           class_floor = job_acc_class[q][j];
         end
+        if (job_largest[q][j] > cost_floor) begin
+          cost_floor = job_largest[q][j];
+        end
       end
       acc_floor = CAP_W'(1) << floor_acc_class[q];
-      credit_carry = (credit[q] > CREDIT_W'(MAX_COST)) ? COST_W'(MAX_COST) : COST_W'(credit[q]);
-      credit_turns = (CREDIT_W + BANK_SHIFT)'(credit[q]) << BANK_SHIFT;
-      credit_bank = (credit_turns > (CREDIT_W + BANK_SHIFT)'(MAX_COST)) ? COST_W'(MAX_COST)
-          : COST_W'(credit_turns);
       if (!rst_n) begin
         floor_beats[q] <= '0;
         floor_acc_class[q] <= '0;
-        cap_beats[q] <= '0;
-        cap_slots[q] <= '0;
-        cap_acc[q] <= '0;
+        largest[q] <= '0;
         credit[q] <= '0;
-        carry[q] <= '0;
-        bank[q] <= '0;
+        limit[q] <= '0;
+        has_credit[q] <= 1'b0;
+        for (int r = 0; r < RESOURCES; r++) begin
+          cap[q][r] <= '0;
+        end
       end else begin
         floor_beats[q] <= beats_floor;
         floor_acc_class[q] <= class_floor;
-        cap_beats[q] <= (cfg.qcfg[q].cap_beats > CAP_W'(floor_beats[q]))
+        largest[q] <= cost_floor;
+        cap[q][RES_BEATS] <= (cfg.qcfg[q].cap_beats > CAP_W'(floor_beats[q]))
             ? cfg.qcfg[q].cap_beats : CAP_W'(floor_beats[q]);
-        cap_slots[q] <= (cfg.qcfg[q].cap_slots > CAP_W'(floor_beats[q]))
+        cap[q][RES_SLOTS] <= (cfg.qcfg[q].cap_slots > CAP_W'(floor_beats[q]))
             ? cfg.qcfg[q].cap_slots : CAP_W'(floor_beats[q]);
-        cap_acc[q] <= (cfg.qcfg[q].cap_acc > acc_floor) ? cfg.qcfg[q].cap_acc : acc_floor;
+        cap[q][RES_ACC] <= (cfg.qcfg[q].cap_acc > acc_floor) ? cfg.qcfg[q].cap_acc : acc_floor;
         credit[q] <= cfg.qcfg[q].weight * cfg.qcfg[q].quantum;
-        carry[q] <= (COST_W'(floor_beats[q]) > credit_carry) ? COST_W'(floor_beats[q]) : credit_carry;
-        bank[q] <= (COST_W'(floor_beats[q]) > credit_bank) ? COST_W'(floor_beats[q]) : credit_bank;
+        limit[q] <= DEFICIT_W'(credit[q]) + DEFICIT_W'(largest[q]);
+        has_credit[q] <= cfg.qcfg[q].weight != '0 && cfg.qcfg[q].quantum != '0;
       end
     end
   end
 
-  // Decode the offers
+  // Register the abort view. Kill covers aborted jobs and the reset queue, barred also
+  // the release cycle and job slots under sweep.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        kill[q] <= '0;
+        released[q] <= 1'b0;
+        backlog[q] <= 1'b0;
+      end else begin
+        kill[q] <= abort.jobs[q] | {JOB_SLOTS{abort.flush[q]}};
+        released[q] <= abort.release_q[q];
+        backlog[q] <= req.backlog[q];
+      end
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic empty;
-      logic [COST_W-1:0] charge;
-      logic [COST_W-1:0] offer_cost;
-      empty = req.offer[q].empty;
-      needs_block[q] = req.offer[q].first && !empty;
-      gather_beats[q] = empty ? '0 : req.offer[q].beats;
-      gather_bursts[q] = empty ? '0 : req.offer[q].bursts;
-      offer_class[q] = req.offer[q].acc_class;
-      charge = empty ? req.offer[q].write_beats : COST_W'(req.offer[q].beats);
-      cost[q] = (charge == '0) ? COST_W'(1) : charge;
-      offer_cost = req.valid[q] ? cost[q] : '0;
-      largest[q] = (bank[q] > offer_cost) ? bank[q] : offer_cost;
+      barred[q] = kill[q] | sweep_busy[q] | {JOB_SLOTS{released[q]}};
     end
   end
 
-  // Evaluate every queue
-  always_ff @(posedge clk) begin
+  // Offer registers, one per stream
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+      localparam int Index = q * STREAMS + s;
+
+      hgm_arb_offer #(
+          .DEPTH (OFFER_DEPTH),
+          .COST_W(COST_W)
+      ) u_offer (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push      (req.push[Index] && rst_n),
+          .push_req  (req.offer[Index]),
+          .kill      (kill[q]),
+          .pop       (req.take[Index] || req.drop[Index]),
+          .head_valid(head_valid[q][s]),
+          .head_dead (head_dead[q][s]),
+          .head_req  (head_req[q][s]),
+          .head_cost (head_cost[q][s]),
+          .live_jobs (live_jobs[q][s]),
+          .overflow  (overflow[Index])
+      );
+
+      assign req.take[Index] = granted[q][s];
+      assign req.drop[Index] = head_valid[q][s] && head_dead[q][s] && rst_n;
+    end
+  end
+
+  // Decode the heads
+  always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic beats_ok;
-      logic slots_ok;
-      logic acc_cap_ok;
-      logic shared_ok;
-      logic shared_wait;
-      logic no_space;
-      logic [ACC_COUNT_W:0] acc_after;
-      acc_after = (ACC_COUNT_W + 1)'(acc_held[q]) + ((ACC_COUNT_W + 1)'(1) << offer_class[q]);
-      beats_ok = CAP_CMP_W'(beats_out[q]) + CAP_CMP_W'(gather_beats[q]) <= CAP_CMP_W'(cap_beats[q]);
-      slots_ok = CAP_CMP_W'(slots_held[q]) + CAP_CMP_W'(gather_beats[q]) <= CAP_CMP_W'(cap_slots[q]);
-      acc_cap_ok = !needs_block[q] || CAP_CMP_W'(acc_after) <= CAP_CMP_W'(cap_acc[q]);
-      shared_ok = shared_allowed[q] && cand_ok[offer_class[q]];
-      shared_wait = shared_allowed[q] && cand_pending[offer_class[q]];
-      no_space = needs_block[q] && !own_fit[q] && !shared_ok && !shared_wait;
-      eval_work[q] <= req.valid[q];
-      eval_backlog[q] <= req.valid[q] || req.backlog[q];
-      stop[q] <= job_stopped(QUEUE_BITS'(q), req.offer[q].job);
-      eval_caps_ok[q] <= beats_ok && slots_ok && acc_cap_ok;
-      eval_ready[q] <= beats_ok && slots_ok && acc_cap_ok && !no_space;
-      eval_no_block[q] <= needs_block[q] && (!acc_cap_ok || no_space);
-      eval_no_space[q] <= acc_cap_ok && no_space;
-      eval_res_ok[q] <= TAG_COUNT_W'(gather_bursts[q]) <= tags_free
-          && SLOT_COUNT_W'(gather_beats[q]) <= slots_free;
-      eval_own_fit[q] <= needs_block[q] && own_fit[q];
-      eval_own_base[q] <= own_base[q];
+      for (int s = 0; s < STREAMS; s++) begin
+        logic [ACC_CLASS_W-1:0] acc_class;
+        acc_class = head_req[q][s].acc_class;
+        needs_block[q][s] = head_req[q][s].first && !head_req[q][s].empty;
+        gather_beats[q][s] = head_req[q][s].empty ? '0 : head_req[q][s].beats;
+        gather_bursts[q][s] = head_req[q][s].empty ? '0 : head_req[q][s].bursts;
+        head_class[q][s] = acc_class;
+        usage[q][s][RES_BEATS] = ROOM_W'(gather_beats[q][s]);
+        usage[q][s][RES_SLOTS] = ROOM_W'(gather_beats[q][s]);
+        usage[q][s][RES_ACC] = needs_block[q][s] ? ROOM_W'(1) << acc_class : '0;
+        head_block[q][s] = own_fit[q][acc_class] ? own_base[q][acc_class] : cand_base[acc_class];
+      end
     end
   end
 
-  // Pick at most every other cycle, and never while a grant is held
-  assign pick_slot = rst_n && !hold_valid && !settle;
-
-  // Hold the pick back for up to DEFER_CYCLES cycles while the queue on its turn has a running
-  // job, no offer yet and more than one credit of deficit. Passing it would cut its turn short, so a
-  // queue whose offers often come a cycle late would fall below its share.
-  assign defer = pick_slot && drr_late && defer_count != DEFER_W'(DEFER_CYCLES);
-  assign pick = pick_slot && !defer;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || pick) begin
-      defer_count <= '0;
-    end else if (defer) begin
-      defer_count <= defer_count + 1'b1;
-    end
-  end
-
-  // Start settled one cycle after reset so the evaluation registers have seen the reset state
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle <= 1'b1;
-    end else begin
-      settle <= pick || hold_commit || hold_drop;
+  // Eligibility of every head against rooms and blocks that include the last grant
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      work[q] = backlog[q];
+      blocked[q] = 1'b0;
+      blocked_job[q] = '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        logic live;
+        logic rooms_ok;
+        logic shared_ok;
+        logic shared_wait;
+        logic [ACC_CLASS_W-1:0] acc_class;
+        acc_class = head_class[q][s];
+        live = head_valid[q][s] && !head_dead[q][s];
+        rooms_ok = usage[q][s][RES_BEATS] <= room[q][RES_BEATS]
+            && usage[q][s][RES_SLOTS] <= room[q][RES_SLOTS]
+            && usage[q][s][RES_ACC] <= room[q][RES_ACC];
+        shared_ok = shared_allowed[q] && cand_ok[acc_class];
+        shared_wait = shared_allowed[q] && cand_pending[acc_class];
+        ready[q][s] = live && !barred[q][head_req[q][s].job] && rooms_ok
+            && (!needs_block[q][s] || own_fit[q][acc_class] || shared_ok);
+        fits[q][s] = TAG_COUNT_W'(gather_bursts[q][s]) <= tags_free
+            && SLOT_COUNT_W'(gather_beats[q][s]) <= slots_free;
+        if (live) begin
+          work[q] = 1'b1;
+        end
+        if (live && !barred[q][head_req[q][s].job] && needs_block[q][s] && rooms_ok
+            && !own_fit[q][acc_class] && !shared_ok && !shared_wait && !blocked[q]) begin
+          blocked[q] = 1'b1;
+          blocked_job[q] = head_req[q][s].job;
+        end
+      end
     end
   end
 
   hgm_arb_drr #(
       .NUM_QUEUES(NUM_QUEUES),
+      .STREAMS   (STREAMS),
       .COST_W    (COST_W),
       .CREDIT_W  (CREDIT_W),
       .DEFICIT_W (DEFICIT_W)
   ) u_drr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cost       (cost),
-      .credit     (credit),
-      .largest    (largest),
-      .carry      (carry),
-      .work       (eval_work),
-      .backlog    (eval_backlog),
-      .ready      (eval_ready),
-      .pick       (pick),
-      .stop       (stop),
-      .commit     (pick_commit),
-      .found      (drr_found),
-      .winner     (drr_winner),
-      .passed     (drr_passed),
-      .pointer    (drr_pointer),
-      .late       (drr_late),
-      .hold_charge(hold_commit),
-      .hold_queue (hold_queue),
-      .clear      (flush_release),
-      .deficit    (deficit)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cost        (head_cost),
+      .ready       (ready),
+      .fits        (fits),
+      .advance     (skid_ready && rst_n),
+      .credit      (credit),
+      .limit       (limit),
+      .work        (work),
+      .clear       (flush_release),
+      .grant       (granted),
+      .commit      (commit),
+      .chosen      (chosen),
+      .chosen_queue(chosen_queue),
+      .turn_change (turn_change),
+      .pointer     (pointer),
+      .turn_active (turn_active),
+      .deficit     (deficit)
   );
 
-  // Block for a request that needs one, as seen now
-  function automatic logic block_now(input logic [QUEUE_BITS-1:0] q);
-    return !needs_block[q] || eval_own_fit[q] || (shared_allowed[q] && cand_ok[offer_class[q]]);
-  endfunction
-
-  // Commit at the pick when every resource is there, otherwise hold. The live offer valid
-  // is checked too, because the streamer withdraws an offer in the first cycle of its
-  // job's abort, before the registered abort state reaches the pick
+  // Select the granted head
   always_comb begin
-    pick_commit = pick && drr_found && eval_res_ok[drr_winner] && skid_ready &&
-        block_now(drr_winner) && req.valid[drr_winner];
-  end
-
-  // A held grant waits out its first cycle because the deficit evaluation has not yet seen the
-  // credit given at the pick. Caps and the abort state are checked again every cycle.
-  always_comb begin
-    hold_no_block = eval_no_block[hold_queue];
-    hold_drop = rst_n && hold_valid && !hold_fresh && (stop[hold_queue] || !eval_work[hold_queue]
-        || !eval_caps_ok[hold_queue] || hold_no_block);
-    hold_commit = rst_n && hold_valid && !hold_fresh && !hold_drop && eval_res_ok[hold_queue]
-        && skid_ready && block_now(hold_queue) && req.valid[hold_queue];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid <= 1'b0;
-      hold_fresh <= 1'b0;
-    end else begin
-      if (pick && drr_found && !pick_commit) begin
-        hold_valid <= 1'b1;
-      end else if (hold_commit || hold_drop) begin
-        hold_valid <= 1'b0;
+    commit_queue = '0;
+    commit_stream = '0;
+    commit_req = '0;
+    commit_needs_block = 1'b0;
+    commit_block = '0;
+    commit_beats = '0;
+    commit_bursts = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (granted[q][s]) begin
+          commit_queue = commit_queue | QUEUE_BITS'(q);
+          commit_stream = commit_stream | STREAM_W'(s);
+          commit_req = commit_req | head_req[q][s];
+          commit_needs_block = commit_needs_block | needs_block[q][s];
+          commit_block = commit_block | head_block[q][s];
+          commit_beats = commit_beats | gather_beats[q][s];
+          commit_bursts = commit_bursts | gather_bursts[q][s];
+        end
       end
-      hold_fresh <= pick && drr_found && !pick_commit;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (pick && drr_found) begin
-      hold_queue <= drr_winner;
-    end
-  end
-
-  // Commit
-  assign commit = pick_commit || hold_commit;
-  assign commit_queue = pick_commit ? drr_winner : hold_queue;
-  assign commit_req = req.offer[int'(commit_queue)];
-  assign commit_needs_block = needs_block[commit_queue];
-  assign commit_block = eval_own_fit[commit_queue] ? eval_own_base[commit_queue]
-      : cand_base[offer_class[commit_queue]];
 
   always_comb begin
     commit_grant = '0;
@@ -396,19 +422,11 @@ module hgm_fair_arb
     if (commit_needs_block) begin
       commit_grant.acc_base = ACC_W'(commit_block);
     end else if (!commit_req.empty) begin
-      commit_grant.acc_base = ACC_W'(row_base[commit_queue][commit_req.stream]);
+      commit_grant.acc_base = ACC_W'(row_base[commit_queue][commit_stream]);
     end
     if (commit_req.empty) begin
       commit_grant.tag  = '0;
       commit_grant.slot = '0;
-    end
-  end
-
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      req.take[q] = commit && commit_queue == QUEUE_BITS'(q);
-      req.no_block[q] = (pick && drr_passed[q] && eval_work[q] && eval_no_block[q] && !stop[q])
-          || (hold_drop && hold_no_block && !stop[q] && hold_queue == QUEUE_BITS'(q));
     end
   end
 
@@ -431,17 +449,53 @@ module hgm_fair_arb
   // Block bases of the open row slices
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (!rst_n || flush_release[q]) begin
-        row_base_valid[q] <= '0;
-      end else if (commit && commit_needs_block && commit_queue == QUEUE_BITS'(q)) begin
-        row_base_valid[q][commit_req.stream] <= 1'b1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (!rst_n || flush_release[q]) begin
+          row_base_valid[q][s] <= 1'b0;
+        end else if (granted[q][s] && needs_block[q][s]) begin
+          row_base_valid[q][s] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit && commit_needs_block) begin
-      row_base[commit_queue][commit_req.stream] <= commit_block;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (granted[q][s] && needs_block[q][s]) begin
+          row_base[q][s] <= head_block[q][s];
+        end
+      end
+    end
+  end
+
+  // Register the returns
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [ACC_COUNT_W-1:0] acc_out;
+      acc_out = '0;
+      if (freed_valid && freed_queue == QUEUE_BITS'(q)) begin
+        acc_out = ACC_COUNT_W'(1) << freed_class;
+      end
+      if (swept_valid && swept_queue == QUEUE_BITS'(q)) begin
+        acc_out = acc_out + (ACC_COUNT_W'(1) << swept_class);
+      end
+      if (!rst_n) begin
+        beat_freed[q] <= 1'b0;
+        slot_freed[q] <= 1'b0;
+        acc_freed[q]  <= '0;
+      end else begin
+        beat_freed[q] <= free.beat_valid && free.beat_queue == QUEUE_W'(q);
+        slot_freed[q] <= free.slot_valid && free.slot_queue == QUEUE_W'(q);
+        acc_freed[q]  <= acc_out;
+      end
+    end
+    if (!rst_n) begin
+      tag_freed <= 1'b0;
+      slot_freed_any <= 1'b0;
+    end else begin
+      tag_freed <= free.tag_valid;
+      slot_freed_any <= free.slot_valid;
     end
   end
 
@@ -453,42 +507,45 @@ module hgm_fair_arb
       slot_head  <= '0;
       slots_free <= SLOT_COUNT_W'(RB_SLOTS);
     end else begin
-      logic [BURSTS_W-1:0] bursts_taken;
-      logic [ BEATS_W-1:0] beats_taken;
-      bursts_taken = commit ? gather_bursts[commit_queue] : '0;
-      beats_taken  = commit ? gather_beats[commit_queue] : '0;
-      tag_head   <= tag_head + TAG_BITS'(bursts_taken);
-      slot_head  <= slot_head + SLOT_BITS'(beats_taken);
-      tags_free  <= tags_free + TAG_COUNT_W'(free.tag_valid) - TAG_COUNT_W'(bursts_taken);
-      slots_free <= slots_free + SLOT_COUNT_W'(free.slot_valid) - SLOT_COUNT_W'(beats_taken);
+      tag_head   <= tag_head + TAG_BITS'(commit_bursts);
+      slot_head  <= slot_head + SLOT_BITS'(commit_beats);
+      tags_free  <= tags_free + TAG_COUNT_W'(tag_freed) - TAG_COUNT_W'(commit_bursts);
+      slots_free <= slots_free + SLOT_COUNT_W'(slot_freed_any) - SLOT_COUNT_W'(commit_beats);
     end
   end
 
-  // Per-queue counts
+  // Per-queue counts and the room left under each cap. The room is saturated and
+  // prepared for every stream, so the grant only selects it.
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic granted;
-      logic [ACC_COUNT_W-1:0] acc_in;
-      logic [ACC_COUNT_W-1:0] acc_out;
-      granted = commit && commit_queue == QUEUE_BITS'(q);
-      acc_in  = (granted && needs_block[q]) ? ACC_COUNT_W'(1) << offer_class[q] : '0;
-      acc_out = '0;
-      if (freed_valid && freed_queue == QUEUE_BITS'(q)) begin
-        acc_out = ACC_COUNT_W'(1) << freed_class;
-      end
-      if (swept_valid && swept_queue == QUEUE_BITS'(q)) begin
-        acc_out = acc_out + (ACC_COUNT_W'(1) << swept_class);
-      end
-      if (!rst_n) begin
-        beats_out[q]  <= '0;
-        slots_held[q] <= '0;
-        acc_held[q]   <= '0;
-      end else begin
-        beats_out[q] <= beats_out[q] + (granted ? SLOT_COUNT_W'(gather_beats[q]) : '0)
-            - SLOT_COUNT_W'(free.beat_valid && free.beat_queue == QUEUE_W'(q));
-        slots_held[q] <= slots_held[q] + (granted ? SLOT_COUNT_W'(gather_beats[q]) : '0)
-            - SLOT_COUNT_W'(free.slot_valid && free.slot_queue == QUEUE_W'(q));
-        acc_held[q] <= acc_held[q] + acc_in - acc_out;
+      for (int r = 0; r < RESOURCES; r++) begin
+        logic [ROOM_CALC_W-1:0] freed;
+        logic [ROOM_CALC_W-1:0] kept;
+        logic [ROOM_CALC_W-1:0] spare;
+        logic [ROOM_CALC_W-1:0] used;
+        logic [ROOM_W-1:0] next_room;
+        unique case (r)
+          RES_BEATS: freed = ROOM_CALC_W'(beat_freed[q]);
+          RES_SLOTS: freed = ROOM_CALC_W'(slot_freed[q]);
+          default:   freed = ROOM_CALC_W'(acc_freed[q]);
+        endcase
+        kept = count[q][r] - freed;
+        spare = ROOM_CALC_W'(cap[q][r]) - kept;
+        used = '0;
+        next_room = room_of(spare, '0);
+        for (int s = 0; s < STREAMS; s++) begin
+          if (granted[q][s]) begin
+            used = ROOM_CALC_W'(usage[q][s][r]);
+            next_room = room_of(spare, usage[q][s][r]);
+          end
+        end
+        if (!rst_n) begin
+          count[q][r] <= '0;
+          room[q][r]  <= '0;
+        end else begin
+          count[q][r] <= kept + used;
+          room[q][r]  <= next_room;
+        end
       end
     end
   end
@@ -500,7 +557,6 @@ module hgm_fair_arb
   ) u_acc_alloc (
       .clk         (clk),
       .rst_n       (rst_n),
-      .query_class (offer_class),
       .own_fit     (own_fit),
       .own_base    (own_base),
       .cand_ok     (cand_ok),
@@ -529,7 +585,7 @@ module hgm_fair_arb
   // Waiters for shared space
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      waiter_enter[q] = req.no_block[q] && eval_no_space[q];
+      waiter_enter[q] = blocked[q] && has_credit[q];
       waiter_leave[q] = (commit && commit_needs_block && commit_queue == QUEUE_BITS'(q))
           || abort.jobs[q][waiting_job[q]] || abort.flush[q];
     end
@@ -539,8 +595,8 @@ module hgm_fair_arb
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n) begin
         waiting_job[q] <= '0;
-      end else if (waiter_enter[q]) begin
-        waiting_job[q] <= req.offer[q].job;
+      end else if (waiter_enter[q] && !waiting[q]) begin
+        waiting_job[q] <= blocked_job[q];
       end
     end
   end
@@ -551,7 +607,7 @@ module hgm_fair_arb
       .clk        (clk),
       .rst_n      (rst_n),
       .enter      (waiter_enter),
-      .enter_start(drr_pointer),
+      .enter_start(pointer),
       .leave      (waiter_leave),
       .waiting    (waiting),
       .head       (waiter_head),
@@ -594,13 +650,23 @@ module hgm_fair_arb
     end
   end
 
-  // Drained when nothing of an aborted job is held or waiting in the skid
+  // Drained when no live offer, arriving offer or skid entry belongs to an aborted job
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [JOB_SLOTS-1:0] stopped;
       logic busy;
-      busy = hold_valid && hold_queue == QUEUE_BITS'(q) && abort.jobs[q][req.offer[q].job];
+      stopped = abort.jobs[q] | {JOB_SLOTS{abort.flush[q]}};
+      busy = 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if ((live_jobs[q][s] & stopped) != '0) begin
+          busy = 1'b1;
+        end
+        if (req.push[q*STREAMS+s] && stopped[req.offer[q*STREAMS+s].job]) begin
+          busy = 1'b1;
+        end
+      end
       for (int j = 0; j < JOB_SLOTS; j++) begin
-        if (abort.jobs[q][j] && pending[q][j] != '0) begin
+        if (stopped[j] && pending[q][j] != '0) begin
           busy = 1'b1;
         end
       end

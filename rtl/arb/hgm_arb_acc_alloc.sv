@@ -13,10 +13,9 @@ module hgm_arb_acc_alloc
     input logic clk,
     input logic rst_n,
 
-    // Own reservation of every queue, for the class of its offer
-    input  logic [ACC_CLASS_W-1:0] query_class[NUM_QUEUES],
-    output logic [ NUM_QUEUES-1:0] own_fit,
-    output logic [   ACC_BITS-1:0] own_base   [NUM_QUEUES],
+    // Own reservation of every queue, per class
+    output logic [ACC_CLASSES-1:0] own_fit [NUM_QUEUES],
+    output logic [   ACC_BITS-1:0] own_base[NUM_QUEUES][ACC_CLASSES],
 
     // Shared candidates, one per class
     output logic [ACC_CLASSES-1:0] cand_ok,
@@ -53,6 +52,7 @@ module hgm_arb_acc_alloc
   localparam int SMALL_CLASSES = 2;
 
   logic [ACC_VECTORS-1:0] free_map;
+  logic [ACC_VECTORS-1:0] free_now;
 
   // Owner of every allocated block, at its base vector
   logic [ACC_VECTORS-1:0] owner_valid;
@@ -63,6 +63,8 @@ module hgm_arb_acc_alloc
   logic claim_last_valid;
   logic [ACC_BITS-1:0] claim_last_base;
   logic [ACC_CLASS_W-1:0] claim_last_class;
+  logic [QUEUE_BITS-1:0] claim_last_queue;
+  logic [JSLOT_W-1:0] claim_last_job;
 
   logic writer_valid;
   logic [ACC_BITS-1:0] writer_base;
@@ -103,36 +105,44 @@ module hgm_arb_acc_alloc
     return overlaps(vector, '0, base, acc_class);
   endfunction
 
-  // Best fit inside each queue's own eight vectors
+  // Free map with the block granted in the cycle before taken out
+  always_comb begin
+    for (int v = 0; v < ACC_VECTORS; v++) begin
+      free_now[v] = free_map[v] &&
+          !(claim_last_valid && covers(ACC_BITS'(v), claim_last_base, claim_last_class));
+    end
+  end
+
+  // Best fit inside each queue's own eight vectors, for every class
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [ACC_RESERVED_PER_QUEUE-1:0] bits;
-      logic fit;
-      int best;
-      int size;
-      int blocks;
-      bits = free_map[SHARED_VECTORS+q*ACC_RESERVED_PER_QUEUE+:ACC_RESERVED_PER_QUEUE];
-      size = 1 << query_class[q];
-      blocks = ACC_RESERVED_PER_QUEUE >> query_class[q];
-      fit = 1'b0;
-      best = 0;
-      for (int i = 0; i < ACC_RESERVED_PER_QUEUE; i++) begin
-        int   block;
-        logic all_free;
-        block = (int'(query_class[q]) < SMALL_CLASSES) ? i : ACC_RESERVED_PER_QUEUE - 1 - i;
-        all_free = 1'b1;
-        for (int k = 0; k < ACC_RESERVED_PER_QUEUE; k++) begin
-          if (k >= block * size && k < (block + 1) * size && !bits[k]) begin
-            all_free = 1'b0;
+      bits = free_now[SHARED_VECTORS+q*ACC_RESERVED_PER_QUEUE+:ACC_RESERVED_PER_QUEUE];
+      for (int c = 0; c < ACC_CLASSES; c++) begin
+        logic fit;
+        int   best;
+        int   size;
+        size = 1 << c;
+        fit  = 1'b0;
+        best = 0;
+        for (int i = 0; i < (ACC_RESERVED_PER_QUEUE >> c); i++) begin
+          int   block;
+          logic all_free;
+          block = (c < SMALL_CLASSES) ? i : (ACC_RESERVED_PER_QUEUE >> c) - 1 - i;
+          all_free = 1'b1;
+          for (int k = 0; k < size; k++) begin
+            if (!bits[block*size+k]) begin
+              all_free = 1'b0;
+            end
+          end
+          if (all_free) begin
+            fit  = 1'b1;
+            best = block;
           end
         end
-        if (block < blocks && all_free) begin
-          fit  = 1'b1;
-          best = block;
-        end
+        own_fit[q][c]  = fit;
+        own_base[q][c] = ACC_BITS'(SHARED_VECTORS + q * ACC_RESERVED_PER_QUEUE + best * size);
       end
-      own_fit[q]  = fit;
-      own_base[q] = ACC_BITS'(SHARED_VECTORS + q * ACC_RESERVED_PER_QUEUE + best * size);
     end
   end
 
@@ -145,7 +155,7 @@ module hgm_arb_acc_alloc
 
     always_comb begin
       for (int b = 0; b < Blocks; b++) begin
-        block_free[b] = &free_map[b*(1<<c)+:(1<<c)];
+        block_free[b] = &free_now[b*(1<<c)+:(1<<c)];
       end
     end
 
@@ -185,6 +195,8 @@ module hgm_arb_acc_alloc
     cand_base <= search_base;
     claim_last_base <= claim_base;
     claim_last_class <= claim_class;
+    claim_last_queue <= claim_queue;
+    claim_last_job <= claim_job;
   end
 
   always_comb begin
@@ -258,7 +270,7 @@ module hgm_arb_acc_alloc
       free_map <= '1;
     end else begin
       for (int v = 0; v < ACC_VECTORS; v++) begin
-        if (claim_valid && covers(ACC_BITS'(v), claim_base, claim_class)) begin
+        if (claim_last_valid && covers(ACC_BITS'(v), claim_last_base, claim_last_class)) begin
           free_map[v] <= 1'b0;
         end else if ((writer_valid && covers(
                 ACC_BITS'(v), writer_base, writer_class
@@ -277,7 +289,7 @@ module hgm_arb_acc_alloc
       owner_valid <= '0;
     end else begin
       for (int v = 0; v < ACC_VECTORS; v++) begin
-        if (claim_valid && claim_base == ACC_BITS'(v)) begin
+        if (claim_last_valid && claim_last_base == ACC_BITS'(v)) begin
           owner_valid[v] <= 1'b1;
         end else if ((writer_valid && writer_base == ACC_BITS'(v))
             || (sweep_hit && sweep_pointer == ACC_BITS'(v))) begin
@@ -288,10 +300,10 @@ module hgm_arb_acc_alloc
   end
 
   always_ff @(posedge clk) begin
-    if (claim_valid) begin
-      owner_queue[claim_base] <= claim_queue;
-      owner_job[claim_base]   <= claim_job;
-      owner_class[claim_base] <= claim_class;
+    if (claim_last_valid) begin
+      owner_queue[claim_last_base] <= claim_last_queue;
+      owner_job[claim_last_base]   <= claim_last_job;
+      owner_class[claim_last_base] <= claim_last_class;
     end
   end
 

@@ -2,149 +2,215 @@
 
 module hgm_arb_drr #(
     parameter int NUM_QUEUES = 16,
+    parameter int STREAMS = 4,
     parameter int COST_W = 7,
     parameter int CREDIT_W = 16,
-    parameter int DEFICIT_W = CREDIT_W + 2,
-    localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1
+    parameter int DEFICIT_W = CREDIT_W + 1,
+    localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
+    localparam int STREAM_BITS = (STREAMS > 1) ? $clog2(STREAMS) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Per-queue inputs of the evaluation cycle
-    input logic [  COST_W-1:0] cost   [NUM_QUEUES],
-    input logic [CREDIT_W-1:0] credit [NUM_QUEUES],
-    input logic [  COST_W-1:0] largest[NUM_QUEUES],
-    input logic [  COST_W-1:0] carry  [NUM_QUEUES],
+    // Head of every stream, from registers
+    input logic [ COST_W-1:0] cost   [NUM_QUEUES][STREAMS],
+    input logic [STREAMS-1:0] ready  [NUM_QUEUES],
+    input logic [STREAMS-1:0] fits   [NUM_QUEUES],
+    input logic               advance,
 
-    // Registered per-queue state of the evaluation cycle, used in the pick cycle
+    // Per-queue settings and state
+    input logic [  CREDIT_W-1:0] credit[NUM_QUEUES],
+    input logic [ DEFICIT_W-1:0] limit [NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] work,
-    input logic [NUM_QUEUES-1:0] backlog,
-    input logic [NUM_QUEUES-1:0] ready,
-
-    // Pick cycle
-    input  logic                  pick,
-    input  logic [NUM_QUEUES-1:0] stop,
-    input  logic                  commit,
-    output logic                  found,
-    output logic [QUEUE_BITS-1:0] winner,
-    output logic [NUM_QUEUES-1:0] passed,
-    output logic [QUEUE_BITS-1:0] pointer,
-    output logic                  late,
-
-    // Charge of a held grant
-    input logic                  hold_charge,
-    input logic [QUEUE_BITS-1:0] hold_queue,
-
-    // Queue reset
     input logic [NUM_QUEUES-1:0] clear,
+
+    // Grant of this cycle, and the choice that waits for tags, slots or the skid
+    output logic [   STREAMS-1:0] grant       [NUM_QUEUES],
+    output logic                  commit,
+    output logic                  chosen,
+    output logic [QUEUE_BITS-1:0] chosen_queue,
+    output logic                  turn_change,
+    output logic [QUEUE_BITS-1:0] pointer,
+    output logic                  turn_active,
 
     output logic [DEFICIT_W-1:0] deficit[NUM_QUEUES]
 );
 
-  logic turn_started;
-  logic [NUM_QUEUES-1:0] now_ok;
-  logic [NUM_QUEUES-1:0] credit_ok;
-  logic [NUM_QUEUES-1:0] has_credit;
-  logic [NUM_QUEUES-1:0] spare;
+  logic [STREAMS-1:0] own_ok[NUM_QUEUES];
+  logic [STREAMS-1:0] new_ok[NUM_QUEUES];
+  logic [STREAMS-1:0] own_pick[NUM_QUEUES];
+  logic [STREAMS-1:0] new_pick[NUM_QUEUES];
+  logic [STREAMS-1:0] pick[NUM_QUEUES];
+  logic [STREAM_BITS-1:0] rotation[NUM_QUEUES];
+  logic [DEFICIT_W-1:0] own_less[NUM_QUEUES][STREAMS];
   logic [DEFICIT_W-1:0] credited[NUM_QUEUES];
-  logic [DEFICIT_W-1:0] now_less[NUM_QUEUES];
-  logic [DEFICIT_W-1:0] credited_less[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] go;
-  logic [NUM_QUEUES-1:0] rotated;
-  logic [QUEUE_BITS-1:0] offset;
-  logic [NUM_QUEUES-1:0] before_winner;
+  logic [DEFICIT_W-1:0] credited_less[NUM_QUEUES][STREAMS];
+  logic [NUM_QUEUES-1:0] any_new;
+  logic [NUM_QUEUES-1:0] above;
+  logic [NUM_QUEUES-1:0] high;
+  logic [NUM_QUEUES-1:0] high_first;
+  logic [NUM_QUEUES-1:0] low_first;
+  logic [NUM_QUEUES-1:0] high_below;
+  logic [NUM_QUEUES-1:0] low_below;
+  logic [NUM_QUEUES-1:0] winner;
+  logic [NUM_QUEUES-1:0] passed;
+  logic [NUM_QUEUES-1:0] at_pointer;
+  logic own_turn;
+  logic found;
 
-  // Fold a sum below 2 * NUM_QUEUES back into the queue range
-  function automatic logic [QUEUE_BITS-1:0] wrap(input int unsigned value);
-    return QUEUE_BITS'((value >= NUM_QUEUES) ? value - NUM_QUEUES : value);
-  endfunction
-
-  // Evaluate deficits a cycle ahead of the pick
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic [DEFICIT_W-1:0] sum;
-      logic [DEFICIT_W-1:0] bound;
-      sum   = deficit[q] + DEFICIT_W'(credit[q]);
-      bound = DEFICIT_W'(credit[q]) + DEFICIT_W'(largest[q]);
-      now_ok[q] <= deficit[q] >= DEFICIT_W'(cost[q]);
-      credit_ok[q] <= sum >= DEFICIT_W'(cost[q]);
-      has_credit[q] <= credit[q] != '0;
-      spare[q] <= deficit[q] > DEFICIT_W'(carry[q]);
-      credited[q] <= (sum < bound) ? sum : bound;
-      now_less[q] <= deficit[q] - DEFICIT_W'(cost[q]);
-      credited_less[q] <= ((sum < bound) ? sum : bound) - DEFICIT_W'(cost[q]);
-    end
-  end
-
-  // Find the first queue that can go, starting at the pointer
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic own_turn;
-      own_turn = (QUEUE_BITS'(q) == pointer) && turn_started;
-      go[q] = work[q] && ready[q] && !stop[q] && has_credit[q] && (own_turn ? now_ok[q] : credit_ok[q]);
-    end
-    for (int i = 0; i < NUM_QUEUES; i++) begin
-      rotated[i] = go[wrap(int'(pointer)+i)];
-    end
-    found  = |rotated;
-    offset = '0;
-    for (int i = NUM_QUEUES - 1; i >= 0; i--) begin
-      if (rotated[i]) begin
-        offset = QUEUE_BITS'(i);
+  // First set bit at or after a start position, over the streams of a queue
+  function automatic logic [STREAMS-1:0] first_from(input logic [STREAMS-1:0] bits,
+                                                    input logic [STREAM_BITS-1:0] start);
+    logic [STREAMS-1:0] result;
+    result = '0;
+    for (int i = STREAMS - 1; i >= 0; i--) begin
+      int s;
+      s = (int'(start) + i) % STREAMS;
+      if (bits[s]) begin
+        result = '0;
+        result[s] = 1'b1;
       end
     end
-    winner = wrap(int'(pointer) + int'(offset));
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      before_winner[q] = wrap(q + NUM_QUEUES - int'(pointer)) < offset;
+    return result;
+  endfunction
+
+  // Positions below the lowest set bit
+  function automatic logic [NUM_QUEUES-1:0] below_first(input logic [NUM_QUEUES-1:0] bits);
+    logic [NUM_QUEUES-1:0] result;
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      result[i] = (bits & ((NUM_QUEUES'(1) << (i + 1)) - 1'b1)) == '0;
     end
-    passed = found ? before_winner : '1;
+    return result;
+  endfunction
+
+  // Candidates of every queue, for its own turn and for a new turn
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [DEFICIT_W:0] sum;
+      sum = (DEFICIT_W + 1)'(deficit[q]) + (DEFICIT_W + 1)'(credit[q]);
+      credited[q] = (sum > (DEFICIT_W + 1)'(limit[q])) ? limit[q] : DEFICIT_W'(sum);
+      for (int s = 0; s < STREAMS; s++) begin
+        own_ok[q][s] = ready[q][s] && deficit[q] >= DEFICIT_W'(cost[q][s]);
+        new_ok[q][s] = ready[q][s] && credit[q] != '0 && sum >= (DEFICIT_W + 1)'(cost[q][s]);
+        own_less[q][s] = deficit[q] - DEFICIT_W'(cost[q][s]);
+        credited_less[q][s] = (credited[q] > DEFICIT_W'(cost[q][s]))
+            ? credited[q] - DEFICIT_W'(cost[q][s]) : '0;
+      end
+      own_pick[q] = first_from(own_ok[q], rotation[q]);
+      new_pick[q] = first_from(new_ok[q], rotation[q]);
+      any_new[q] = new_ok[q] != '0;
+      at_pointer[q] = pointer == QUEUE_BITS'(q);
+      above[q] = QUEUE_BITS'(q) > pointer;
+    end
   end
 
-  // Flag a turn whose next offer is late while the queue holds more than one credit of deficit
-  assign late = turn_started && !work[pointer] && backlog[pointer] && spare[pointer]
-      && has_credit[pointer];
+  // Keep the turn while its queue has a request within its deficit
+  always_comb begin
+    own_turn = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (at_pointer[q] && own_ok[q] != '0) begin
+        own_turn = turn_active;
+      end
+    end
+  end
 
-  // Pointer and turn
+  // Otherwise find the next queue after the pointer, the pointer's own queue last
+  always_comb begin
+    high = any_new & above;
+    high_below = below_first(high);
+    low_below = below_first(any_new);
+    high_first = high & ((high_below << 1) | NUM_QUEUES'(1));
+    low_first = any_new & ((low_below << 1) | NUM_QUEUES'(1));
+    found = any_new != '0;
+    if (high != '0) begin
+      winner = high_first;
+      passed = above & high_below;
+    end else begin
+      winner = low_first;
+      passed = above | low_below;
+    end
+    if (!found) begin
+      passed = '1;
+    end
+  end
+
+  // Choice and grant
+  always_comb begin
+    chosen = own_turn || found;
+    chosen_queue = '0;
+    commit = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (own_turn) begin
+        pick[q] = at_pointer[q] ? own_pick[q] : '0;
+      end else begin
+        pick[q] = winner[q] ? new_pick[q] : '0;
+      end
+      grant[q] = advance ? (pick[q] & fits[q]) : '0;
+      if (pick[q] != '0) begin
+        chosen_queue = QUEUE_BITS'(q);
+      end
+      if (grant[q] != '0) begin
+        commit = 1'b1;
+      end
+    end
+    turn_change = !own_turn;
+  end
+
+  // Pointer and turn, moved at a turn change even when the choice must wait
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer <= '0;
-      turn_started <= 1'b0;
-    end else if (pick) begin
+      turn_active <= 1'b0;
+    end else if (!own_turn) begin
       if (found) begin
-        pointer <= winner;
-        turn_started <= 1'b1;
+        pointer <= chosen_queue;
+        turn_active <= 1'b1;
       end else begin
-        turn_started <= 1'b0;
+        turn_active <= 1'b0;
       end
     end else if (clear[pointer]) begin
-      turn_started <= 1'b0;
+      turn_active <= 1'b0;
     end
   end
 
-  // Deficit counters. A queue passed at the end of its own turn keeps its deficit and is
-  // credited again only when the pointer comes round. The credit is bounded by largest, which
-  // the caller sets to several credits, so that a queue can make up turns it missed.
+  // Stream rotation inside each queue
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic own_turn;
-      own_turn = (QUEUE_BITS'(q) == pointer) && turn_started;
+      if (!rst_n) begin
+        rotation[q] <= '0;
+      end else begin
+        for (int s = 0; s < STREAMS; s++) begin
+          if (grant[q][s]) begin
+            rotation[q] <= STREAM_BITS'((s + 1) % STREAMS);
+          end
+        end
+      end
+    end
+  end
+
+  // Deficits. A queue passed with work is credited up to its limit, a queue without work is
+  // cleared, and the queue whose turn ends keeps what it has left.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n || clear[q]) begin
         deficit[q] <= '0;
-      end else if (pick && passed[q]) begin
-        if (!work[q] && !backlog[q]) begin
-          deficit[q] <= '0;
-        end else if (!own_turn) begin
-          // A queue between two offers of a running job is credited as if it had one
-          deficit[q] <= credited[q];
+      end else if (own_turn) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          if (grant[q][s]) begin
+            deficit[q] <= own_less[q][s];
+          end
         end
-      end else if (pick && found && winner == QUEUE_BITS'(q)) begin
-        if (commit) begin
-          deficit[q] <= own_turn ? now_less[q] : credited_less[q];
-        end else if (!own_turn) begin
-          deficit[q] <= credited[q];
+      end else if (winner[q] && found) begin
+        deficit[q] <= credited[q];
+        for (int s = 0; s < STREAMS; s++) begin
+          if (grant[q][s]) begin
+            deficit[q] <= credited_less[q][s];
+          end
         end
-      end else if (hold_charge && hold_queue == QUEUE_BITS'(q)) begin
-        deficit[q] <= now_less[q];
+      end else if (passed[q]) begin
+        deficit[q] <= work[q] ? credited[q] : '0;
+      end else if (at_pointer[q] && !work[q]) begin
+        deficit[q] <= '0;
       end
     end
   end

@@ -7,24 +7,28 @@ module hgm_fair_arb_chk
     parameter int RB_SLOTS    = 512,
     parameter int NUM_TAGS    = 128,
     parameter int ACC_VECTORS = 256,
+    parameter int DEFICIT_W   = 17,
     localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
-    localparam int ACC_BITS = $clog2(ACC_VECTORS)
+    localparam int ACC_BITS = $clog2(ACC_VECTORS),
+    localparam int NUM_OFFERS = NUM_QUEUES * STREAMS
 ) (
     input logic clk,
     input logic rst_n,
 
     input queue_cfg_t qcfg[NUM_QUEUES],
 
-    input logic                   job_valid,
-    input logic [    QUEUE_W-1:0] job_qid,
-    input logic [    JSLOT_W-1:0] job_slot,
-    input logic [    BEATS_W-1:0] job_max_beats,
-    input logic [ACC_CLASS_W-1:0] job_max_acc_class,
+    input logic                       job_valid,
+    input logic     [    QUEUE_W-1:0] job_qid,
+    input logic     [    JSLOT_W-1:0] job_slot,
+    input logic     [    BEATS_W-1:0] job_max_beats,
+    input logic     [ACC_CLASS_W-1:0] job_max_acc_class,
+    input logic     [      DIM_W-1:0] job_dim,
+    input out_fmt_e                   job_out_fmt,
 
-    input logic [NUM_QUEUES-1:0] req_valid,
-    input req_t                  req_offer   [NUM_QUEUES],
-    input logic [NUM_QUEUES-1:0] req_take,
-    input logic [NUM_QUEUES-1:0] req_no_block,
+    input logic [NUM_OFFERS-1:0] req_push,
+    input req_t                  req_offer[NUM_OFFERS],
+    input logic [NUM_OFFERS-1:0] req_take,
+    input logic [NUM_OFFERS-1:0] req_drop,
 
     input logic   grant_valid,
     input logic   grant_ready,
@@ -55,43 +59,24 @@ module hgm_fair_arb_chk
     input logic                   swept_valid,
     input logic [   ACC_BITS-1:0] swept_base,
     input logic [ACC_CLASS_W-1:0] swept_class,
+    input logic [ NUM_OFFERS-1:0] overflow,
 
-    input logic                  pick,
-    input logic                  defer,
-    input logic                  drr_found,
-    input logic [QUEUE_BITS-1:0] drr_winner,
-    input logic [NUM_QUEUES-1:0] eval_work,
-    input logic [NUM_QUEUES-1:0] eval_ready,
-    input logic [NUM_QUEUES-1:0] stop,
+    input logic [STREAMS-1:0] ready[NUM_QUEUES],
+    input logic [DEFICIT_W-1:0] deficit[NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] waiting,
     input logic [NUM_QUEUES-1:0] waiter_head
 );
 
   localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
-  localparam int MAX_COST = (1 << WRITE_BEATS_W) - 1;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the fields that hold resources are checked
-  req_t commit_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign commit_req = req_offer[commit_queue];
+  // Shadow offer registers, kept from the ports
+  req_t shadow[NUM_OFFERS][OFFER_DEPTH];
+  int shadow_count[NUM_OFFERS];
+  req_t head[NUM_OFFERS];
+  req_t taken;
+  int taken_index;
 
-  // Picks are deferred for at most four cycles in a row
-  int deferred;
-  always_ff @(posedge clk) begin
-    if (!rst_n || !defer) begin
-      deferred <= 0;
-    end else begin
-      deferred <= deferred + 1;
-    end
-  end
-
-  a_defer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) deferred <= 3 || !defer);
-  a_defer_no_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) !(defer && pick));
-
-  // Shadow counts, kept from the ports
+  // Shadow counts
   int beats_out[NUM_QUEUES];
   int slots_held[NUM_QUEUES];
   int acc_held[NUM_QUEUES];
@@ -101,9 +86,11 @@ module hgm_fair_arb_chk
   int slot_next;
   int job_beats[NUM_QUEUES][JOB_SLOTS];
   int job_vectors[NUM_QUEUES][JOB_SLOTS];
-  int cap_beats_seen[NUM_QUEUES][3];
-  int cap_slots_seen[NUM_QUEUES][3];
-  int cap_acc_seen[NUM_QUEUES][3];
+  int job_largest[NUM_QUEUES][JOB_SLOTS];
+  int largest_max[NUM_QUEUES];
+  int cap_beats_seen[NUM_QUEUES][4];
+  int cap_slots_seen[NUM_QUEUES][4];
+  int cap_acc_seen[NUM_QUEUES][4];
   logic [ACC_VECTORS-1:0] used;
   logic [ACC_VECTORS-1:0] owned;
   int owner_queue[ACC_VECTORS];
@@ -112,7 +99,20 @@ module hgm_fair_arb_chk
   logic [JOB_SLOTS-1:0] jobs_seen[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] flush_seen;
 
-  // Largest request floor
+  // Charge of a request in beats
+  function automatic int cost_of(input req_t offer);
+    int beats;
+    beats = offer.empty ? int'(offer.write_beats) : int'(offer.beats);
+    return (beats == 0) ? 1 : beats;
+  endfunction
+
+  // Largest write of an empty slice of the job, from the output row rule
+  function automatic int write_bound(input int dim, input out_fmt_e out_fmt);
+    int elems;
+    elems = (dim > SLICE_ELEMS) ? SLICE_ELEMS : dim;
+    return (elems * ((out_fmt == OUT_BF16) ? 2 : 4) + 31 + 31) / 32;
+  endfunction
+
   function automatic int floor_of(input int values[JOB_SLOTS]);
     int result;
     result = 0;
@@ -124,11 +124,11 @@ module hgm_fair_arb_chk
     return result;
   endfunction
 
-  // Cap as the arbiter may still see it, a write takes two cycles to act
-  function automatic int cap_of(input int seen[3], input int floor_value);
+  // Cap as the arbiter may still see it, a write takes up to three cycles to act
+  function automatic int cap_of(input int seen[4], input int floor_value);
     int result;
     result = floor_value;
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 4; i++) begin
       if (seen[i] > result) begin
         result = seen[i];
       end
@@ -146,7 +146,43 @@ module hgm_fair_arb_chk
     return 1'b1;
   endfunction
 
-  // Update the shadow state
+  // Heads and the taken request
+  always_comb begin
+    taken = '0;
+    taken_index = 0;
+    for (int i = 0; i < NUM_OFFERS; i++) begin
+      head[i] = shadow[i][0];
+      if (req_take[i]) begin
+        taken = shadow[i][0];
+        taken_index = i;
+      end
+    end
+  end
+
+  // Update the shadow offer registers
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_OFFERS; i++) begin
+      if (!rst_n) begin
+        shadow_count[i] <= 0;
+      end else begin
+        int kept;
+        kept = shadow_count[i];
+        if ((req_take[i] || req_drop[i]) && kept > 0) begin
+          for (int e = 0; e + 1 < OFFER_DEPTH; e++) begin
+            shadow[i][e] <= shadow[i][e+1];
+          end
+          kept--;
+        end
+        if (req_push[i] && kept < OFFER_DEPTH) begin
+          shadow[i][kept] <= req_offer[i];
+          kept++;
+        end
+        shadow_count[i] <= kept;
+      end
+    end
+  end
+
+  // Update the shadow counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tags_out <= 0;
@@ -156,12 +192,14 @@ module hgm_fair_arb_chk
       used <= '0;
       owned <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        beats_out[q]  <= 0;
+        beats_out[q] <= 0;
         slots_held[q] <= 0;
-        acc_held[q]   <= 0;
+        acc_held[q] <= 0;
+        largest_max[q] <= 0;
         for (int j = 0; j < JOB_SLOTS; j++) begin
           job_beats[q][j]   <= 0;
           job_vectors[q][j] <= 0;
+          job_largest[q][j] <= 0;
         end
       end
     end else begin
@@ -178,11 +216,11 @@ module hgm_fair_arb_chk
         int held_delta;
         beats_delta = (free_beat_valid && int'(free_beat_queue) == q) ? -1 : 0;
         held_delta  = (free_slot_valid && int'(free_slot_queue) == q) ? -1 : 0;
-        if (req_take[q] && !req_offer[q].empty) begin
-          beats_delta += int'(req_offer[q].beats);
-          held_delta += int'(req_offer[q].beats);
-          tags_delta += int'(req_offer[q].bursts);
-          slots_delta += int'(req_offer[q].beats);
+        if (commit && int'(commit_queue) == q && !taken.empty) begin
+          beats_delta += int'(taken.beats);
+          held_delta += int'(taken.beats);
+          tags_delta += int'(taken.bursts);
+          slots_delta += int'(taken.beats);
         end
         beats_out[q]  <= beats_out[q] + beats_delta;
         slots_held[q] <= slots_held[q] + held_delta;
@@ -190,9 +228,19 @@ module hgm_fair_arb_chk
           if (abort_release[q] && abort_flush[q]) begin
             job_beats[q][j]   <= 0;
             job_vectors[q][j] <= 0;
+            job_largest[q][j] <= 0;
           end else if (job_valid && int'(job_qid) == q && int'(job_slot) == j) begin
+            int largest;
+            largest = write_bound(int'(job_dim), job_out_fmt);
+            if (int'(job_max_beats) > largest) begin
+              largest = int'(job_max_beats);
+            end
             job_beats[q][j]   <= int'(job_max_beats);
             job_vectors[q][j] <= 1 << job_max_acc_class;
+            job_largest[q][j] <= largest;
+            if (largest > largest_max[q]) begin
+              largest_max[q] <= largest;
+            end
           end
         end
       end
@@ -201,13 +249,13 @@ module hgm_fair_arb_chk
 
       if (commit && commit_needs_block) begin
         int size;
-        size = 1 << commit_req.acc_class;
+        size = 1 << taken.acc_class;
         for (int v = 0; v < size; v++) begin
           used_next[int'(commit_block)+v] = 1'b1;
         end
         owned_next[commit_block] = 1'b1;
         owner_queue[commit_block] <= int'(commit_queue);
-        owner_class[commit_block] <= int'(commit_req.acc_class);
+        owner_class[commit_block] <= int'(taken.acc_class);
         acc_held[commit_queue] <= acc_held[commit_queue] + size;
       end
       if (free_acc_valid && owned[free_acc_base[ACC_BITS-1:0]]) begin
@@ -257,13 +305,26 @@ module hgm_fair_arb_chk
       cap_beats_seen[q][0] <= int'(qcfg[q].cap_beats);
       cap_slots_seen[q][0] <= int'(qcfg[q].cap_slots);
       cap_acc_seen[q][0]   <= int'(qcfg[q].cap_acc);
-      for (int i = 1; i < 3; i++) begin
+      for (int i = 1; i < 4; i++) begin
         cap_beats_seen[q][i] <= cap_beats_seen[q][i-1];
         cap_slots_seen[q][i] <= cap_slots_seen[q][i-1];
         cap_acc_seen[q][i]   <= cap_acc_seen[q][i-1];
       end
     end
   end
+
+  // Offer contract
+  a_offer_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow == '0);
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_take));
+  a_commit_is_take :
+  assert property (@(posedge clk) disable iff (!rst_n) commit == (req_take != '0));
+  a_take_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> taken_index / STREAMS == int'(commit_queue));
+  a_no_grant_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !grant_valid && req_take == '0 && req_drop == '0);
 
   // Global rings
   a_tags_in_range :
@@ -276,19 +337,15 @@ module hgm_fair_arb_chk
   a_grant_slot_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_info.req.empty |-> int'(grant_info.slot) == slot_next);
-  a_one_take :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_take));
-  a_no_grant_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !grant_valid && req_take == '0);
 
   // Blocks
   a_block_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit && commit_needs_block
-      |-> (int'(commit_block) & ((1 << commit_req.acc_class) - 1)) == 0);
+      |-> (int'(commit_block) & ((1 << taken.acc_class) - 1)) == 0);
   a_block_free :
   assert property (@(posedge clk) disable iff (!rst_n) commit && commit_needs_block |-> block_free(
-      used, int'(commit_block), 1 << commit_req.acc_class
+      used, int'(commit_block), 1 << taken.acc_class
   ));
   a_block_region :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -305,80 +362,95 @@ module hgm_fair_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) swept_valid |-> owned[swept_base]);
   a_row_base_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && !commit_req.first && !commit_req.empty
-      |-> row_base_valid[commit_queue][commit_req.stream]);
+      commit && !taken.first && !taken.empty
+      |-> row_base_valid[commit_queue][taken.stream]);
   a_shared_by_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit && commit_needs_block && int'(commit_block) < SHARED_VECTORS && waiting != '0
       |-> waiter_head[commit_queue]);
 
+  for (genvar i = 0; i < NUM_OFFERS; i++) begin : g_offer
+    localparam int Queue = i / STREAMS;
+
+    // Take and drop act on a held entry, never both
+    a_take_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_take[i] || req_drop[i] |-> shadow_count[i] > 0);
+    a_take_or_drop :
+    assert property (@(posedge clk) disable iff (!rst_n) !(req_take[i] && req_drop[i]));
+
+    // Stream of the entry and a request within the largest of its job
+    a_push_stream :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_push[i] |-> int'(req_offer[i].stream) == i % STREAMS);
+    a_push_largest :
+    assert property (@(posedge clk) disable iff (!rst_n) req_push[i] |-> cost_of(
+        req_offer[i]
+    ) <= job_largest[Queue][req_offer[i].job]);
+
+    // Nothing of a job aborted since the previous cycle is taken, and only such entries drop
+    a_no_aborted_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_take[i] |-> !(abort_jobs[Queue][head[i].job] && jobs_seen[Queue][head[i].job])
+            && !(abort_flush[Queue] && flush_seen[Queue]));
+  end
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    int beats_cap;
-    int slots_cap;
-    int acc_cap;
+    int   beats_cap;
+    int   slots_cap;
+    int   acc_cap;
+    logic taken_here;
     assign beats_cap = cap_of(cap_beats_seen[q], floor_of(job_beats[q]));
     assign slots_cap = cap_of(cap_slots_seen[q], floor_of(job_beats[q]));
-    assign acc_cap   = cap_of(cap_acc_seen[q], floor_of(job_vectors[q]));
+    assign acc_cap = cap_of(cap_acc_seen[q], floor_of(job_vectors[q]));
+    assign taken_here = commit && int'(commit_queue) == q;
 
     // Caps, never below the largest request of a dispatched job
     a_beats_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_take[q] && !req_offer[q].empty
-        |-> beats_out[q] + int'(req_offer[q].beats) <= beats_cap);
+        taken_here && !taken.empty |-> beats_out[q] + int'(taken.beats) <= beats_cap);
     a_slots_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_take[q] && !req_offer[q].empty
-        |-> slots_held[q] + int'(req_offer[q].beats) <= slots_cap);
+        taken_here && !taken.empty |-> slots_held[q] + int'(taken.beats) <= slots_cap);
     a_acc_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_take[q] && req_offer[q].first && !req_offer[q].empty
-        |-> acc_held[q] + (1 << req_offer[q].acc_class) <= acc_cap);
+        taken_here && taken.first && !taken.empty
+        |-> acc_held[q] + (1 << taken.acc_class) <= acc_cap);
 
-    // Nothing of a job aborted since the previous cycle is taken, and drained means
-    // nothing is pending
-    a_no_aborted_take :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_take[q] |-> !(abort_jobs[q][req_offer[q].job] && jobs_seen[q][req_offer[q].job])
-            && !(abort_flush[q] && flush_seen[q]));
     a_drained_no_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
         grant_valid && int'(grant_info.qid) == q && abort_drained[q]
         |-> !abort_jobs[q][grant_info.req.job]);
-    a_take_and_no_block :
-    assert property (@(posedge clk) disable iff (!rst_n) !(req_take[q] && req_no_block[q]));
-    a_take_needs_offer :
-    assert property (@(posedge clk) disable iff (!rst_n) req_take[q] |-> req_valid[q]);
 
-    // Bounded wait in picks for a queue that stays eligible. The bound is
-    // (MAX_COST + 2) * (1 + sum over the other queues of (credit + MAX_COST)),
-    // with the largest credit each queue has had since reset.
-    longint other_credit;
-    longint bound;
+    // Deficit within one credit plus the largest request of the queue's jobs
+    a_deficit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(deficit[q]) <= credit_max[q] + largest_max[q]);
+
+    // Bounded wait for a queue that keeps a ready head and a credit, counted in grants to
+    // other queues: (largest + 2) * (1 + sum over the other queues of (credit + largest))
     longint waited;
+    longint bound;
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         waited <= 0;
-      end else begin
-        if (pick) begin
-          if (!(eval_work[q] && eval_ready[q] && !stop[q] && qcfg[q].weight != '0
-                && qcfg[q].quantum != '0)
-              || (drr_found && int'(drr_winner) == q)) begin
-            waited <= 0;
-          end else begin
-            waited <= waited + 1;
-          end
-        end
+      end else if (ready[q] == '0 || qcfg[q].weight == '0 || qcfg[q].quantum == '0
+          || taken_here) begin
+        waited <= 0;
+      end else if (commit) begin
+        waited <= waited + 1;
       end
     end
 
     always_comb begin
-      other_credit = 0;
+      longint others;
+      others = 0;
       for (int p = 0; p < NUM_QUEUES; p++) begin
         if (p != q) begin
-          other_credit += longint'(credit_max[p]) + longint'(MAX_COST);
+          others += longint'(credit_max[p]) + longint'(largest_max[p]);
         end
       end
-      bound = (longint'(MAX_COST) + longint'(2)) * (other_credit + longint'(1));
+      bound = (longint'(largest_max[q]) + 2) * (others + 1);
     end
 
     a_bounded_wait :
@@ -391,7 +463,8 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .NUM_QUEUES (NUM_QUEUES),
     .RB_SLOTS   (RB_SLOTS),
     .NUM_TAGS   (NUM_TAGS),
-    .ACC_VECTORS(ACC_VECTORS)
+    .ACC_VECTORS(ACC_VECTORS),
+    .DEFICIT_W  (DEFICIT_W)
 ) u_fair_arb_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -401,10 +474,12 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .job_slot          (job.slot),
     .job_max_beats     (job.fields.max_beats),
     .job_max_acc_class (job.fields.max_acc_class),
-    .req_valid         (req.valid[NUM_QUEUES-1:0]),
-    .req_offer         (req.offer[0:NUM_QUEUES-1]),
-    .req_take          (req.take[NUM_QUEUES-1:0]),
-    .req_no_block      (req.no_block[NUM_QUEUES-1:0]),
+    .job_dim           (job.fields.window.dim),
+    .job_out_fmt       (job.fields.out_fmt),
+    .req_push          (req.push[NUM_QUEUES*STREAMS-1:0]),
+    .req_offer         (req.offer[0:NUM_QUEUES*STREAMS-1]),
+    .req_take          (req.take[NUM_QUEUES*STREAMS-1:0]),
+    .req_drop          (req.drop[NUM_QUEUES*STREAMS-1:0]),
     .grant_valid       (grant.valid),
     .grant_ready       (grant.ready),
     .grant_info        (grant.info),
@@ -428,13 +503,9 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .swept_valid       (swept_valid),
     .swept_base        (swept_base),
     .swept_class       (swept_class),
-    .pick              (pick),
-    .defer             (defer),
-    .drr_found         (drr_found),
-    .drr_winner        (drr_winner),
-    .eval_work         (eval_work),
-    .eval_ready        (eval_ready),
-    .stop              (stop),
+    .overflow          (overflow),
+    .ready             (ready),
+    .deficit           (deficit),
     .waiting           (waiting),
     .waiter_head       (waiter_head)
 );

@@ -17,6 +17,8 @@ module tb_fair_arb_env
 
   localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
   localparam int NO_BASE = -1;
+  localparam int JOB_DIM = 256;
+  localparam int LEAK_HOLD = 1_000_000;
 
   logic rst_n;
 
@@ -61,12 +63,20 @@ module tb_fair_arb_env
 
   typedef struct {
     bit dispatched;
+    bit known;
     bit current;
+    bit pushed_all;
     int rows;
     int slices;
     int max_beats;
     int max_class;
   } job_model_t;
+
+  typedef struct {
+    req_t req;
+    bit   killed;
+    int   pushed_at;
+  } entry_t;
 
   typedef struct {
     bit busy;
@@ -94,7 +104,6 @@ module tb_fair_arb_env
     int beats;
     int bursts;
     int acc_class;
-    bit may_share;
   } taken_t;
 
   typedef struct {
@@ -122,15 +131,15 @@ module tb_fair_arb_env
   int slot_stall_pct;
   int free_delay_min;
   int free_delay_max;
-  bit check_waiters;
   int now;
+  bit dispatch_at_release;
 
   // Streamer state
   job_model_t jobs[NUM_QUEUES][JOB_SLOTS];
   stream_t streams[NUM_QUEUES][STREAMS];
-  int stream_turn[NUM_QUEUES];
   int current_job[NUM_QUEUES];
-  bit prefer_owned[NUM_QUEUES];
+  entry_t held[NUM_QUEUES][STREAMS][$];
+  int job_out[NUM_QUEUES][JOB_SLOTS];
   bit job_aborted[NUM_QUEUES][JOB_SLOTS];
   bit releasing[NUM_QUEUES];
   logic [JOB_SLOTS-1:0] jobs_before[NUM_QUEUES];
@@ -164,12 +173,13 @@ module tb_fair_arb_env
   int cap_acc_hist[NUM_QUEUES][4];
   int job_floor_beats[NUM_QUEUES][JOB_SLOTS];
   int job_floor_vectors[NUM_QUEUES][JOB_SLOTS];
-  int waiter_groups[$][$];
-  int waiting_job[NUM_QUEUES];
   longint share_beats[NUM_QUEUES];
   longint grants_total;
-  longint no_blocks_total;
+  longint drops_total;
   longint shared_claims;
+  longint first_waits;
+  int first_wait_max;
+  longint grant_cycles;
 
   task automatic fail(input string message);
     errors++;
@@ -242,7 +252,6 @@ module tb_fair_arb_env
     slot_stall_pct = 5;
     free_delay_min = 5;
     free_delay_max = 80;
-    check_waiters = 1'b1;
   endtask
 
   // Clear every model, used at each reset
@@ -258,15 +267,18 @@ module tb_fair_arb_env
         streams[q][s]  = '{default: 0};
         row_base[q][s] = NO_BASE;
       end
-      stream_turn[q]  = 0;
-      current_job[q]  = 0;
-      prefer_owned[q] = 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        held[q][s].delete();
+      end
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        job_out[q][j] = 0;
+      end
+      current_job[q] = 0;
       script_list[q].delete();
-      beats_out[q] = 0;
+      beats_out[q]  = 0;
       slots_held[q] = 0;
-      acc_held[q] = 0;
-      waiting_job[q] = 0;
-      releasing[q] = 1'b0;
+      acc_held[q]   = 0;
+      releasing[q]  = 1'b0;
     end
     dispatch_queue.delete();
     dispatch_slot.delete();
@@ -287,15 +299,14 @@ module tb_fair_arb_env
     live_blocks.delete();
     swept_blocks.delete();
     sweep_deadline.delete();
-    waiter_groups.delete();
   endtask
 
   // Dispatch a job into a free slot of the queue
   task automatic new_job(input int q, input int j);
     profile_t p;
     p = profile[q];
+    jobs[q][j] = '{default: 0};
     jobs[q][j].dispatched = 1'b1;
-    jobs[q][j].current = 1'b0;
     jobs[q][j].rows = urange(p.rows_min, p.rows_max);
     jobs[q][j].slices = urange(1, p.slices_max);
     jobs[q][j].max_beats = p.beats_max;
@@ -362,29 +373,37 @@ module tb_fair_arb_env
     return 1'b1;
   endfunction
 
-  // Keep both job slots dispatched and one job running
+  // Keep both job slots dispatched and one job pushing its requests. A slot is retired
+  // only when every request it pushed is taken or dropped.
   task automatic roll_jobs(input int q);
     int j;
-    if (profile[q].script) begin
-      return;
-    end
     j = current_job[q];
     if (jobs[q][j].current && job_finished(q)) begin
       jobs[q][j].current = 1'b0;
-      jobs[q][j].dispatched = 1'b0;
+      jobs[q][j].pushed_all = 1'b1;
     end
-    if (profile[q].enable) begin
+    for (int k = 0; k < JOB_SLOTS; k++) begin
+      if (jobs[q][k].dispatched && jobs[q][k].pushed_all && job_out[q][k] == 0
+          && !profile[q].script) begin
+        jobs[q][k].dispatched = 1'b0;
+      end
+    end
+    if (profile[q].enable || profile[q].script) begin
       for (int k = 0; k < JOB_SLOTS; k++) begin
         if (!jobs[q][k].dispatched && !job_aborted[q][k]) begin
           new_job(q, k);
         end
       end
     end
+    if (profile[q].script) begin
+      return;
+    end
     if (!jobs[q][0].current && !jobs[q][1].current) begin
       for (int i = 1; i >= 0; i--) begin
         int k;
         k = (i == 1) ? 1 - j : j;
-        if (jobs[q][k].dispatched && !job_aborted[q][k]) begin
+        if (jobs[q][k].dispatched && jobs[q][k].known && !jobs[q][k].pushed_all
+            && !job_aborted[q][k]) begin
           start_job(q, k);
           break;
         end
@@ -392,107 +411,62 @@ module tb_fair_arb_env
     end
   endtask
 
-  // Build the offer of a queue
-  function automatic bit build_offer(input int q, output req_t offer, output int stream);
-    offer  = '0;
-    stream = -1;
+  // Next request of a stream, or none
+  function automatic bit build_offer(input int q, input int stream, output req_t offer);
+    stream_t st;
+    int beats;
+    offer = '0;
     if (profile[q].script) begin
-      if (script_list[q].size() == 0) begin
+      if (script_list[q].size() == 0 || int'(script_list[q][0].stream) != stream
+          || !jobs[q][script_list[q][0].job].known) begin
         return 1'b0;
       end
-      offer  = script_list[q][0];
-      stream = int'(offer.stream);
+      offer = script_list[q][0];
       return 1'b1;
     end
-    if (prefer_owned[q]) begin
-      for (int i = 0; i < STREAMS; i++) begin
-        int s;
-        s = (stream_turn[q] + i) % STREAMS;
-        if (streams[q][s].busy && streams[q][s].index > 0) begin
-          stream = s;
-          break;
-        end
-      end
-    end
-    if (stream < 0) begin
-      for (int i = 0; i < STREAMS; i++) begin
-        int s;
-        s = (stream_turn[q] + i) % STREAMS;
-        if (streams[q][s].busy) begin
-          stream = s;
-          break;
-        end
-      end
-    end
-    if (stream < 0) begin
+    st = streams[q][stream];
+    if (!st.busy || !jobs[q][st.job].current) begin
       return 1'b0;
     end
-    begin
-      stream_t st;
-      int beats;
-      st = streams[q][stream];
-      beats = st.empty ? 0 : st.beats_fixed;
-      offer.job = JSLOT_W'(st.job);
-      offer.stream = STREAM_W'(stream);
-      offer.empty = st.empty;
-      offer.row = ROW_W'(st.row);
-      offer.slice = SLICE_W'(st.slice);
-      offer.row_nnz = NNZ_W'(st.nnz);
-      offer.first = (st.index == 0);
-      offer.last = st.empty || (st.index == st.nnz - 1);
-      offer.column = COL_W'($urandom);
-      offer.weight = FP32_ONE;
-      offer.beats = BEATS_W'(beats);
-      offer.bursts = st.empty ? '0 :
-          BURSTS_W'(urange(1, (beats < MAX_BURSTS) ? beats : MAX_BURSTS));
-      offer.addr_low = 12'($urandom);
-      offer.acc_class = ACC_CLASS_W'(st.acc_class);
-      offer.write_beats = st.empty ? WRITE_BEATS_W'(st.write_beats) : '0;
-    end
+    beats = st.empty ? 0 : st.beats_fixed;
+    offer.job = JSLOT_W'(st.job);
+    offer.stream = STREAM_W'(stream);
+    offer.empty = st.empty;
+    offer.row = ROW_W'(st.row);
+    offer.slice = SLICE_W'(st.slice);
+    offer.row_nnz = NNZ_W'(st.nnz);
+    offer.first = (st.index == 0);
+    offer.last = st.empty || (st.index == st.nnz - 1);
+    offer.column = COL_W'($urandom);
+    offer.weight = FP32_ONE;
+    offer.beats = BEATS_W'(beats);
+    offer.bursts = st.empty ? '0 : BURSTS_W'(urange(1, (beats < MAX_BURSTS) ? beats : MAX_BURSTS));
+    offer.addr_low = 12'($urandom);
+    offer.acc_class = ACC_CLASS_W'(st.acc_class);
+    offer.write_beats = st.empty ? WRITE_BEATS_W'(st.write_beats) : '0;
     return 1'b1;
   endfunction
 
-  // Waiter reference: a group holds queues that joined in the same cycle
-  task automatic waiter_remove(input int q);
-    for (int g = 0; g < waiter_groups.size(); g++) begin
-      for (int i = 0; i < waiter_groups[g].size(); i++) begin
-        if (waiter_groups[g][i] == q) begin
-          waiter_groups[g].delete(i);
-          break;
-        end
-      end
-    end
-    for (int g = waiter_groups.size() - 1; g >= 0; g--) begin
-      if (waiter_groups[g].size() == 0) begin
-        waiter_groups.delete(g);
+  // Move a stream past a pushed request
+  task automatic pushed(input int q, input int stream, input req_t offer);
+    entry_t entry;
+    entry.req = offer;
+    entry.killed = abort.jobs[q][offer.job] || abort.flush[q];
+    entry.pushed_at = now;
+    held[q][stream].push_back(entry);
+    job_out[q][offer.job]++;
+    if (profile[q].script) begin
+      void'(script_list[q].pop_front());
+    end else begin
+      streams[q][stream].index++;
+      if (offer.last) begin
+        advance_stream(q, stream);
       end
     end
   endtask
 
-  function automatic bit waiter_member(input int q);
-    foreach (waiter_groups[g, i]) begin
-      if (waiter_groups[g][i] == q) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit waiter_in_head(input int q);
-    if (waiter_groups.size() == 0) begin
-      return 1'b1;
-    end
-    foreach (waiter_groups[0][i]) begin
-      if (waiter_groups[0][i] == q) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
   // Check a new block against the reference map
-  task automatic claim_block(input int q, input int j, input int base, input int acc_class,
-                             input bit may_share);
+  task automatic claim_block(input int q, input int j, input int base, input int acc_class);
     int size;
     size = 1 << acc_class;
     if (base % size != 0 || base + size > ACC_VECTORS) begin
@@ -523,9 +497,6 @@ module tb_fair_arb_env
     end
     if (base < SHARED_VECTORS) begin
       shared_claims++;
-      if (check_waiters && !may_share) begin
-        fail($sformatf("queue %0d took shared space ahead of an older waiter", q));
-      end
     end
     begin
       block_t block;
@@ -543,18 +514,24 @@ module tb_fair_arb_env
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     clear_models();
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      req.valid[q] <= 1'b0;
-    end
     rst_n <= 1'b1;
   endtask
 
-  // Report a running job between offers as backlog
+  // Report a job that has requests left to push as backlog
   always @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       req.backlog[q] <= rst_n && !job_finished(q);
     end
   end
+
+  function automatic bit queue_holds(input int q);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (held[q][s].size() != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Wait until every queue is idle and every resource has come back
   task automatic drain(input int limit);
@@ -570,7 +547,7 @@ module tb_fair_arb_env
       idle = (taken_list.size() == 0) && (flights.size() == 0) && (slots_out == 0)
           && (tags_out == 0) && (live_blocks.size() == 0) && (swept_blocks.size() == 0);
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (req.valid[q] || !job_finished(q)) begin
+        if (queue_holds(q) || !job_finished(q)) begin
           idle = 1'b0;
         end
       end
@@ -638,10 +615,22 @@ module tb_fair_arb_env
       free.slot_valid <= 1'b0;
       free.tag_valid <= 1'b0;
       free.acc_valid <= 1'b0;
-      job.valid <= 1'b0;
       grant.ready <= 1'b0;
+      req.push <= '0;
+      job.valid <= dispatch_at_release;
+      if (dispatch_at_release) begin
+        job.qid <= '0;
+        job.slot <= '0;
+        job.fields <= '0;
+        job.fields.max_beats <= BEATS_W'(jobs[0][0].max_beats);
+        job.fields.max_acc_class <= ACC_CLASS_W'(jobs[0][0].max_class);
+        job.fields.window.dim <= DIM_W'(JOB_DIM);
+      end
     end else begin
       bit grant_fire;
+      int q_dispatch;
+      int j_dispatch;
+      dispatch_at_release = 1'b0;
       grant_fire = grant.valid && grant.ready;
 
       // Cap history, a write takes up to three cycles to act
@@ -656,22 +645,43 @@ module tb_fair_arb_env
         cap_acc_hist[q][0]   = int'(cfg.qcfg[q].cap_acc);
       end
 
-      // Takes and no-block pulses
-      begin
-        int joined[$];
-        joined.delete();
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          req_t offer;
-          offer = req.offer[q];
-          if (req.take[q]) begin
-            int s;
-            int cost;
-            if (!req.valid[q]) begin
-              fail($sformatf("queue %0d taken without an offer", q));
+      // Takes and drops
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          int index;
+          index = q * STREAMS + s;
+          if (req.take[index] && req.drop[index]) begin
+            fail($sformatf("queue %0d stream %0d taken and dropped at once", q, s));
+          end
+          if ((req.take[index] || req.drop[index]) && held[q][s].size() == 0) begin
+            fail($sformatf("queue %0d stream %0d taken or dropped while empty", q, s));
+          end else if (req.drop[index]) begin
+            entry_t entry;
+            entry = held[q][s].pop_front();
+            job_out[q][entry.req.job]--;
+            drops_total++;
+            if (!entry.killed) begin
+              fail($sformatf("queue %0d stream %0d dropped a request of a live job", q, s));
             end
+          end else if (req.take[index]) begin
+            entry_t entry;
+            req_t offer;
+            int cost;
+            entry = held[q][s].pop_front();
+            offer = entry.req;
+            job_out[q][offer.job]--;
             if ((abort.jobs[q][offer.job] && jobs_before[q][offer.job])
                 || (abort.flush[q] && flush_before[q])) begin
               fail($sformatf("queue %0d job %0d taken a cycle or more into its abort", q, offer.job
+                   ));
+            end
+            if (entry.killed && !(abort.jobs[q][offer.job] || abort.flush[q])) begin
+              fail($sformatf(
+                   "queue %0d stream %0d took a request of job %0d pushed at cycle %0d and killed by an earlier abort",
+                   q,
+                   s,
+                   offer.job,
+                   entry.pushed_at
                    ));
             end
             if (!offer.empty) begin
@@ -713,59 +723,42 @@ module tb_fair_arb_env
             cost = offer.empty ? int'(offer.write_beats) : int'(offer.beats);
             share_beats[q] += cost;
             grants_total++;
-            s = int'(offer.stream);
-            begin
-              taken_t entry;
-              entry.queue = q;
-              entry.job = int'(offer.job);
-              entry.stream = s;
-              entry.row = int'(offer.row);
-              entry.slice = int'(offer.slice);
-              entry.first = offer.first;
-              entry.last = offer.last;
-              entry.empty = offer.empty;
-              entry.beats = int'(offer.beats);
-              entry.bursts = int'(offer.bursts);
-              entry.acc_class = int'(offer.acc_class);
-              entry.may_share = waiter_in_head(q);
-              taken_list.push_back(entry);
-            end
             if (offer.first && !offer.empty) begin
-              waiter_remove(q);
-            end
-            prefer_owned[q] = 1'b0;
-            if (profile[q].script) begin
-              void'(script_list[q].pop_front());
-            end else begin
-              streams[q][s].index++;
-              if (offer.last) begin
-                advance_stream(q, s);
+              first_waits++;
+              if (now - entry.pushed_at > first_wait_max) begin
+                first_wait_max = now - entry.pushed_at;
               end
-              stream_turn[q] = (s + 1) % STREAMS;
-              roll_jobs(q);
             end
-          end
-          if (req.no_block[q]) begin
-            no_blocks_total++;
-            if (!req.valid[q] || !offer.first || offer.empty) begin
-              fail($sformatf("queue %0d no_block on an offer that needs no block", q));
+            begin
+              taken_t taken;
+              taken.queue = q;
+              taken.job = int'(offer.job);
+              taken.stream = s;
+              taken.row = int'(offer.row);
+              taken.slice = int'(offer.slice);
+              taken.first = offer.first;
+              taken.last = offer.last;
+              taken.empty = offer.empty;
+              taken.beats = int'(offer.beats);
+              taken.bursts = int'(offer.bursts);
+              taken.acc_class = int'(offer.acc_class);
+              taken_list.push_back(taken);
             end
-            if (!waiter_member(q)) begin
-              joined.push_back(q);
-            end
-            waiting_job[q]  = int'(offer.job);
-            prefer_owned[q] = 1'b1;
           end
         end
-        if (joined.size() != 0) begin
-          waiter_groups.push_back(joined);
+        if (req.take[q*STREAMS+:STREAMS] != '0) begin
+          grant_cycles++;
         end
       end
 
-      // Aborted waiters leave
+      // Mark the requests held under an abort as the arbiter registers it
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (abort.jobs[q][waiting_job[q]] || abort.flush[q]) begin
-          waiter_remove(q);
+        for (int s = 0; s < STREAMS; s++) begin
+          foreach (held[q][s][i]) begin
+            if (abort.jobs[q][held[q][s][i].req.job] || abort.flush[q]) begin
+              held[q][s][i].killed = 1'b1;
+            end
+          end
         end
       end
 
@@ -828,8 +821,7 @@ module tb_fair_arb_env
             tag_alloc  = (tag_alloc + expected.bursts) % NUM_TAGS;
             slot_alloc = (slot_alloc + expected.beats) % RB_SLOTS;
             if (expected.first) begin
-              claim_block(expected.queue, expected.job, int'(info.acc_base), expected.acc_class,
-                          expected.may_share);
+              claim_block(expected.queue, expected.job, int'(info.acc_base), expected.acc_class);
               row_base[expected.queue][expected.stream] = int'(info.acc_base);
             end else if (int'(info.acc_base) != row_base[expected.queue][expected.stream]) begin
               fail($sformatf(
@@ -926,39 +918,45 @@ module tb_fair_arb_env
       // Job dispatch
       job.valid <= 1'b0;
       if (dispatch_queue.size() != 0) begin
-        int q;
-        int j;
-        q = dispatch_queue.pop_front();
-        j = dispatch_slot.pop_front();
+        q_dispatch = dispatch_queue.pop_front();
+        j_dispatch = dispatch_slot.pop_front();
         job.valid <= 1'b1;
-        job.qid <= QUEUE_W'(q);
-        job.slot <= JSLOT_W'(j);
+        job.qid <= QUEUE_W'(q_dispatch);
+        job.slot <= JSLOT_W'(j_dispatch);
         job.fields <= '0;
-        job.fields.max_beats <= BEATS_W'(jobs[q][j].max_beats);
-        job.fields.max_acc_class <= ACC_CLASS_W'(jobs[q][j].max_class);
-        job_floor_beats[q][j]   = jobs[q][j].max_beats;
-        job_floor_vectors[q][j] = 1 << jobs[q][j].max_class;
+        job.fields.max_beats <= BEATS_W'(jobs[q_dispatch][j_dispatch].max_beats);
+        job.fields.max_acc_class <= ACC_CLASS_W'(jobs[q_dispatch][j_dispatch].max_class);
+        job.fields.window.dim <= DIM_W'(JOB_DIM);
+        job.fields.out_fmt <= OUT_FP32;
+        job_floor_beats[q_dispatch][j_dispatch]   = jobs[q_dispatch][j_dispatch].max_beats;
+        job_floor_vectors[q_dispatch][j_dispatch] = 1 << jobs[q_dispatch][j_dispatch].max_class;
+      end else begin
+        q_dispatch = -1;
       end
 
-      // Next offers
+      // Push the next request of every stream that has room, from flops
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        req_t offer;
-        int   stream;
-        if (!profile[q].script) begin
-          roll_jobs(q);
-        end
-        if (req.take[q] && profile[q].gap_pct > 0 && chance(profile[q].gap_pct)) begin
-          req.valid[q] <= 1'b0;
-        end else if (req.take[q] || req.no_block[q] || !req.valid[q]) begin
-          if (build_offer(q, offer, stream)) begin
-            req.valid[q] <= 1'b1;
-            req.offer[q] <= offer;
-          end else begin
-            req.valid[q] <= 1'b0;
+        roll_jobs(q);
+        for (int s = 0; s < STREAMS; s++) begin
+          req_t offer;
+          int   index;
+          index = q * STREAMS + s;
+          req.push[index] <= 1'b0;
+          if (held[q][s].size() < OFFER_DEPTH && !chance(
+                  profile[q].gap_pct
+              ) && build_offer(
+                  q, s, offer
+              )) begin
+            req.push[index]  <= 1'b1;
+            req.offer[index] <= offer;
+            pushed(q, s, offer);
           end
-        end else if (!profile[q].script && job_aborted[q][req.offer[q].job] && chance(30)) begin
-          req.valid[q] <= 1'b0;
         end
+      end
+
+      // A dispatched job may push from the next cycle on
+      if (q_dispatch >= 0) begin
+        jobs[q_dispatch][j_dispatch].known = 1'b1;
       end
     end
   end
@@ -968,6 +966,7 @@ module tb_fair_arb_env
     int waited;
     abort.jobs[q]  <= mask;
     abort.flush[q] <= flush;
+    $display("[%s] cycle %0d: abort of queue %0d jobs %b flush %0d", NAME, now, q, mask, flush);
     for (int j = 0; j < JOB_SLOTS; j++) begin
       if (mask[j]) begin
         job_aborted[q][j] = 1'b1;
@@ -988,7 +987,7 @@ module tb_fair_arb_env
       end
     end
     waited = 0;
-    while (!abort.drained[DRAIN_ARB][q] || (req.valid[q] && job_aborted[q][req.offer[q].job])) begin
+    while (!abort.drained[DRAIN_ARB][q]) begin
       @(posedge clk);
       waited++;
       if (waited > 200) begin
@@ -1024,9 +1023,16 @@ module tb_fair_arb_env
     end
   endtask
 
-  // Fill the whole accumulator with largest blocks to find leaks
+  // Fill the whole accumulator with largest blocks to find leaks. Every request is a whole
+  // row, so the requests still in the offer registers drain once the blocks come back.
   task automatic leak_check();
     int granted;
+    int delay_min;
+    int delay_max;
+    delay_min = free_delay_min;
+    delay_max = free_delay_max;
+    free_delay_min = LEAK_HOLD;
+    free_delay_max = LEAK_HOLD;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       profile[q].script = 1'b1;
       for (int s = 0; s < STREAMS; s++) begin
@@ -1036,7 +1042,8 @@ module tb_fair_arb_env
           offer.stream = STREAM_W'(s);
           offer.row = ROW_W'(r);
           offer.first = 1'b1;
-          offer.row_nnz = 2;
+          offer.last = 1'b1;
+          offer.row_nnz = 1;
           offer.beats = 1;
           offer.bursts = 1;
           offer.acc_class = 3;
@@ -1044,7 +1051,6 @@ module tb_fair_arb_env
         end
       end
     end
-    check_waiters = 1'b0;
     repeat (3000) @(posedge clk);
     granted = live_blocks.size();
     if (granted != ACC_VECTORS / 8) begin
@@ -1057,6 +1063,8 @@ module tb_fair_arb_env
       script_list[q].delete();
     end
     repeat (20) @(posedge clk);
+    free_delay_min = delay_min;
+    free_delay_max = delay_max;
     foreach (live_blocks[i]) begin
       live_blocks[i].free_time = now + 2 + i;
     end
@@ -1064,7 +1072,6 @@ module tb_fair_arb_env
     for (int q = 0; q < NUM_QUEUES; q++) begin
       profile[q].script = 1'b0;
     end
-    check_waiters = 1'b1;
   endtask
 
   `include "tb_fair_arb_tests.svh"
@@ -1072,6 +1079,7 @@ module tb_fair_arb_env
   initial begin
     done = 1'b0;
     errors = 0;
+    dispatch_at_release = 1'b0;
     now = 0;
     rst_n = 1'b0;
     cfg.quiesce = 1'b0;
@@ -1086,8 +1094,10 @@ module tb_fair_arb_env
       cfg.qcfg[q].cap_acc = '1;
       cfg.qcfg[q].cap_chunks = '1;
       abort.jobs[q] = '0;
-      req.valid[q] = 1'b0;
-      req.offer[q] = '0;
+    end
+    req.push = '0;
+    for (int i = 0; i < NUM_QUEUES * STREAMS; i++) begin
+      req.offer[i] = '0;
     end
     abort.flush = '0;
     abort.release_q = '0;
@@ -1105,8 +1115,8 @@ module tb_fair_arb_env
     repeat (2) @(posedge clk);
     wait (start === 1'b1);
     run_tests();
-    $display("[%s] %0d grants, %0d no-block pulses, %0d shared blocks, %0d errors", NAME,
-             grants_total, no_blocks_total, shared_claims, errors);
+    $display("[%s] %0d grants, %0d drops, %0d shared blocks, %0d errors", NAME, grants_total,
+             drops_total, shared_claims, errors);
     done = 1'b1;
   end
 

@@ -1,5 +1,10 @@
 // Fair arbiter test sequences
 
+localparam int RATE_WINDOW = 4000;
+localparam real MIN_GRANT_RATE = 0.95;
+localparam int FIRST_WAIT_PRESSURE = 50;
+localparam int FIRST_WAIT_LIMIT = 20000;
+
 // Scripted request of a row slice
 function automatic req_t scripted(input int stream, input int row, input bit first, input bit last,
                                   input int acc_class, input int beats);
@@ -54,7 +59,7 @@ task automatic test_smoke();
   end_test("smoke", errors_before);
 endtask
 
-// Offer held through reset, taken right after
+// Reset under traffic, a dispatch in the first cycle after it and the offer taken soon after
 task automatic test_reset_in_traffic();
   int errors_before;
   longint grants_before;
@@ -66,26 +71,30 @@ task automatic test_reset_in_traffic();
   rst_n <= 1'b0;
   repeat (3) @(posedge clk);
   clear_models();
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    profile[q].enable = 1'b0;
+  end
   profile[0].script = 1'b1;
   script_list[0].push_back(scripted(0, 0, 1'b1, 1'b0, 2, 3));
   script_list[0].push_back(scripted(0, 0, 1'b0, 1'b1, 2, 2));
-  for (int q = 1; q < NUM_QUEUES; q++) begin
-    profile[q].enable = 1'b0;
-    req.valid[q] <= 1'b0;
-  end
-  req.valid[0] <= 1'b1;
-  req.offer[0] <= script_list[0][0];
-  @(posedge clk);
+  jobs[0][0].dispatched = 1'b1;
+  jobs[0][0].known = 1'b1;
+  jobs[0][0].max_beats = profile[0].beats_max;
+  jobs[0][0].max_class = profile[0].class_max;
+  job_floor_beats[0][0] = profile[0].beats_max;
+  job_floor_vectors[0][0] = 1 << profile[0].class_max;
   grants_before = grants_total;
+  dispatch_at_release = 1'b1;
+  @(posedge clk);
   rst_n <= 1'b1;
   released = now;
   while (grants_total == grants_before && now - released < 20) begin
     @(posedge clk);
   end
   if (grants_total == grants_before) begin
-    fail("offer present at reset release was not taken within 20 cycles");
+    fail("offer pushed after the first-cycle dispatch was not taken within 20 cycles");
   end else begin
-    $display("[%s] offer present at reset release taken after %0d cycles", NAME, now - released);
+    $display("[%s] offer after reset taken %0d cycles after release", NAME, now - released);
   end
   repeat (50) @(posedge clk);
   profile[0].script = 1'b0;
@@ -119,7 +128,6 @@ endtask
 task automatic test_overlap(input int small_queue, input int large_queue);
   int errors_before;
   longint grants_before;
-  longint no_blocks_before;
   errors_before = errors;
   begin_test($sformatf("overlap_%0d_%0d", small_queue, large_queue));
   for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -139,19 +147,19 @@ task automatic test_overlap(input int small_queue, input int large_queue);
 
   // Ask for both at once
   grants_before = grants_total;
-  no_blocks_before = no_blocks_total;
   script_list[small_queue].push_back(scripted(1, 1, 1'b1, 1'b0, 0, 1));
   script_list[large_queue].push_back(scripted(1, 1, 1'b1, 1'b0, 3, 1));
   repeat (100) @(posedge clk);
-  if (grants_total - grants_before != 1 || no_blocks_total == no_blocks_before) begin
+  if (grants_total - grants_before != 1
+      || held[small_queue][1].size() + held[large_queue][1].size() != 1) begin
     fail($sformatf(
-         "overlap phase gave %0d grants and %0d no-block pulses, expected 1 and some",
+         "overlap phase gave %0d grants and holds %0d requests, expected 1 and 1",
          grants_total - grants_before,
-         no_blocks_total - no_blocks_before
+         held[small_queue][1].size() + held[large_queue][1].size()
          ));
   end
-  $display("[%s] overlap phase: %0d grant, %0d no-block pulses", NAME,
-           grants_total - grants_before, no_blocks_total - no_blocks_before);
+  $display("[%s] overlap phase: %0d grant, one request waiting for space", NAME,
+           grants_total - grants_before);
 
   // Free queue 0's rows, then the waiter gets its block
   for (int s = 0; s < STREAMS; s++) begin
@@ -176,12 +184,11 @@ endtask
 // Waiter order under pressure for large blocks
 task automatic test_waiters();
   int errors_before;
-  longint no_blocks_before;
   longint shared_before;
   errors_before = errors;
   begin_test("waiters");
-  no_blocks_before = no_blocks_total;
-  shared_before = shared_claims;
+  shared_before  = shared_claims;
+  first_wait_max = 0;
   for (int q = 0; q < NUM_QUEUES; q++) begin
     profile[q].nnz_min = 10;
     profile[q].nnz_max = 60;
@@ -192,10 +199,13 @@ task automatic test_waiters();
   free_delay_max = 300;
   repeat (20000) @(posedge clk);
   drain(40000);
-  $display("[%s] waiters: %0d no-block pulses, %0d shared blocks", NAME,
-           no_blocks_total - no_blocks_before, shared_claims - shared_before);
-  if (no_blocks_total - no_blocks_before < 20 || shared_claims - shared_before < 20) begin
+  $display("[%s] waiters: %0d shared blocks, longest wait of a first request %0d cycles", NAME,
+           shared_claims - shared_before, first_wait_max);
+  if (first_wait_max < FIRST_WAIT_PRESSURE || shared_claims - shared_before < 20) begin
     fail("waiter test did not run out of accumulator space");
+  end
+  if (first_wait_max > FIRST_WAIT_LIMIT) begin
+    fail($sformatf("a first request waited %0d cycles for its block", first_wait_max));
   end
   end_test("waiters", errors_before);
 endtask
@@ -206,7 +216,6 @@ task automatic test_caps();
   longint grants_before;
   errors_before = errors;
   begin_test("caps");
-  check_waiters = 1'b0;
   enable_all(NUM_QUEUES);
   for (int round = 0; round < 10; round++) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -235,7 +244,6 @@ task automatic test_min_caps();
   longint grants_before;
   errors_before = errors;
   begin_test("min_caps");
-  check_waiters = 1'b0;
   for (int q = 0; q < NUM_QUEUES; q++) begin
     set_queue(q, 1, DEFAULT_QUANTUM, 0, 0, 0);
   end
@@ -278,7 +286,6 @@ task automatic test_abort();
   int errors_before;
   errors_before = errors;
   begin_test("abort");
-  check_waiters = 1'b1;
   for (int q = 0; q < NUM_QUEUES; q++) begin
     profile[q].nnz_max = 30;
     profile[q].enable  = 1'b1;
@@ -353,6 +360,59 @@ task automatic test_shares_late();
   end_test("shares_late", errors_before);
 endtask
 
+// One queue of one-beat requests alone, then fifteen of them with one of 17 beats, with
+// tags and slots to spare. The return model passes one beat a cycle, which bounds the
+// second part below one grant a cycle.
+task automatic test_grant_rate();
+  int errors_before;
+  int weights[NUM_QUEUES];
+  longint cycles_before;
+  longint grants_before;
+  real rate;
+  errors_before = errors;
+  begin_test("grant_rate");
+  latency_min = 10;
+  latency_max = 30;
+  grant_ready_pct = 100;
+  slot_stall_pct = 0;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    weights[q] = 1;
+    profile[q].beats_min = 1;
+    profile[q].beats_max = 1;
+    profile[q].nnz_min = 20;
+    profile[q].nnz_max = 60;
+    profile[q].empty_pct = 0;
+    profile[q].class_max = 0;
+  end
+  profile[0].enable = 1'b1;
+  repeat (500) @(posedge clk);
+  cycles_before = now;
+  grants_before = grant_cycles;
+  repeat (RATE_WINDOW) @(posedge clk);
+  rate = real'(grant_cycles - grants_before) / real'(now - cycles_before);
+  $display("[%s] grant_rate: one queue of one-beat requests, %.3f grants per cycle", NAME, rate);
+  if (rate < MIN_GRANT_RATE) begin
+    fail($sformatf(
+         "one queue reached %.3f grants per cycle, expected at least %.2f", rate, MIN_GRANT_RATE));
+  end
+  drain(40000);
+
+  profile[0].beats_min = 17;
+  profile[0].beats_max = 17;
+  profile[0].class_max = 3;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    profile[q].enable = 1'b1;
+  end
+  repeat (2000) @(posedge clk);
+  cycles_before = now;
+  grants_before = grant_cycles;
+  measure_shares("rate_mixed", 3, 20000, weights, 0.05);
+  rate = real'(grant_cycles - grants_before) / real'(now - cycles_before);
+  $display("[%s] grant_rate: sixteen queues, %.3f grants per cycle", NAME, rate);
+  drain(40000);
+  end_test("grant_rate", errors_before);
+endtask
+
 // A plusarg fair_arb_test=NAME runs one test only
 function automatic bit selected(input string label);
   string only;
@@ -364,6 +424,9 @@ endfunction
 
 task automatic run_tests();
   if (NUM_QUEUES >= 16) begin
+    if (selected("grant_rate")) begin
+      test_grant_rate();
+    end
     if (selected("shares_mixed")) begin
       test_shares_mixed();
     end
