@@ -141,10 +141,6 @@ module hgm_fair_arb
   logic commit;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
-  logic chosen;
-  logic [QUEUE_BITS-1:0] chosen_queue;
-  logic turn_change;
-  logic turn_active;
   logic [DEFICIT_W-1:0] deficit[NUM_QUEUES];
   /* verilator lint_on UNUSEDSIGNAL */
   logic [QUEUE_BITS-1:0] pointer;
@@ -369,24 +365,20 @@ module hgm_fair_arb
       .CREDIT_W  (CREDIT_W),
       .DEFICIT_W (DEFICIT_W)
   ) u_drr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cost        (head_cost),
-      .ready       (ready),
-      .fits        (fits),
-      .advance     (skid_ready && rst_n),
-      .credit      (credit),
-      .limit       (limit),
-      .work        (work),
-      .clear       (flush_release),
-      .grant       (granted),
-      .commit      (commit),
-      .chosen      (chosen),
-      .chosen_queue(chosen_queue),
-      .turn_change (turn_change),
-      .pointer     (pointer),
-      .turn_active (turn_active),
-      .deficit     (deficit)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cost   (head_cost),
+      .ready  (ready),
+      .fits   (fits),
+      .advance(skid_ready && rst_n),
+      .credit (credit),
+      .limit  (limit),
+      .work   (work),
+      .clear  (flush_release),
+      .grant  (granted),
+      .commit (commit),
+      .pointer(pointer),
+      .deficit(deficit)
   );
 
   // Select the granted head

@@ -33,12 +33,8 @@ module hgm_arb_drr_bound #(
   logic [STREAMS-1:0] grant[NUM_QUEUES];
   logic commit;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Scheduler outputs that the proof does not need
-  logic chosen;
-  logic [QUEUE_BITS-1:0] chosen_queue;
-  logic turn_change;
+  // Read by no property
   logic [QUEUE_BITS-1:0] pointer;
-  logic turn_active;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DEFICIT_W-1:0] deficit[NUM_QUEUES];
   logic started;
@@ -63,24 +59,20 @@ module hgm_arb_drr_bound #(
       .CREDIT_W  (CREDIT_W),
       .DEFICIT_W (DEFICIT_W)
   ) u_drr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cost        (cost),
-      .ready       (ready),
-      .fits        (fits),
-      .advance     (advance),
-      .credit      (credit),
-      .limit       (limit),
-      .work        (work),
-      .clear       ('0),
-      .grant       (grant),
-      .commit      (commit),
-      .chosen      (chosen),
-      .chosen_queue(chosen_queue),
-      .turn_change (turn_change),
-      .pointer     (pointer),
-      .turn_active (turn_active),
-      .deficit     (deficit)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cost   (cost),
+      .ready  (ready),
+      .fits   (fits),
+      .advance(advance),
+      .credit (credit),
+      .limit  (limit),
+      .work   (work),
+      .clear  ('0),
+      .grant  (grant),
+      .commit (commit),
+      .pointer(pointer),
+      .deficit(deficit)
   );
 
   // Start in reset, then never reset again

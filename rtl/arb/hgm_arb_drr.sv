@@ -24,14 +24,10 @@ module hgm_arb_drr #(
     input logic [NUM_QUEUES-1:0] work,
     input logic [NUM_QUEUES-1:0] clear,
 
-    // Grant of this cycle, and the choice that waits for tags, slots or the skid
-    output logic [   STREAMS-1:0] grant       [NUM_QUEUES],
+    // Grant of this cycle
+    output logic [   STREAMS-1:0] grant  [NUM_QUEUES],
     output logic                  commit,
-    output logic                  chosen,
-    output logic [QUEUE_BITS-1:0] chosen_queue,
-    output logic                  turn_change,
     output logic [QUEUE_BITS-1:0] pointer,
-    output logic                  turn_active,
 
     output logic [DEFICIT_W-1:0] deficit[NUM_QUEUES]
 );
@@ -57,6 +53,8 @@ module hgm_arb_drr #(
   logic [NUM_QUEUES-1:0] at_pointer;
   logic own_turn;
   logic found;
+  logic turn_active;
+  logic [QUEUE_BITS-1:0] chosen_queue;
 
   // First set bit at or after a start position, over the streams of a queue
   function automatic logic [STREAMS-1:0] first_from(input logic [STREAMS-1:0] bits,
@@ -64,8 +62,8 @@ module hgm_arb_drr #(
     logic [STREAMS-1:0] result;
     result = '0;
     for (int i = STREAMS - 1; i >= 0; i--) begin
-      int s;
-      s = (int'(start) + i) % STREAMS;
+      logic [STREAM_BITS-1:0] s;
+      s = STREAM_BITS'((int'(start) + i) % STREAMS);
       if (bits[s]) begin
         result = '0;
         result[s] = 1'b1;
@@ -136,7 +134,6 @@ module hgm_arb_drr #(
 
   // Choice and grant
   always_comb begin
-    chosen = own_turn || found;
     chosen_queue = '0;
     commit = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -153,7 +150,6 @@ module hgm_arb_drr #(
         commit = 1'b1;
       end
     end
-    turn_change = !own_turn;
   end
 
   // Pointer and turn, moved at a turn change even when the choice must wait

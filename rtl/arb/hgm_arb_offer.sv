@@ -36,10 +36,12 @@ module hgm_arb_offer
   logic [FILL_W-1:0] count;
 
   // Charge of a request in beats, at least one
-  function automatic logic [COST_W-1:0] charge(input req_t offer);
-    logic [COST_W-1:0] beats;
-    beats = offer.empty ? offer.write_beats : COST_W'(offer.beats);
-    return (beats == '0) ? COST_W'(1) : beats;
+  function automatic logic [COST_W-1:0] charge(input logic empty,
+                                               input logic [WRITE_BEATS_W-1:0] write_beats,
+                                               input logic [BEATS_W-1:0] beats);
+    logic [COST_W-1:0] result;
+    result = empty ? COST_W'(write_beats) : COST_W'(beats);
+    return (result == '0) ? COST_W'(1) : result;
   endfunction
 
   assign head_valid = count != '0;
@@ -75,7 +77,7 @@ module hgm_arb_offer
       shift = pop && i + 1 < DEPTH;
       if (push && FILL_W'(i) == kept) begin
         entry[i] <= push_req;
-        cost[i]  <= charge(push_req);
+        cost[i]  <= charge(push_req.empty, push_req.write_beats, push_req.beats);
       end else if (shift) begin
         entry[i] <= entry[(i+1)%DEPTH];
         cost[i]  <= cost[(i+1)%DEPTH];

@@ -73,7 +73,10 @@ module hgm_fair_arb_chk
   req_t shadow[NUM_OFFERS][OFFER_DEPTH];
   int shadow_count[NUM_OFFERS];
   req_t head[NUM_OFFERS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the fields that hold resources are checked
   req_t taken;
+  /* verilator lint_on UNUSEDSIGNAL */
   int taken_index;
 
   // Shadow counts
@@ -100,10 +103,11 @@ module hgm_fair_arb_chk
   logic [NUM_QUEUES-1:0] flush_seen;
 
   // Charge of a request in beats
-  function automatic int cost_of(input req_t offer);
-    int beats;
-    beats = offer.empty ? int'(offer.write_beats) : int'(offer.beats);
-    return (beats == 0) ? 1 : beats;
+  function automatic int cost_of(input logic empty, input logic [WRITE_BEATS_W-1:0] write_beats,
+                                 input logic [BEATS_W-1:0] beats);
+    int result;
+    result = empty ? int'(write_beats) : int'(beats);
+    return (result == 0) ? 1 : result;
   endfunction
 
   // Largest write of an empty slice of the job, from the output row rule
@@ -385,7 +389,7 @@ module hgm_fair_arb_chk
         req_push[i] |-> int'(req_offer[i].stream) == i % STREAMS);
     a_push_largest :
     assert property (@(posedge clk) disable iff (!rst_n) req_push[i] |-> cost_of(
-        req_offer[i]
+        req_offer[i].empty, req_offer[i].write_beats, req_offer[i].beats
     ) <= job_largest[Queue][req_offer[i].job]);
 
     // Nothing of a job aborted since the previous cycle is taken, and only such entries drop
