@@ -3,7 +3,6 @@ rtl/csr/hgm_csr_fifo.sv
 rtl/csr/hgm_csr_rowptr.sv
 rtl/csr/hgm_csr_walker.sv
 rtl/csr/hgm_csr_lane.sv
-rtl/csr/hgm_csr_offer.sv
 rtl/csr/hgm_csr_refill.sv
 rtl/csr/hgm_csr_pool.sv
 rtl/csr/hgm_csr_fetch.sv

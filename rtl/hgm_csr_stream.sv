@@ -109,17 +109,16 @@ module hgm_csr_stream
   row_entry_t row_entry[NUM_QUEUES];
   segment_t seg_entry[NUM_QUEUES];
   logic [LANES_TOTAL-1:0] lane_eligible;
+  logic [LANES_TOTAL-1:0] lane_urgent;
   logic [LANES_TOTAL-1:0] lane_blocked;
   refill_t lane_refill[LANES_TOTAL];
   logic [LANES_TOTAL-1:0] lane_pick;
-  logic [LANES_TOTAL-1:0] lane_head_valid;
-  req_t lane_head[LANES_TOTAL];
-  logic [LANES_TOTAL-1:0] lane_take;
   logic [LANES_TOTAL-1:0] lane_owner;
   logic [ROW_W-1:0] lane_owner_row[LANES_TOTAL];
   logic [SLICE_W-1:0] lane_owner_slice[LANES_TOTAL];
   logic [JSLOT_W-1:0] lane_owner_job[LANES_TOTAL];
   logic [JOB_SLOTS-1:0] lane_busy[LANES_TOTAL];
+  logic [JOB_SLOTS-1:0] lane_sent[LANES_TOTAL];
 
   // Refill pipeline
   logic fill_valid;
@@ -304,9 +303,6 @@ module hgm_csr_stream
     logic [ROW_W-1:0] queue_owner_row[STREAMS];
     logic [SLICE_W-1:0] queue_owner_slice[STREAMS];
     logic [JSLOT_W-1:0] queue_owner_job[STREAMS];
-    logic [STREAMS-1:0] queue_head_valid;
-    req_t queue_head[STREAMS];
-    logic [STREAMS-1:0] queue_take;
     logic [SLICE_W-1:0] slot_last_slice[JOB_SLOTS];
     logic [WORD_W-1:0] slot_offset[JOB_SLOTS];
     logic [31:0] slot_end[JOB_SLOTS];
@@ -401,9 +397,6 @@ module hgm_csr_stream
       assign queue_owner_row[s] = lane_owner_row[L];
       assign queue_owner_slice[s] = lane_owner_slice[L];
       assign queue_owner_job[s] = lane_owner_job[L];
-      assign queue_head_valid[s] = lane_head_valid[L];
-      assign queue_head[s] = lane_head[L];
-      assign lane_take[L] = queue_take[s];
 
       hgm_csr_lane #(
           .CSR_CHUNKS(CSR_CHUNKS),
@@ -423,39 +416,25 @@ module hgm_csr_stream
           .flush      (clear_queue[q]),
           .chunk_ready(chunk_ready),
           .eligible   (lane_eligible[L]),
+          .urgent     (lane_urgent[L]),
           .blocked    (lane_blocked[L]),
           .refill     (lane_refill[L]),
           .pick       (lane_pick[L]),
           .fill_valid (fill_valid && fill_lane == LANE_BITS'(L)),
           .fill_req   (fill_req),
           .fill_drop  (fill_drop && fill_lane == LANE_BITS'(L)),
-          .head_valid (lane_head_valid[L]),
-          .head       (lane_head[L]),
-          .take       (lane_take[L]),
+          .push       (req.push[L]),
+          .offer      (req.offer[L]),
+          .take       (req.take[L]),
+          .drop       (req.drop[L]),
           .owner      (lane_owner[L]),
           .owner_row  (lane_owner_row[L]),
           .owner_slice(lane_owner_slice[L]),
           .owner_job  (lane_owner_job[L]),
-          .busy_jobs  (lane_busy[L])
+          .busy_jobs  (lane_busy[L]),
+          .sent_jobs  (lane_sent[L])
       );
     end
-
-    // Offer to the arbiter
-    hgm_csr_offer u_offer (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .head_valid(queue_head_valid),
-        .head      (queue_head),
-        .owner     (queue_owner),
-        .stopped   (stopped[q]),
-        .drop_jobs (drop_jobs[q]),
-        .clear     (clear_queue[q]),
-        .valid     (req.valid[q]),
-        .offer     (req.offer[q]),
-        .take      (req.take[q]),
-        .no_block  (req.no_block[q]),
-        .take_lane (queue_take)
-    );
   end
 
   // Shared refill pipeline
@@ -465,6 +444,7 @@ module hgm_csr_stream
       .clk          (clk),
       .rst_n        (rst_n),
       .eligible     (lane_eligible),
+      .urgent       (lane_urgent),
       .blocked      (lane_blocked),
       .refill       (lane_refill),
       .pick         (lane_pick),
@@ -647,17 +627,20 @@ module hgm_csr_stream
   assign fault.valid[FSRC_CSR] = fault_out_valid;
   assign fault.info[FSRC_CSR]  = fault_out;
 
-  // Drained once nothing of an aborted job is held, read or in flight
-
+  // Drained once nothing of an aborted job is held, read or in flight. Entries
+  // in the arbiter count for the drain but not for the backlog.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [JOB_SLOTS-1:0] holds;
+      logic [JOB_SLOTS-1:0] sent;
       holds = pool_holds[q] | refill_busy[q] | rowptr_holds[q];
+      sent  = '0;
       for (int s = 0; s < STREAMS; s++) begin
         holds = holds | lane_busy[q*STREAMS+s];
+        sent  = sent | lane_sent[q*STREAMS+s];
       end
       queue_holds[q] = holds;
-      queue_busy[q] = ((holds & drop_jobs[q]) != '0)
+      queue_busy[q] = (((holds | sent) & drop_jobs[q]) != '0)
           || walker_abort[q]
           || (rowptr_outstanding[q] && drop_jobs[q] != '0);
     end

@@ -11,12 +11,13 @@ module hgm_csr_stream_chk
     input logic clk,
     input logic rst_n,
 
-    // Offers
-    input logic [NUM_QUEUES-1:0] valid,
-    input req_t                  offer    [NUM_QUEUES],
-    input logic [NUM_QUEUES-1:0] take,
-    input logic [NUM_QUEUES-1:0] no_block,
-    input logic [ JOB_SLOTS-1:0] drop_jobs[NUM_QUEUES],
+    // Offers, one register queue per stream in the arbiter
+    input logic [NUM_QUEUES*STREAMS-1:0] push,
+    input req_t                          offer    [NUM_QUEUES*STREAMS],
+    input logic [NUM_QUEUES*STREAMS-1:0] take,
+    input logic [NUM_QUEUES*STREAMS-1:0] drop,
+    input logic [         JOB_SLOTS-1:0] drop_jobs[        NUM_QUEUES],
+    input logic [        NUM_QUEUES-1:0] release_q,
 
     // Pool counts and operations
     input logic [    HELD_W-1:0] used            [NUM_QUEUES],
@@ -78,90 +79,117 @@ module hgm_csr_stream_chk
       do_mark |-> CAP_W'(used_marked[granted_queue]) + 1'b1 < granted_cap);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    logic [ROW_W-1:0] next_row[STREAMS];
-    logic [SLICE_W-1:0] next_slice[STREAMS];
-    logic [NNZ_W-1:0] taken[STREAMS];
-    logic [STREAMS-1:0] open;
-    logic [JSLOT_W-1:0] open_job[STREAMS];
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the ordering fields of a taken offer are tracked
-    req_t current;
-    /* verilator lint_on UNUSEDSIGNAL */
-    req_t held_offer;
-    logic must_hold;
+    logic [JOB_SLOTS-1:0] drop_last;
 
-    assign current = offer[q];
-
-    // Offer holds until taken, passed for lack of a block or withdrawn by abort
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        must_hold <= 1'b0;
-      end else begin
-        must_hold <= valid[q] && !take[q] && !no_block[q];
-      end
-      held_offer <= offer[q];
+      drop_last <= drop_jobs[q];
     end
 
-    a_offer_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        must_hold && !drop_jobs[q][held_offer.job] |-> valid[q] && offer[q] == held_offer);
+    for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+      localparam int L = q * STREAMS + s;
+      localparam int SENT_W = $clog2(OFFER_DEPTH + 2);
 
-    a_no_take_without_offer :
-    assert property (@(posedge clk) disable iff (!rst_n) take[q] |-> valid[q]);
+      req_t sent[OFFER_DEPTH];
+      logic [SENT_W-1:0] sent_count;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Only the ordering fields of a taken request are tracked
+      req_t front;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic open;
+      logic [JSLOT_W-1:0] open_job;
+      logic [ROW_W-1:0] open_row;
+      logic [SLICE_W-1:0] open_slice;
+      logic [NNZ_W-1:0] taken;
 
-    a_offer_stream :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid[q] && !offer[q].empty |-> offer[q].stream == offer[q].row[STREAM_W-1:0]);
+      assign front = sent[0];
 
-    // Taken requests of each stream run first to last in nonzero count, within
-    // one row slice at a time
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        open <= '0;
-      end else begin
-        for (int s = 0; s < STREAMS; s++) begin
-          if (open[s] && drop_jobs[q][open_job[s]]) begin
-            open[s] <= 1'b0;
+      // Mirror the arbiter's offer register queue of this stream
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          sent_count <= '0;
+        end else begin
+          sent_count <= sent_count + SENT_W'(push[L]) - SENT_W'(take[L] || drop[L]);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        logic [SENT_W-1:0] index;
+        index = sent_count - SENT_W'(take[L] || drop[L]);
+        if (take[L] || drop[L]) begin
+          for (int i = 0; i < OFFER_DEPTH - 1; i++) begin
+            sent[i] <= sent[i+1];
           end
         end
-        if (valid[q] && take[q]) begin
-          if (current.first) begin
-            open[current.stream] <= !current.last;
-            open_job[current.stream] <= current.job;
-            next_row[current.stream] <= current.row;
-            next_slice[current.stream] <= current.slice;
-            taken[current.stream] <= 1;
-          end else begin
-            taken[current.stream] <= taken[current.stream] + 1'b1;
-            if (current.last) begin
-              open[current.stream] <= 1'b0;
+        for (int i = 0; i < OFFER_DEPTH; i++) begin
+          if (push[L] && index == SENT_W'(i)) begin
+            sent[i] <= offer[L];
+          end
+        end
+      end
+
+      // Credit: never more entries than the arbiter holds, and a take or drop
+      // only of an entry that was pushed
+      a_credit :
+      assert property (@(posedge clk) disable iff (!rst_n) sent_count <= SENT_W'(OFFER_DEPTH));
+      a_take_pushed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          take[L] || drop[L] |-> sent_count != '0 && !(take[L] && drop[L]));
+      a_empty_at_release :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          release_q[q] && drop_jobs[q] == '1 |-> sent_count == '0);
+
+      // Pushes name their stream and never carry a job aborted a cycle earlier
+      a_offer_stream :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          push[L] |-> offer[L].stream == STREAM_W'(s)
+              && (offer[L].empty || offer[L].row[STREAM_W-1:0] == STREAM_W'(s)));
+      a_push_not_dropped :
+      assert property (@(posedge clk) disable iff (!rst_n) push[L] |-> !drop_last[offer[L].job]);
+      a_empty_alone :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          push[L] && offer[L].empty |-> offer[L].first && offer[L].last && offer[L].beats == '0
+              && offer[L].bursts == '0);
+      a_bursts_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          push[L] && !offer[L].empty |-> offer[L].bursts >= BURSTS_W'(1)
+              && offer[L].bursts <= BURSTS_W'(MAX_BURSTS) && offer[L].beats >= BEATS_W'(offer[L].bursts));
+
+      // Taken requests run first to last in nonzero count, within one row slice
+      // at a time
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          open <= 1'b0;
+        end else begin
+          if (open && drop_jobs[q][open_job]) begin
+            open <= 1'b0;
+          end
+          if (take[L]) begin
+            if (front.first) begin
+              open <= !front.last;
+              open_job <= front.job;
+              open_row <= front.row;
+              open_slice <= front.slice;
+              taken <= 1;
+            end else begin
+              taken <= taken + 1'b1;
+              if (front.last) begin
+                open <= 1'b0;
+              end
             end
           end
         end
       end
-    end
 
-    a_first_when_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid[q] && take[q] && !open[offer[q].stream] |-> offer[q].first);
-    a_no_first_inside :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid[q] && take[q] && open[offer[q].stream]
-        |-> !offer[q].first && offer[q].row == next_row[offer[q].stream]
-            && offer[q].slice == next_slice[offer[q].stream]
-            && offer[q].job == open_job[offer[q].stream]);
-    a_count_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid[q] && take[q] && open[offer[q].stream]
-        |-> (taken[offer[q].stream] + 1'b1 == offer[q].row_nnz) == offer[q].last);
-    a_empty_alone :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid[q] && offer[q].empty |-> offer[q].first && offer[q].last && offer[q].beats == '0
-            && offer[q].bursts == '0);
-    a_bursts_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid[q] && !offer[q].empty |-> offer[q].bursts >= BURSTS_W'(1) && offer[q].bursts <= BURSTS_W'(MAX_BURSTS)
-            && offer[q].beats >= BEATS_W'(offer[q].bursts));
+      a_first_when_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) take[L] && !open |-> front.first);
+      a_no_first_inside :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          take[L] && open |-> !front.first && front.row == open_row && front.slice == open_slice
+              && front.job == open_job);
+      a_count_in_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          take[L] && open |-> (taken + 1'b1 == front.row_nnz) == front.last);
+    end
   end
 
 endmodule
@@ -172,11 +200,12 @@ bind hgm_csr_stream hgm_csr_stream_chk #(
 ) u_csr_stream_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .valid           (req.valid),
+    .push            (req.push),
     .offer           (req.offer),
     .take            (req.take),
-    .no_block        (req.no_block),
+    .drop            (req.drop),
     .drop_jobs       (drop_jobs),
+    .release_q       (abort.release_q),
     .used            (u_pool.used),
     .used_marked     (u_pool.used_marked),
     .cap_eff         (u_pool.cap_eff),

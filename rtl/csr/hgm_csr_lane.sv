@@ -29,6 +29,7 @@ module hgm_csr_lane
 
     // Refill pipeline
     output logic    eligible,
+    output logic    urgent,
     output logic    blocked,
     output refill_t refill,
     input  logic    pick,
@@ -36,22 +37,27 @@ module hgm_csr_lane
     input  req_t    fill_req,
     input  logic    fill_drop,
 
-    // Head request and ownership
-    output logic                 head_valid,
-    output req_t                 head,
-    input  logic                 take,
+    // Offer register queue of this stream in the arbiter
+    output logic push,
+    output req_t offer,
+    input  logic take,
+    input  logic drop,
+
+    // Block ownership and jobs held
     output logic                 owner,
     output logic [    ROW_W-1:0] owner_row,
     output logic [  SLICE_W-1:0] owner_slice,
     output logic [  JSLOT_W-1:0] owner_job,
-    output logic [JOB_SLOTS-1:0] busy_jobs
+    output logic [JOB_SLOTS-1:0] busy_jobs,
+    output logic [JOB_SLOTS-1:0] sent_jobs
 );
 
   localparam int ROW_ENTRY_W = $bits(row_entry_t);
   localparam int SEGMENT_W = $bits(segment_t);
   localparam int CHUNK_BITS = $clog2(CSR_CHUNKS);
   localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
-  localparam int FLIGHT_W = $clog2(2 * HEAD_DEPTH + 1);
+  localparam int SENT_COUNT_W = $clog2(OFFER_DEPTH + 1);
+  localparam int FLIGHT_W = $clog2(STREAM_DEPTH + 1);
 
   logic active;
   logic [JSLOT_W-1:0] job;
@@ -63,12 +69,18 @@ module hgm_csr_lane
   logic [WORD_W-1:0] word_offset;
   req_t heads[HEAD_DEPTH];
   logic [HEAD_COUNT_W-1:0] head_count;
-  logic [HEAD_COUNT_W-1:0] pending_count;
+  logic [HEAD_COUNT_W-1:0] head_kept;
+  logic [FLIGHT_W-1:0] pending_count;
   logic [JOB_SLOTS-1:0] pending_jobs;
+  logic [JOB_SLOTS-1:0] heads_hold;
+  sent_t sent[OFFER_DEPTH];
+  logic [SENT_COUNT_W-1:0] sent_count;
+  logic [SENT_COUNT_W-1:0] sent_after;
+  logic sent_pop;
   logic [FLIGHT_W-1:0] in_flight;
   logic [FLIGHT_W-1:0] in_flight_after;
-  logic head_taken;
-  logic [JOB_SLOTS-1:0] heads_hold;
+  logic next_front_valid;
+  logic [JSLOT_W-1:0] next_front_job;
 
   logic row_valid;
   row_entry_t row_front;
@@ -132,16 +144,18 @@ module hgm_csr_lane
       .holds_job(seg_holds)
   );
 
-  // Refill eligibility. A take this cycle already counts, because eligibility
-  // is registered before the pick.
+  // Refill eligibility counts every request of the stream in the pipeline, in
+  // staging or in the arbiter. A take or drop this cycle already counts, because
+  // eligibility is registered before the pick.
   assign empty_unit = (nnz == '0);
-  assign head_taken = take && head_count != '0;
-  assign in_flight = FLIGHT_W'(head_count) + FLIGHT_W'(pending_count);
-  assign in_flight_after = in_flight - FLIGHT_W'(head_taken);
-  assign eligible = active && in_flight_after < FLIGHT_W'(HEAD_DEPTH) && !stopped[job] && !drop_any
+  assign sent_pop = take || drop;
+  assign in_flight = pending_count + FLIGHT_W'(head_count) + FLIGHT_W'(sent_count);
+  assign in_flight_after = in_flight - FLIGHT_W'(sent_pop);
+  assign eligible = active && in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
       && (empty_unit || (seg_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
+  assign urgent = in_flight_after < FLIGHT_W'(OFFER_DEPTH);
 
-  assign blocked = !active || in_flight >= FLIGHT_W'(HEAD_DEPTH) || stopped[job] || drop_any;
+  assign blocked = !active || in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any;
 
   assign refill = '{
           job: job,
@@ -197,72 +211,123 @@ module hgm_csr_lane
     end
   end
 
-  // Head requests, several deep so that refills overlap the wait for takes
-  assign head_valid = (head_count != '0);
-  assign head = heads[0];
+  // Staged requests, dropping the younger job from the back. The front entry is
+  // left alone while it is pushed, because the arbiter drops it in its own queue.
+  assign offer = heads[0];
+
+  always_comb begin
+    head_kept = head_count;
+    for (int i = HEAD_DEPTH - 1; i >= 0; i--) begin
+      if (HEAD_COUNT_W'(i) < head_count && drop_jobs[heads[i].job] && !(i == 0 && push)) begin
+        head_kept = HEAD_COUNT_W'(i);
+      end
+    end
+    head_kept = head_kept - HEAD_COUNT_W'(push);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       head_count <= '0;
       pending_count <= '0;
       pending_jobs <= '0;
-      owner <= 1'b0;
     end else begin
-      logic [HEAD_COUNT_W-1:0] count;
-
-      pending_count <= pending_count + HEAD_COUNT_W'(pick) - HEAD_COUNT_W'(fill_valid || fill_drop);
+      pending_count <= pending_count + FLIGHT_W'(pick) - FLIGHT_W'(fill_valid || fill_drop);
       if (pick) begin
         pending_jobs[job] <= 1'b1;
-      end else if (pending_count == HEAD_COUNT_W'(1) && (fill_valid || fill_drop)) begin
+      end else if (pending_count == FLIGHT_W'(1) && (fill_valid || fill_drop)) begin
         pending_jobs <= '0;
       end
-
-      // Drop the younger job from the back, take from the front, append fills
-      count = head_count;
-      for (int i = HEAD_DEPTH - 1; i >= 0; i--) begin
-        if (HEAD_COUNT_W'(i) < head_count && drop_jobs[heads[i].job]) begin
-          count = HEAD_COUNT_W'(i);
-        end
-      end
-      if (head_taken) begin
-        count = count - 1'b1;
-      end
-      if (fill_valid) begin
-        count = count + 1'b1;
-      end
-      head_count <= count;
-
-      // A row slice owns its block from the take of its first request to the
-      // take of its last
-      if (take) begin
-        if (head.first && !head.empty && !head.last) begin
-          owner <= 1'b1;
-        end else if (head.last) begin
-          owner <= 1'b0;
-        end
-      end else if (owner && drop_jobs[owner_job]) begin
-        owner <= 1'b0;
-      end
+      head_count <= head_kept + HEAD_COUNT_W'(fill_valid);
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [HEAD_COUNT_W-1:0] fill_index;
-    fill_index = head_count - HEAD_COUNT_W'(head_taken);
-    if (head_taken) begin
+    if (push) begin
       for (int i = 0; i < HEAD_DEPTH - 1; i++) begin
         heads[i] <= heads[i+1];
       end
     end
     for (int i = 0; i < HEAD_DEPTH; i++) begin
-      if (fill_valid && fill_index == HEAD_COUNT_W'(i)) begin
+      if (fill_valid && head_kept == HEAD_COUNT_W'(i)) begin
         heads[i] <= fill_req;
       end
     end
-    if (take && head.first) begin
-      owner_row   <= head.row;
-      owner_slice <= head.slice;
-      owner_job   <= head.job;
+  end
+
+  // Push the next front entry while the arbiter has room for it. The count of
+  // entries in the arbiter includes the push on the wire.
+  assign sent_after = sent_count + SENT_COUNT_W'(push) - SENT_COUNT_W'(sent_pop);
+
+  always_comb begin
+    next_front_valid = (head_kept != '0) || fill_valid;
+    next_front_job   = fill_req.job;
+    if (head_kept != '0) begin
+      next_front_job = push ? heads[1].job : heads[0].job;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      push <= 1'b0;
+    end else begin
+      push <= next_front_valid && sent_after < SENT_COUNT_W'(OFFER_DEPTH)
+          && !stopped[next_front_job] && !drop_jobs[next_front_job];
+    end
+  end
+
+  // Entries in the arbiter, oldest first. They are never flushed here, because a
+  // queue is released only after the arbiter has dropped every entry of its jobs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_count <= '0;
+    end else begin
+      sent_count <= sent_after;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [SENT_COUNT_W-1:0] sent_index;
+    sent_index = sent_count - SENT_COUNT_W'(sent_pop);
+    if (sent_pop) begin
+      for (int i = 0; i < OFFER_DEPTH - 1; i++) begin
+        sent[i] <= sent[i+1];
+      end
+    end
+    for (int i = 0; i < OFFER_DEPTH; i++) begin
+      if (push && sent_index == SENT_COUNT_W'(i)) begin
+        sent[i] <= '{
+            job: heads[0].job,
+            empty: heads[0].empty,
+            first: heads[0].first,
+            last: heads[0].last,
+            row: heads[0].row,
+            slice: heads[0].slice
+        };
+      end
+    end
+  end
+
+  // A row slice owns its block from the take of its first request to the take
+  // of its last
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      owner <= 1'b0;
+    end else if (take) begin
+      if (sent[0].first && !sent[0].empty && !sent[0].last) begin
+        owner <= 1'b1;
+      end else if (sent[0].last) begin
+        owner <= 1'b0;
+      end
+    end else if (owner && drop_jobs[owner_job]) begin
+      owner <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && sent[0].first) begin
+      owner_row   <= sent[0].row;
+      owner_slice <= sent[0].slice;
+      owner_job   <= sent[0].job;
     end
   end
 
@@ -272,6 +337,12 @@ module hgm_csr_lane
     for (int i = 0; i < HEAD_DEPTH; i++) begin
       if (HEAD_COUNT_W'(i) < head_count) begin
         heads_hold[heads[i].job] = 1'b1;
+      end
+    end
+    sent_jobs = '0;
+    for (int i = 0; i < OFFER_DEPTH; i++) begin
+      if (SENT_COUNT_W'(i) < sent_count) begin
+        sent_jobs[sent[i].job] = 1'b1;
       end
     end
     for (int j = 0; j < JOB_SLOTS; j++) begin

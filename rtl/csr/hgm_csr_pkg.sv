@@ -7,7 +7,8 @@ package hgm_csr_pkg;
   localparam int ROWPTR_BEATS = 4;
   localparam int ROW_FIFO_DEPTH = 4;
   localparam int SEG_FIFO_DEPTH = 16;
-  localparam int HEAD_DEPTH = 3;
+  localparam int HEAD_DEPTH = 2;
+  localparam int STREAM_DEPTH = HEAD_DEPTH + OFFER_DEPTH;
   localparam int CHUNK_WORDS = 8;
   localparam int WORD_W = 3;
   localparam int BEAT_ADDR_W = ADDR_W - 5;
@@ -70,5 +71,15 @@ package hgm_csr_pkg;
     logic [CHUNK_W-1:0] chunk;
     logic [WORD_W-1:0] word;
   } refill_t;
+
+  // Fields of a pushed request that the stream keeps until it is taken or dropped
+  typedef struct packed {
+    logic [JSLOT_W-1:0] job;
+    logic empty;
+    logic first;
+    logic last;
+    logic [ROW_W-1:0] row;
+    logic [SLICE_W-1:0] slice;
+  } sent_t;
 
 endpackage

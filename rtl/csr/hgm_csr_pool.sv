@@ -93,6 +93,7 @@ module hgm_csr_pool
   logic [NUM_QUEUES-1:0] needs_reserve;
   logic [NUM_QUEUES-1:0] established;
   logic [CAP_W-1:0] cap_eff[NUM_QUEUES];
+  logic [HELD_W-1:0] share;
 
   // Operation arbiter
   logic grant_phase;
@@ -135,6 +136,26 @@ module hgm_csr_pool
     end
   end
 
+  // Fair share of the pool among the queues that are active or hold chunks.
+  // Rows without a block stage ahead only up to this share of chunks per job, so
+  // that queues that drain slowly cannot hold the chunks that other queues need.
+  // The share counts per job so that the next job of a queue can stage its first
+  // chunks while the last rows of the current one drain.
+  always_ff @(posedge clk) begin
+    logic [QUEUE_BITS:0] sharing;
+    sharing = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      sharing = sharing + (QUEUE_BITS + 1)'(active[q] || used[q] != '0);
+    end
+    share <= HELD_W'(CSR_CHUNKS - 1);
+    for (int n = 2; n <= NUM_QUEUES; n++) begin
+      if (sharing == (QUEUE_BITS + 1)'(n)) begin
+        share <= HELD_W'(((CSR_CHUNKS - n) / n < MIN_CHUNK_CAP) ? MIN_CHUNK_CAP
+            : (CSR_CHUNKS - n) / n);
+      end
+    end
+  end
+
   // Prepare the pool rules in the cycle before each grant cycle. Between the two,
   // only frees can change the counts, and they only loosen the rules.
   always_ff @(posedge clk) begin
@@ -150,7 +171,8 @@ module hgm_csr_pool
       unmarked   = used[q] - used_marked[q];
       alloc_owner_ok[q] <= fetch_space && (CAP_W'(used[q]) < cap_eff[q])
           && (needs_reserve[q] || slack_left);
-      alloc_other_ok[q] <= fetch_space && (CAP_W'(used[q]) + 1'b1 < cap_eff[q]) && slack_left;
+      alloc_other_ok[q] <= fetch_space && (CAP_W'(used[q]) + 1'b1 < cap_eff[q]) && slack_left
+          && held[q][op_job[q]] < share;
       mark_ok[q] <= (CAP_W'(used_marked[q]) + 1'b1 < cap_eff[q])
           && (unmarked >= HELD_W'(2) || slack_left);
     end

@@ -14,6 +14,7 @@ module hgm_csr_refill
 
     // Lanes
     input  logic    [LANES_TOTAL-1:0] eligible,
+    input  logic    [LANES_TOTAL-1:0] urgent,
     input  logic    [LANES_TOTAL-1:0] blocked,
     input  refill_t                   refill    [LANES_TOTAL],
     output logic    [LANES_TOTAL-1:0] pick,
@@ -48,19 +49,24 @@ module hgm_csr_refill
   localparam int STAGES = 6;
   localparam int RANGE_W = 11;
 
-  // Stage registers: 1 pick, 2 read, 3 select, 4 check and multiply, 5 address,
-  // 6 ranges
-  logic [STAGES:1] stage_valid;
+  // Stage registers: 0 pick, 1 stream state, 2 read, 3 select, 4 check and
+  // multiply, 5 address, 6 ranges
+  logic [STAGES:0] stage_valid;
   logic [LANE_BITS-1:0] stage_lane[STAGES+1];
   refill_t stage_refill[STAGES+1];
   job_info_t stage_info[STAGES+1];
 
   logic [LANES_TOTAL-1:0] eligible_q;
+  logic [LANES_TOTAL-1:0] urgent_q;
   logic [LANES_TOTAL-1:0] pick_last;
   logic [LANES_TOTAL-1:0] request;
   logic [LANE_BITS-1:0] pointer;
   logic found;
   logic [LANE_BITS-1:0] winner;
+  logic urgent_found;
+  logic [LANE_BITS-1:0] urgent_winner;
+  logic any_found;
+  logic [LANE_BITS-1:0] any_winner;
 
   logic [COL_W-1:0] column3;
   fp32_t weight3;
@@ -105,68 +111,82 @@ module hgm_csr_refill
     return drop_jobs[queue_of(lane)][slot];
   endfunction
 
-  // Pick a lane in round robin. Eligibility is registered, and lanes picked or
-  // blocked since then are masked by the live blocked bits.
+  // Pick a lane in round robin, lanes with fewer requests than the arbiter holds
+  // first. Eligibility is registered, and the live blocked bits mask lanes that
+  // filled up since then.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       eligible_q <= '0;
+      urgent_q   <= '0;
     end else begin
       eligible_q <= eligible;
+      urgent_q   <= urgent;
     end
   end
 
-  // A lane picked last cycle is left out, because its registered eligibility
-  // predates the advance of its cursor
-  assign request = eligible_q & ~blocked & ~pick_last;
+  // A lane picked in either of the last two cycles is left out, because its
+  // registered eligibility predates the advance of its cursor
+  assign request = eligible_q & ~blocked & ~pick & ~pick_last;
 
   always_comb begin
-    found  = 1'b0;
-    winner = '0;
+    logic [LANES_TOTAL-1:0] urgent_request;
+    urgent_request = request & urgent_q;
+    urgent_found = 1'b0;
+    urgent_winner = '0;
+    any_found = 1'b0;
+    any_winner = '0;
     for (int i = LANES_TOTAL - 1; i >= 0; i--) begin
+      if (urgent_request[i] && LANE_BITS'(i) >= pointer) begin
+        urgent_found  = 1'b1;
+        urgent_winner = LANE_BITS'(i);
+      end
       if (request[i] && LANE_BITS'(i) >= pointer) begin
-        found  = 1'b1;
-        winner = LANE_BITS'(i);
+        any_found  = 1'b1;
+        any_winner = LANE_BITS'(i);
       end
     end
-    if (!found) begin
-      for (int i = LANES_TOTAL - 1; i >= 0; i--) begin
-        if (request[i]) begin
-          found  = 1'b1;
-          winner = LANE_BITS'(i);
-        end
+    for (int i = LANES_TOTAL - 1; i >= 0; i--) begin
+      if (urgent_request[i] && !urgent_found) begin
+        urgent_found  = 1'b1;
+        urgent_winner = LANE_BITS'(i);
+      end
+      if (request[i] && !any_found) begin
+        any_found  = 1'b1;
+        any_winner = LANE_BITS'(i);
       end
     end
-    pick = '0;
-    pick[winner] = found;
+    found  = any_found;
+    winner = urgent_found ? urgent_winner : any_winner;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer   <= '0;
+      pick      <= '0;
       pick_last <= '0;
     end else begin
-      pick_last <= pick;
+      pick         <= '0;
+      pick[winner] <= found;
+      pick_last    <= pick;
       if (found) begin
         pointer <= winner + 1'b1;
       end
     end
   end
 
-  assign consume_valid = found && !refill[winner].empty;
-  assign consume_chunk = refill[winner].chunk;
-
   // Advance the stages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[STAGES-1:1], found};
+      stage_valid <= {stage_valid[STAGES-1:0], found};
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_lane[1]   <= winner;
-    stage_refill[1] <= refill[winner];
+    stage_lane[0]   <= winner;
+    stage_lane[1]   <= stage_lane[0];
+    stage_refill[1] <= refill[stage_lane[0]];
     for (int i = 2; i <= STAGES; i++) begin
       stage_lane[i]   <= stage_lane[i-1];
       stage_refill[i] <= stage_refill[i-1];
@@ -176,6 +196,10 @@ module hgm_csr_refill
       stage_info[i] <= stage_info[i-1];
     end
   end
+
+  // Count the nonzero as used when its stream state is taken
+  assign consume_valid = stage_valid[1] && !stage_refill[1].empty;
+  assign consume_chunk = stage_refill[1].chunk;
 
   // Read the staged chunk
   assign rd_en = stage_valid[1] && !stage_refill[1].empty;
@@ -338,7 +362,7 @@ module hgm_csr_refill
   assign fault_job   = stage_refill[5].job;
   assign fault_row   = stage_refill[5].row;
 
-  // Jobs in flight
+  // Jobs in flight. A pick in stage 0 is still covered by its stream's job.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       busy_jobs[q] = '0;

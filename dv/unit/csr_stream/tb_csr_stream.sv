@@ -5,7 +5,13 @@ module tb_csr_stream #(
     parameter int NC = 16,
     parameter string NAME = "csr_stream",
     // Lowest accepted offer rate of the rate phase, in requests per 1000 cycles
-    parameter int RATE_MIN = 250
+    parameter int RATE_MIN = 250,
+    // Run the measurement with the shape of target 2 (sixteen queues)
+    parameter bit SHAPE = 1'b0,
+    // Lowest accepted supply of the shape phase, in requests per 1000 cycles
+    parameter int SHAPE_RATE_MIN = 473,
+    // Longest accepted gap from a take to the queue's next offer, in cycles
+    parameter int GAP_MAX = 416
 );
   import hgm_pkg::*;
 
@@ -17,6 +23,12 @@ module tb_csr_stream #(
     KIND_ROWPTR,
     KIND_READ
   } kind_e;
+
+  typedef enum int {
+    MODEL_RANDOM,
+    MODEL_GREEDY,
+    MODEL_DRR
+  } model_e;
 
   typedef struct {
     longint unsigned due;
@@ -80,8 +92,6 @@ module tb_csr_stream #(
   longint unsigned value_lo[NQ][JOB_SLOTS];
   longint unsigned value_hi[NQ][JOB_SLOTS];
   int reads_checked = 0;
-  bit grace_valid[NQ][JOB_SLOTS];
-  req_t grace_offer[NQ][JOB_SLOTS];
   longint unsigned dispatch_count = 0;
 
   // Arbiter model: accumulator blocks per queue
@@ -92,7 +102,32 @@ module tb_csr_stream #(
   longint unsigned block_release[$];
   int block_release_queue[$];
   int take_pct = 70;
-  int no_block_pct = 70;
+  int drop_pct = 20;
+
+  // Arbiter model: offer register queue of every stream, and the abort view the
+  // streamer had in the previous cycle
+  req_t offers[NQ][STREAMS][$];
+  logic [JOB_SLOTS-1:0] drop_seen[NQ];
+  model_e model = MODEL_RANDOM;
+  int model_queue = 0;
+  int model_stream[NQ];
+
+  // Deficit round robin in beats over a port that moves one beat per cycle
+  localparam int QUANTUM = 8;
+  localparam int PORT_LIMIT = 8;
+  int deficit[NQ];
+  bit drr_fresh = 1'b0;
+  int port_debt = 0;
+  longint unsigned queue_beats[NQ];
+
+  // Gap from a take to the queue's next offer while it is backlogged
+  bit measuring = 1'b0;
+  bit gap_open[NQ];
+  longint unsigned gap_start[NQ];
+  longint unsigned gap_max = 0;
+  int gap_queue = -1;
+  longint unsigned gaps = 0;
+  longint unsigned gap_total = 0;
 
   // Abort manager model
   bit abort_active[NQ];
@@ -113,6 +148,9 @@ module tb_csr_stream #(
   bit edge_jobs = 1'b0;
   int edge_counter = 0;
   int queue_limit = NQ;
+  bit shape_jobs = 1'b0;
+  bit keep_fed = 1'b0;
+  int feed_queue = 0;
 
   // Progress and results
   int errors = 0;
@@ -126,7 +164,8 @@ module tb_csr_stream #(
   int takes_slice = 0;
   int takes_two_ranges = 0;
   int takes_split = 0;
-  int no_blocks = 0;
+  int block_waits = 0;
+  int drops = 0;
   int fault_codes[int];
   bit fixed_format = 1'b0;
   elem_fmt_e fixed_fmt = ELEM_BF16;
@@ -364,6 +403,17 @@ module tb_csr_stream #(
       f.mode = MODE_SUM;
       f.weighted = 1'b1;
     end
+    if (shape_jobs) begin
+      rows = (q == 0) ? 2 : 16;
+      f.rows = ROW_W'(rows);
+      dim = (q == 0) ? 1024 : 32;
+      f.window.dim = DIM_W'(dim);
+      f.window.fmt = ELEM_FP32;
+      f.window.base = f.window.base & ~64'd63;
+      f.window.stride = STRIDE_W'(((q == 0) ? 4096 : 128) * job_range(1, 16));
+      f.mode = MODE_SUM;
+      f.weighted = 1'b1;
+    end
     f.last_slice = SLICE_W'((dim + 255) / 256 - 1);
 
     // Row pointers with empty, short, long and wide rows
@@ -373,7 +423,8 @@ module tb_csr_stream #(
     for (int r = 0; r < rows; r++) begin
       int nnz;
       roll = job_range(0, 99);
-      if (edge_jobs) nnz = (roll < 30) ? 0 : job_range(1, 5);
+      if (shape_jobs) nnz = (q == 0) ? 8 : 16;
+      else if (edge_jobs) nnz = (roll < 30) ? 0 : job_range(1, 5);
       else if (big_rows != 0)
         nnz = (job_range(0, 1) == 0) ? job_range(1, 3) : job_range(nnz_max / 2, nnz_max);
       else if (roll < 12) nnz = 0;
@@ -517,7 +568,6 @@ module tb_csr_stream #(
     slot_busy[q][slot] = 1'b0;
     slot_aborted[q][slot] = 1'b0;
     slot_faulted[q][slot] = 1'b0;
-    grace_valid[q][slot] = 1'b0;
     slot_free_at[q][slot] = cycle + 8;
     for (int s = 0; s < STREAMS; s++) begin
       expect_q[q][slot][s].delete();
@@ -559,11 +609,14 @@ module tb_csr_stream #(
         slot_busy[q][j] = 1'b0;
         slot_aborted[q][j] = 1'b0;
         slot_faulted[q][j] = 1'b0;
-        grace_valid[q][j] = 1'b0;
         slot_free_at[q][j] = 0;
         for (int s = 0; s < STREAMS; s++) expect_q[q][j][s].delete();
       end
-      for (int s = 0; s < STREAMS; s++) lane_owns[q][s] = 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        lane_owns[q][s] = 1'b0;
+        offers[q][s].delete();
+      end
+      drop_seen[q] = '0;
       blocks_free[q] = block_limit[q];
       abort_active[q] = 1'b0;
       abort_mask[q] = '0;
@@ -600,13 +653,6 @@ module tb_csr_stream #(
     queue_progress[q] = cycle;
     if (!slot_busy[q][j] || slot_aborted[q][j]) begin
       fail($sformatf("q%0d take of job %0d that is not running", q, j));
-      return;
-    end
-    if (slot_faulted[q][j]) begin
-      if (!grace_valid[q][j] || r != grace_offer[q][j]) begin
-        fail($sformatf("q%0d job %0d offered after its fault (row %0d)", q, j, r.row));
-      end
-      grace_valid[q][j] = 1'b0;
       return;
     end
     if (expect_q[q][j][r.stream].size() == 0) begin
@@ -680,7 +726,7 @@ module tb_csr_stream #(
     mem.r_resp = RESP_OKAY;
     mem.r_tag = '0;
     req.take = '0;
-    req.no_block = '0;
+    req.drop = '0;
     abort.flush = '0;
     abort.release_q = '0;
     for (int q = 0; q < NQ; q++) begin
@@ -703,6 +749,197 @@ module tb_csr_stream #(
     end
   end
 
+  function automatic bit job_dropped(int q, logic [JSLOT_W-1:0] j);
+    return abort.jobs[q][j] || abort.flush[q];
+  endfunction
+
+  // Oldest entry of a stream that the arbiter may grant now. A first request
+  // needs a free accumulator block, so it waits while other streams go on.
+  function automatic bit takeable(int q, int s);
+    req_t r;
+    if (offers[q][s].size() == 0) return 1'b0;
+    r = offers[q][s][0];
+    if (job_dropped(q, r.job)) return 1'b0;
+    return !(r.first && !r.empty && blocks_free[q] == 0);
+  endfunction
+
+  function automatic int cost_of(req_t r);
+    return r.empty ? 1 : int'(r.beats);
+  endfunction
+
+  // First takeable stream of a queue, in rotation
+  function automatic int pick_stream(int q, int budget);
+    for (int i = 0; i < STREAMS; i++) begin
+      int s;
+      s = (model_stream[q] + i) % STREAMS;
+      if (takeable(q, s) && cost_of(offers[q][s][0]) <= budget) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit has_offer(int q);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (offers[q][s].size() != 0 && !job_dropped(q, offers[q][s][0].job)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void take_entry(int q, int s);
+    req_t r;
+    r = offers[q][s].pop_front();
+    req.take[q*STREAMS+s] = 1'b1;
+    model_stream[q] = (s + 1) % STREAMS;
+    check_take(q, r);
+    queue_beats[q] += longint'(r.beats);
+    port_debt += cost_of(r);
+    if (measuring) begin
+      gap_open[q]  = 1'b1;
+      gap_start[q] = cycle;
+    end
+    if (r.first && !r.empty) begin
+      blocks_free[q]--;
+      if (!r.last) begin
+        lane_owns[q][r.stream] = 1'b1;
+        lane_owner_job[q][r.stream] = int'(r.job);
+      end else begin
+        block_release.push_back(cycle + longint'(rand_range(0, 40)));
+        block_release_queue.push_back(q);
+      end
+    end else if (r.last && lane_owns[q][r.stream]) begin
+      lane_owns[q][r.stream] = 1'b0;
+      block_release.push_back(cycle + longint'(rand_range(0, 40)));
+      block_release_queue.push_back(q);
+    end
+  endfunction
+
+  // One grant per cycle from the offer register queues, drops of aborted
+  // entries, then this cycle's pushes
+  function automatic void arbiter_model();
+    int lanes[$];
+
+    // Gaps end at the first cycle the queue has an offer again
+    for (int q = 0; q < NQ; q++) begin
+      if (gap_open[q] && has_offer(q)) begin
+        longint unsigned gap;
+        gap = cycle - gap_start[q];
+        gaps++;
+        gap_total += gap;
+        if (gap > gap_max) begin
+          gap_max   = gap;
+          gap_queue = q;
+        end
+        gap_open[q] = 1'b0;
+      end else if (gap_open[q] && !req.backlog[q]) begin
+        gap_open[q] = 1'b0;
+      end
+    end
+
+    // Drop aborted entries from the front at random times
+    for (int q = 0; q < NQ; q++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (offers[q][s].size() != 0 && job_dropped(
+                q, offers[q][s][0].job
+            ) && rand_range(
+                0, 99
+            ) < drop_pct) begin
+          void'(offers[q][s].pop_front());
+          req.drop[q*STREAMS+s] = 1'b1;
+          drops++;
+        end
+      end
+    end
+
+    // Grant
+    if (port_debt > 0) port_debt--;
+    unique case (model)
+      MODEL_RANDOM: begin
+        for (int q = 0; q < NQ; q++) begin
+          bit waiting;
+          bit other;
+          waiting = 1'b0;
+          other   = 1'b0;
+          for (int s = 0; s < STREAMS; s++) begin
+            if (takeable(q, s)) begin
+              other = 1'b1;
+              if (rand_range(0, 99) < take_pct) lanes.push_back(q * STREAMS + s);
+            end else if (offers[q][s].size() != 0 && !job_dropped(q, offers[q][s][0].job)) begin
+              waiting = 1'b1;
+            end
+          end
+          if (waiting && other) block_waits++;
+        end
+        if (lanes.size() > 0) begin
+          int lane;
+          lane = lanes[rand_range(0, lanes.size()-1)];
+          take_entry(lane / STREAMS, lane % STREAMS);
+        end
+      end
+      MODEL_GREEDY: begin
+        for (int i = 0; i < NQ; i++) begin
+          int q;
+          int s;
+          q = (model_queue + i) % NQ;
+          s = pick_stream(q, 1 << 30);
+          if (s >= 0) begin
+            take_entry(q, s);
+            model_queue = (q + 1) % NQ;
+            break;
+          end
+        end
+      end
+      default: begin
+        if (port_debt < PORT_LIMIT) begin
+          for (int step = 0; step <= NQ; step++) begin
+            int q;
+            int s;
+            q = model_queue;
+            if (!drr_fresh) begin
+              deficit[q] += QUANTUM;
+              if (deficit[q] > QUANTUM + 64) deficit[q] = QUANTUM + 64;
+              drr_fresh = 1'b1;
+            end
+            s = pick_stream(q, deficit[q]);
+            if (s >= 0) begin
+              deficit[q] -= cost_of(offers[q][s][0]);
+              take_entry(q, s);
+              break;
+            end
+            if (!has_offer(q) && !req.backlog[q]) deficit[q] = 0;
+            model_queue = (q + 1) % NQ;
+            drr_fresh   = 1'b0;
+          end
+        end
+      end
+    endcase
+
+    // Pushes land behind the entries left after this cycle's take and drops
+    for (int q = 0; q < NQ; q++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (req.push[q*STREAMS+s]) begin
+          req_t r;
+          r = req.offer[q*STREAMS+s];
+          if (int'(r.stream) != s) begin
+            fail($sformatf("q%0d stream %0d pushes a request of stream %0d", q, s, r.stream));
+          end
+          if (drop_seen[q][r.job]) begin
+            fail($sformatf("q%0d stream %0d pushes job %0d a cycle into its abort", q, s, r.job));
+          end
+          offers[q][s].push_back(r);
+          if (offers[q][s].size() > OFFER_DEPTH) begin
+            fail($sformatf(
+                 "q%0d stream %0d holds %0d offers, over the depth of %0d",
+                 q,
+                 s,
+                 offers[q][s].size(),
+                 OFFER_DEPTH
+                 ));
+          end
+        end
+      end
+      drop_seen[q] = abort.jobs[q] | {JOB_SLOTS{abort.flush[q]}};
+    end
+  endfunction
+
   task automatic drive_cycle();
     int take_queue;
     int candidates [$];
@@ -710,7 +947,7 @@ module tb_csr_stream #(
     job.valid = 1'b0;
     abort.release_q = '0;
     req.take = '0;
-    req.no_block = '0;
+    req.drop = '0;
     mem.r_valid = 1'b0;
     for (int q = 0; q < NQ; q++) cfg.qcfg[q].cap_chunks = CAP_W'(cap_value);
 
@@ -731,6 +968,15 @@ module tb_csr_stream #(
         foreach (reads[i]) begin
           if (reads[i].qid == q && abort_mask[q][reads[i].job]) begin
             fail($sformatf("q%0d drained with a read of job %0d outstanding", q, reads[i].job));
+          end
+        end
+        for (int s = 0; s < STREAMS; s++) begin
+          foreach (offers[q][s][i]) begin
+            if (abort_flush[q] || abort_mask[q][offers[q][s][i].job]) begin
+              fail($sformatf(
+                   "q%0d drained with a request of job %0d in the arbiter", q, offers[q][s][i].job
+                   ));
+            end
           end
         end
         abort.release_q[q] = 1'b1;
@@ -756,9 +1002,13 @@ module tb_csr_stream #(
     end
 
     // Dispatch a new job now and then
-    if (jobs_left > 0 && rand_range(0, 3) == 0) begin
+    if (jobs_left > 0 && (keep_fed || rand_range(0, 3) == 0)) begin
       int q;
       q = rand_range(0, queue_limit - 1);
+      if (keep_fed) begin
+        q = feed_queue;
+        feed_queue = (feed_queue + 1) % queue_limit;
+      end
       if (!abort_active[q]) begin
         for (int j = 0; j < JOB_SLOTS; j++) begin
           if (!slot_busy[q][j] && cycle >= slot_free_at[q][j] && !job.valid) begin
@@ -816,8 +1066,6 @@ module tb_csr_stream #(
                ));
         end
         slot_faulted[q][j] = 1'b1;
-        grace_valid[q][j]  = req.valid[q] && req.offer[q].job == JSLOT_W'(j);
-        grace_offer[q][j]  = req.offer[q];
         queue_progress[q]  = cycle;
         start_abort(q, job_and_younger(q, j), 1'b0);
       end
@@ -826,41 +1074,9 @@ module tb_csr_stream #(
     // Let aborts raised by a fault settle before the offers are sampled
     #1;
 
-    // Arbiter model: one take per cycle, no_block for first offers without a block
-    for (int q = 0; q < NQ; q++) begin
-      if (req.valid[q] && abort.jobs[q][req.offer[q].job]) begin
-        fail($sformatf("q%0d offers job %0d under abort", q, req.offer[q].job));
-      end
-      if (req.valid[q] && !abort.jobs[q][req.offer[q].job]) begin
-        if (req.offer[q].first && !req.offer[q].empty && blocks_free[q] == 0) begin
-          req.no_block[q] = rand_range(0, 99) < no_block_pct;
-          if (req.no_block[q]) no_blocks++;
-        end else if (rand_range(0, 99) < take_pct) begin
-          candidates.push_back(q);
-        end
-      end
-    end
-    if (candidates.size() > 0) begin
-      req_t r;
-      take_queue = candidates[rand_range(0, candidates.size()-1)];
-      r = req.offer[take_queue];
-      req.take[take_queue] = 1'b1;
-      check_take(take_queue, r);
-      if (r.first && !r.empty) begin
-        blocks_free[take_queue]--;
-        if (!r.last) begin
-          lane_owns[take_queue][r.stream] = 1'b1;
-          lane_owner_job[take_queue][r.stream] = int'(r.job);
-        end else begin
-          block_release.push_back(cycle + longint'(rand_range(0, 40)));
-          block_release_queue.push_back(take_queue);
-        end
-      end else if (r.last && lane_owns[take_queue][r.stream]) begin
-        lane_owns[take_queue][r.stream] = 1'b0;
-        block_release.push_back(cycle + longint'(rand_range(0, 40)));
-        block_release_queue.push_back(take_queue);
-      end
-    end
+    // Arbiter model: one take per cycle
+    arbiter_model();
+
     for (int i = block_release.size() - 1; i >= 0; i--) begin
       if (block_release[i] <= cycle) begin
         blocks_free[block_release_queue[i]]++;
@@ -965,9 +1181,104 @@ module tb_csr_stream #(
     job.valid = 1'b0;
     mem.r_valid = 1'b0;
     req.take = '0;
-    req.no_block = '0;
+    req.drop = '0;
     rst_n = 1'b1;
     tb_run = 1'b1;
+  endtask
+
+  // Target 2 jobs on every queue, all kept backlogged: queue 0 with FP32
+  // dimension-1,024 rows, the others with FP32 dimension-32 rows
+  task automatic shape_phase();
+    localparam int WARM = 5000;
+    localparam int WINDOW = 30000;
+    int first_takes;
+    int rate;
+    longint unsigned first_cycle;
+    longint unsigned total_beats;
+    int worst_error;
+
+    $display("%s: phase shape, target 2 jobs on %0d queues, 600 ns memory", NAME, NQ);
+    fault_pct  = 0;
+    flush_rate = 0;
+    abort_rate = 0;
+    cap_value  = 16'hffff;
+    for (int q = 0; q < NQ; q++) begin
+      block_limit[q] = 64;
+      blocks_free[q] = 64;
+      deficit[q] = 0;
+    end
+    queue_limit = NQ;
+    fixed_format = 1'b0;
+    shape_jobs = 1'b1;
+    keep_fed = 1'b1;
+    ar_ready_pct = 100;
+    lat_min = 192;
+    lat_max = 384;
+    job_state = 32'h3d1f_77a2;
+    jobs_left = 1 << 30;
+
+    // Supply: the arbiter takes an offer every cycle it has one
+    model = MODEL_GREEDY;
+    repeat (WARM) @(posedge clk);
+    first_takes = takes;
+    first_cycle = cycle;
+    repeat (WINDOW) @(posedge clk);
+    rate = 1000 * (takes - first_takes) / int'(cycle - first_cycle);
+    $display("%s: shape supply %0d requests in %0d cycles, %0d per 1000 cycles (minimum %0d)",
+             NAME, takes - first_takes, cycle - first_cycle, rate, SHAPE_RATE_MIN);
+    if (rate < SHAPE_RATE_MIN) begin
+      $display("FAIL: %s shape supply %0d per 1000 cycles is below %0d", NAME, rate,
+               SHAPE_RATE_MIN);
+      $fatal(1);
+    end
+
+    // Gaps: deficit round robin in beats over a port of one beat per cycle
+    model = MODEL_DRR;
+    port_debt = 0;
+    repeat (WARM) @(posedge clk);
+    for (int q = 0; q < NQ; q++) begin
+      queue_beats[q] = 0;
+      gap_open[q] = 1'b0;
+    end
+    measuring = 1'b1;
+    repeat (WINDOW) @(posedge clk);
+    measuring   = 1'b0;
+    total_beats = 0;
+    for (int q = 0; q < NQ; q++) total_beats += queue_beats[q];
+    worst_error = 0;
+    for (int q = 0; q < NQ; q++) begin
+      int error;
+      error = int'(10000 * NQ * queue_beats[q] / (total_beats == 0 ? 1 : total_beats)) - 10000;
+      if (error < 0) error = -error;
+      if (error > worst_error) worst_error = error;
+    end
+    $display(
+        "%s: shape beat shares under the model arbiter, worst error %0d.%02d%% of the weight share",
+        NAME, worst_error / 100, worst_error % 100);
+    $display("%s: shape port %0d beats in %0d cycles, %0d take-to-offer gaps, mean %0d.%02d cycles",
+             NAME, total_beats, WINDOW, gaps, gap_total / (gaps == 0 ? 1 : gaps),
+             100 * gap_total / (gaps == 0 ? 1 : gaps) % 100);
+    $display(
+        "%s: shape longest gap from a take to the next offer %0d cycles (queue %0d, maximum %0d)",
+        NAME, gap_max, gap_queue, GAP_MAX);
+    if (gaps == 0 || gap_max > longint'(GAP_MAX)) begin
+      $display("FAIL: %s longest gap from a take to the next offer is %0d cycles, over %0d", NAME,
+               gap_max, GAP_MAX);
+      $fatal(1);
+    end
+    if (worst_error > 500) begin
+      $display("FAIL: %s beat share error %0d.%02d%% is over 5%%", NAME, worst_error / 100,
+               worst_error % 100);
+      $fatal(1);
+    end
+
+    // Let the dispatched jobs finish
+    jobs_left = 0;
+    model = MODEL_GREEDY;
+    wait_idle("shape");
+    shape_jobs = 1'b0;
+    keep_fed = 1'b0;
+    model = MODEL_RANDOM;
   endtask
 
   initial begin
@@ -1088,12 +1399,16 @@ module tb_csr_stream #(
       end
     end
 
+    if (SHAPE) shape_phase();
+
     $display("%s: %0d CSR reads checked against the job arrays", NAME, reads_checked);
-    $display("%s: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d, no_block %0d",
-             NAME, takes_empty, takes_slice, takes_split, takes_two_ranges, no_blocks);
+    $display("%s: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d", NAME,
+             takes_empty, takes_slice, takes_split, takes_two_ranges);
+    $display("%s: coverage first requests waiting for a block %0d, drops %0d", NAME, block_waits,
+             drops);
     foreach (fault_codes[c]) $display("%s: fault code %0h seen %0d times", NAME, c, fault_codes[c]);
     if (takes_empty == 0 || takes_slice == 0 || takes_split == 0 || takes_two_ranges == 0
-        || no_blocks == 0 || fault_codes.size() < 3) begin
+        || block_waits == 0 || drops == 0 || fault_codes.size() < 3) begin
       $display("FAIL: %s stimulus missed a case", NAME);
       $fatal(1);
     end

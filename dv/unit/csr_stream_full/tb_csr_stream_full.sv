@@ -9,7 +9,8 @@ module tb_csr_stream_full #(
       .NQ      (NQ),
       .NC      (NC),
       .NAME    ("csr_stream_full"),
-      .RATE_MIN(250)
+      .RATE_MIN(250),
+      .SHAPE   (1'b1)
   ) u_tb ();
 
 endmodule
