@@ -137,6 +137,7 @@ module hgm_fair_arb
   logic [JSLOT_W-1:0] waiting_job[NUM_QUEUES];
 
   // Scheduler
+  logic [STREAMS-1:0] chosen[NUM_QUEUES];
   logic [STREAMS-1:0] granted[NUM_QUEUES];
   logic commit;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -375,13 +376,15 @@ module hgm_fair_arb
       .limit  (limit),
       .work   (work),
       .clear  (flush_release),
+      .chosen (chosen),
       .grant  (granted),
       .commit (commit),
       .pointer(pointer),
       .deficit(deficit)
   );
 
-  // Select the granted head
+  // Select the chosen head. The choice is one-hot and known before the grant, so the wide
+  // select does not load the grant and take nets.
   always_comb begin
     commit_queue = '0;
     commit_stream = '0;
@@ -392,7 +395,7 @@ module hgm_fair_arb
     commit_bursts = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int s = 0; s < STREAMS; s++) begin
-        if (granted[q][s]) begin
+        if (chosen[q][s]) begin
           commit_queue = commit_queue | QUEUE_BITS'(q);
           commit_stream = commit_stream | STREAM_W'(s);
           commit_req = commit_req | head_req[q][s];
@@ -499,10 +502,14 @@ module hgm_fair_arb
       slot_head  <= '0;
       slots_free <= SLOT_COUNT_W'(RB_SLOTS);
     end else begin
-      tag_head   <= tag_head + TAG_BITS'(commit_bursts);
-      slot_head  <= slot_head + SLOT_BITS'(commit_beats);
-      tags_free  <= tags_free + TAG_COUNT_W'(tag_freed) - TAG_COUNT_W'(commit_bursts);
-      slots_free <= slots_free + SLOT_COUNT_W'(slot_freed_any) - SLOT_COUNT_W'(commit_beats);
+      if (commit) begin
+        tag_head  <= tag_head + TAG_BITS'(commit_bursts);
+        slot_head <= slot_head + SLOT_BITS'(commit_beats);
+      end
+      tags_free <= tags_free + TAG_COUNT_W'(tag_freed)
+          - (commit ? TAG_COUNT_W'(commit_bursts) : '0);
+      slots_free <= slots_free + SLOT_COUNT_W'(slot_freed_any)
+          - (commit ? SLOT_COUNT_W'(commit_beats) : '0);
     end
   end
 

@@ -35,6 +35,7 @@ module hgm_arb_drr_bound #(
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by no property
   logic [QUEUE_BITS-1:0] pointer;
+  logic [STREAMS-1:0] chosen[NUM_QUEUES];
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DEFICIT_W-1:0] deficit[NUM_QUEUES];
   logic started;
@@ -69,6 +70,7 @@ module hgm_arb_drr_bound #(
       .limit  (limit),
       .work   (work),
       .clear  ('0),
+      .chosen (chosen),
       .grant  (grant),
       .commit (commit),
       .pointer(pointer),

@@ -24,7 +24,8 @@ module hgm_arb_drr #(
     input logic [NUM_QUEUES-1:0] work,
     input logic [NUM_QUEUES-1:0] clear,
 
-    // Grant of this cycle
+    // Choice of this cycle, and its grant once it fits and the skid has room
+    output logic [   STREAMS-1:0] chosen [NUM_QUEUES],
     output logic [   STREAMS-1:0] grant  [NUM_QUEUES],
     output logic                  commit,
     output logic [QUEUE_BITS-1:0] pointer,
@@ -34,9 +35,8 @@ module hgm_arb_drr #(
 
   logic [STREAMS-1:0] own_ok[NUM_QUEUES];
   logic [STREAMS-1:0] new_ok[NUM_QUEUES];
-  logic [STREAMS-1:0] own_pick[NUM_QUEUES];
-  logic [STREAMS-1:0] new_pick[NUM_QUEUES];
-  logic [STREAMS-1:0] pick[NUM_QUEUES];
+  logic [STREAMS-1:0] own_choice[NUM_QUEUES];
+  logic [STREAMS-1:0] new_choice[NUM_QUEUES];
   logic [STREAM_BITS-1:0] rotation[NUM_QUEUES];
   logic [DEFICIT_W-1:0] own_less[NUM_QUEUES][STREAMS];
   logic [DEFICIT_W-1:0] credited[NUM_QUEUES];
@@ -94,8 +94,8 @@ module hgm_arb_drr #(
         credited_less[q][s] = (credited[q] > DEFICIT_W'(cost[q][s]))
             ? credited[q] - DEFICIT_W'(cost[q][s]) : '0;
       end
-      own_pick[q] = first_from(own_ok[q], rotation[q]);
-      new_pick[q] = first_from(new_ok[q], rotation[q]);
+      own_choice[q] = first_from(own_ok[q], rotation[q]);
+      new_choice[q] = first_from(new_ok[q], rotation[q]);
       any_new[q] = new_ok[q] != '0;
       at_pointer[q] = pointer == QUEUE_BITS'(q);
       above[q] = QUEUE_BITS'(q) > pointer;
@@ -138,12 +138,12 @@ module hgm_arb_drr #(
     commit = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (own_turn) begin
-        pick[q] = at_pointer[q] ? own_pick[q] : '0;
+        chosen[q] = at_pointer[q] ? own_choice[q] : '0;
       end else begin
-        pick[q] = winner[q] ? new_pick[q] : '0;
+        chosen[q] = winner[q] ? new_choice[q] : '0;
       end
-      grant[q] = advance ? (pick[q] & fits[q]) : '0;
-      if (pick[q] != '0) begin
+      grant[q] = advance ? (chosen[q] & fits[q]) : '0;
+      if (chosen[q] != '0) begin
         chosen_queue = QUEUE_BITS'(q);
       end
       if (grant[q] != '0) begin

@@ -28,12 +28,15 @@ module hgm_arb_offer
     output logic overflow
 );
 
-  localparam int FILL_W = $clog2(DEPTH + 1);
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   req_t entry[DEPTH];
   logic [COST_W-1:0] cost[DEPTH];
   logic [DEPTH-1:0] dead;
-  logic [FILL_W-1:0] count;
+  logic [DEPTH-1:0] occupied;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] write_ptr;
+  logic popped;
 
   // Charge of a request in beats, at least one
   function automatic logic [COST_W-1:0] charge(input logic empty,
@@ -44,60 +47,66 @@ module hgm_arb_offer
     return (result == '0) ? COST_W'(1) : result;
   endfunction
 
-  assign head_valid = count != '0;
-  assign head_req   = entry[0];
-  assign head_cost  = cost[0];
-  assign head_dead  = dead[0] || kill[entry[0].job];
-  assign overflow   = push && !pop && count == FILL_W'(DEPTH);
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (int'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Entries stay in place and the pointers move, so a pop loads only the read pointer
+  assign head_valid = occupied[read_ptr];
+  assign head_req = entry[read_ptr];
+  assign head_cost = cost[read_ptr];
+  assign head_dead = dead[read_ptr] || kill[entry[read_ptr].job];
+  assign popped = pop && head_valid;
+  assign overflow = push && occupied[write_ptr] && !(popped && write_ptr == read_ptr);
 
   always_comb begin
     live_jobs = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (FILL_W'(i) < count && !dead[i]) begin
+      if (occupied[i] && !dead[i]) begin
         live_jobs[entry[i].job] = 1'b1;
       end
     end
   end
 
-  // Occupancy
+  // Pointers and occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count <= '0;
+      read_ptr  <= '0;
+      write_ptr <= '0;
+      occupied  <= '0;
     end else begin
-      count <= count + FILL_W'(push) - FILL_W'(pop && head_valid);
+      for (int i = 0; i < DEPTH; i++) begin
+        if (push && write_ptr == PTR_W'(i)) begin
+          occupied[i] <= 1'b1;
+        end else if (popped && read_ptr == PTR_W'(i)) begin
+          occupied[i] <= 1'b0;
+        end
+      end
+      if (push) begin
+        write_ptr <= next_ptr(write_ptr);
+      end
+      if (popped) begin
+        read_ptr <= next_ptr(read_ptr);
+      end
     end
   end
 
-  // Shift on pop, write behind the last entry kept
   always_ff @(posedge clk) begin
-    logic [FILL_W-1:0] kept;
-    kept = count - FILL_W'(pop && head_valid);
     for (int i = 0; i < DEPTH; i++) begin
-      logic shift;
-      shift = pop && i + 1 < DEPTH;
-      if (push && FILL_W'(i) == kept) begin
+      if (push && write_ptr == PTR_W'(i)) begin
         entry[i] <= push_req;
         cost[i]  <= charge(push_req.empty, push_req.write_beats, push_req.beats);
-      end else if (shift) begin
-        entry[i] <= entry[(i+1)%DEPTH];
-        cost[i]  <= cost[(i+1)%DEPTH];
       end
     end
   end
 
   // Kill marks stay with an entry after the abort is released
   always_ff @(posedge clk) begin
-    logic [FILL_W-1:0] kept;
-    kept = count - FILL_W'(pop && head_valid);
     for (int i = 0; i < DEPTH; i++) begin
-      logic shift;
-      shift = pop && i + 1 < DEPTH;
       if (!rst_n) begin
         dead[i] <= 1'b0;
-      end else if (push && FILL_W'(i) == kept) begin
+      end else if (push && write_ptr == PTR_W'(i)) begin
         dead[i] <= kill[push_req.job];
-      end else if (shift) begin
-        dead[i] <= dead[(i+1)%DEPTH] || kill[entry[(i+1)%DEPTH].job];
       end else begin
         dead[i] <= dead[i] || kill[entry[i].job];
       end
