@@ -2,7 +2,7 @@ CSR streamer
 ~~~~~~~~~~~~
 
 ``hgm_csr_stream`` turns each dispatched job into a stream of requests, one per
-nonzero of every row slice, and offers them to the fair arbiter with the gather
+nonzero of every row slice, and pushes them to the fair arbiter with the gather
 geometry already worked out. Each queue has a row-pointer reader, a column
 walker and four row streams. The streams share one staging pool of
 ``CSR_CHUNKS`` chunks, one refill pipeline and the CSR client of the memory
@@ -21,12 +21,10 @@ port.
      - Column walk of one queue, row and segment hand-off to the streams, chunk
        operations
    * - ``hgm_csr_lane``
-     - One row stream with its row and segment queues, cursor, three head
-       requests and block ownership flag
+     - One row stream with its row and segment queues, cursor, two staged
+       requests, push credit and block ownership flag
    * - ``hgm_csr_fifo``
      - Flop queue that drops the entries of aborted jobs
-   * - ``hgm_csr_offer``
-     - Offer rotation over the four streams of a queue
    * - ``hgm_csr_refill``
      - Shared pipeline that reads a staged nonzero, checks it and forms its
        request
@@ -101,14 +99,22 @@ keeps the staging need of a wide row at a few chunks whatever its length.
 Requests
 ^^^^^^^^
 
-A stream picks its next nonzero from the front segment once that chunk has
-landed. The refill pipeline serves one stream per cycle in round robin and takes
-six cycles. It reads the column and value words, compares the column with the
-window row count, forms the low 12 bits of ``window.base + column * stride``
-with a 12-bit multiply, and derives the request fields below. Each stream holds
-up to three requests, counting those in the pipeline. A request taken in the
-current cycle already leaves room, so a stream that is taken at once can be
-picked again nine cycles after its previous pick.
+A stream asks for a refill once the chunk of its front segment has landed and
+it holds fewer than four requests, counting those in the refill pipeline, those
+staged in the stream and those pushed to the arbiter but not yet taken or
+dropped. The refill pipeline serves one stream per cycle. It picks in round
+robin among the streams that ask, and serves first the streams that hold fewer
+requests than the arbiter can take from them (two), because those are the ones
+whose offers can run out. A stream is not picked again in the two cycles after
+a pick, because its request is registered before its cursor moves.
+
+The pipeline takes seven cycles. It registers the pick, takes the stream's
+cursor, reads the column and value words, compares the column with the window
+row count, forms the low 12 bits of ``window.base + column * stride`` with a
+12-bit multiply, and derives the request fields below. A nonzero counts as used
+in its chunk when the cursor is taken. From a take to the pushed replacement in
+the arbiter's register queue, a stream's loop is ten cycles, so four requests
+per stream keep a queue's four streams ahead of one grant per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -142,17 +148,44 @@ count above covers that case for any output address.
 Offers
 ^^^^^^
 
-Each queue offers one request at a time and rotates over its four streams,
-starting after the stream last taken. The offer stays unchanged until
-``req.take`` or ``req.no_block``. A stream owns an accumulator block from the
-take of the first request of its row slice until the take of its last. When
-the arbiter answers a first request with ``no_block``, the offer moves to the
-next request of a stream that owns a block, if any stream has one ready.
-Otherwise the same offer stays.
+Every stream has its own register queue of ``OFFER_DEPTH`` (2) entries in the
+arbiter, at index ``queue * 4 + stream`` of ``hgm_req_if``. The stream pushes
+its oldest staged request from flops (``req.push`` and ``req.offer``) and keeps
+a count of its entries in the arbiter. A push counts from the cycle it is on
+the wire, and ``req.take`` or ``req.drop`` of the stream frees one entry in the
+same cycle, so the count never exceeds two. A stream with a staged request
+therefore refills its register queue in the cycle after a take, and the
+arbiter can grant a queue back to back across its streams and twice in a row
+from one stream.
 
-``req.backlog[q]`` is asserted while queue ``q`` has a job that is not yet
-fully offered, including the time between two offers. It is registered and
-ignores jobs under abort.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Signal
+     - Meaning
+   * - ``push[i]``
+     - ``offer[i]`` enters the register queue of stream ``i`` at the end of
+       the cycle
+   * - ``take[i]``
+     - The oldest entry of stream ``i`` was granted
+   * - ``drop[i]``
+     - The oldest entry of stream ``i`` was discarded because its job is
+       aborted or its queue flushed
+   * - ``backlog[q]``
+     - Queue ``q`` has a job whose requests are not all pushed yet
+
+Each stream's requests enter its register queue in CSR order, and the arbiter
+takes the oldest entry first, so every row slice is granted first to last. A
+stream owns an accumulator block from the take of the first request of its row
+slice until the take of its last. The arbiter sees every stream's oldest entry,
+so it can serve the streams that own a block while a first request waits for
+one.
+
+A stream does not push a request of a job that has stopped on a fault, or of a
+job that was under abort in the cycle before. An entry pushed in the first
+cycle of an abort is dropped by the arbiter. ``req.backlog[q]`` is registered,
+ignores jobs under abort and does not count requests already in the arbiter.
 
 Chunk rules
 ^^^^^^^^^^^
@@ -170,6 +203,17 @@ waiting for it. The pool enforces three rules.
 * Every queue that is active or holds chunks, and has no unmarked chunk, has
   one chunk of the pool kept back, which only a row slice with a block can
   take.
+
+A fourth rule shares the pool. A chunk for a row slice without a block is also
+allocated only while the job holds fewer chunks than the share
+``max((CSR_CHUNKS - n) / n, 2)``, where ``n`` is the number of queues that are
+active or hold chunks. With sixteen busy queues at full size the share is
+three chunks per job. Without it, a queue whose requests are granted slowly
+(a dimension-1,024 queue next to fifteen dimension-32 queues) walks far ahead
+and holds most of the pool, while the other queues run out of offers. The share
+counts chunks per job, so the next job of a queue stages its first chunks while
+the last rows of the current one drain. Row slices that own a block are not
+limited by the share, so the rules that prevent deadlock are unchanged.
 
 Idle queues keep no chunk back, so a single busy queue can stage in all but
 one chunk of the pool. A queue that becomes active while the pool is taken
@@ -211,8 +255,8 @@ Faults
 ^^^^^^
 
 A check fails before the faulty nonzero or row can be offered. The streamer
-then stops the job, so nothing more of it is offered apart from the request
-already on the port, and reports one fault on ``fault.valid[FSRC_CSR]``.
+then stops the job, so nothing more of it is pushed apart from requests
+already in the arbiter, and reports one fault on ``fault.valid[FSRC_CSR]``.
 A failed row-pointer read faults the job that the beat belongs to. Because
 the reader runs ahead, this can be the next job while the current one is
 still offered, and the current job then runs on.
@@ -238,15 +282,18 @@ still offered, and the current job then runs on.
 Abort and queue reset
 ^^^^^^^^^^^^^^^^^^^^^
 
-When ``abort.jobs`` covers a job, its offer is withdrawn in the same cycle and
-its walk, queued rows, segments and heads are dropped in the next one. Its
+When ``abort.jobs`` covers a job, its requests are no longer pushed from the
+next cycle, and its walk, queued rows, segments and staged requests are dropped
+in the next one. Its entries in the arbiter's register queues are dropped by
+the arbiter. Its
 chunks are freed once every beat read for them has landed, and row-pointer
 beats still on their way are dropped as they land. Aborts always cover a job
 and every younger job of the queue, so an older job keeps its buffered
 pointers and the reader can go on with it. ``abort.drained[DRAIN_CSR]``
-is asserted once none of this remains for the aborted jobs, at the earliest in
+is asserted once none of this remains for the aborted jobs and the arbiter has
+taken or dropped every entry of them that was pushed, at the earliest in
 the fourth cycle of the abort. ``abort.flush`` aborts both jobs of the queue, and the queue's
-streams and offer are cleared at ``release_q``.
+streams are cleared at ``release_q``.
 
 Sizes
 ^^^^^
@@ -263,8 +310,8 @@ Sizes
      - 4 rows
    * - Segment queue per stream
      - 16 segments
-   * - Requests per stream, in the pipeline or waiting
-     - 3
+   * - Requests per stream, in the pipeline, staged or in the arbiter
+     - 4 (2 staged, at most 2 in the arbiter)
    * - Staging RAMs
      - Three of ``CSR_CHUNKS`` x 256 bits
 
@@ -279,18 +326,23 @@ fails the test on any read whose 32 bytes hold no used row pointer, column or
 value of the job named on the read. For a job with a decreasing pointer, the
 used column and value entries reach up to the larger of ``rowptr[rows]`` and
 the start pointer of the faulting row. The
-arbiter model takes offers at random, holds a limited number of accumulator
-blocks per queue and answers first requests with ``no_block`` when none is
-free. Every taken request is compared with a per-stream expected sequence
-computed from full 64-bit addresses. The run covers one-queue FP32 sums,
+arbiter model keeps the register queue of every stream, fails the test on a
+push beyond the depth of two or a push of a job that was under abort in the
+cycle before, and takes at most one oldest entry per cycle at random. It holds
+a limited number of accumulator blocks per queue, and a first request waits
+while none is free and other streams go on. It drops the entries of aborted
+jobs after a random delay, and fails the test if the streamer reports drained
+while an entry of an aborted job is still in a register queue. Every taken
+request is compared with a per-stream expected sequence computed from full
+64-bit addresses. The run covers one-queue FP32 sums,
 random jobs of every format and mode with empty, short, long and wide rows,
 short weighted jobs that sweep the row pointer, column and value arrays over
 all eight word offsets within a beat with ``rowptr[0]`` never a multiple of 8,
 injected pointer, index and read faults, random aborts and queue resets, a
 reset under traffic, and the minimum chunk cap of two with one block per queue
-on mixed short and long rows. The checker module asserts offer stability, the
-chunk cap and reserve rules and the first-to-last order of the taken requests
-of every stream.
+on mixed short and long rows. The checker module asserts the push credit of every
+stream, the chunk cap and reserve rules and the first-to-last order of the
+taken requests of every stream.
 
 The last phase measures the offer rate of one queue with 16 jobs of BF16
 dimension-128 rows (1 to 64 rows per job, 0 to 80 nonzeros per row), every
@@ -318,6 +370,53 @@ The reduced build is limited by its 16 chunks. A chunk stays allocated for
 about one memory latency plus the time its nonzeros wait for their stream, so
 16 chunks of eight nonzeros cover little more than the 600 ns latency at this
 rate.
+
+The full build then runs the shape of target 2: queue 0 with FP32
+dimension-1,024 rows (two rows of eight nonzeros per job, 64 requests of 16
+beats), queues 1 to 15 with FP32 dimension-32 rows (16 rows of 16 nonzeros per
+job, two beats each), two jobs per queue at all times and the same memory
+latency. After 5,000 cycles of warm-up it measures two 30,000-cycle windows.
+
+* Supply. The arbiter model takes an entry every cycle it has one, in round
+  robin over the queues, so the take rate is the rate at which the streamer
+  supplies requests. The fifteen small queues need 15/16 of a busy port, that
+  is 15/32 requests per cycle at two beats, and the wide queue needs 1/256. The
+  test fails below 0.473 requests per cycle.
+* Gaps. The arbiter model runs deficit round robin in beats (quantum 8, equal
+  weights) over a port that moves one beat per cycle, and measures, for every
+  take while the queue is backlogged, the cycles until the queue has an entry
+  in a register queue again. A queue without an offer for ``g`` cycles loses at
+  most ``g / 16`` beats of its share. A small queue starts about twelve jobs in
+  a 100,000-cycle window and the 5% margin of its 6,250 beats is 312 beats, so
+  one gap per job start must stay under 416 cycles. The test fails above 416
+  cycles, and also fails if any queue's beat share under this model is off by
+  more than 5% of its weight share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 25 20
+
+   * - Measurement (``make unit-csr_stream_full``)
+     - Result
+     - Limit
+   * - Supply, requests per cycle
+     - 0.931
+     - at least 0.473
+   * - Longest gap from a take to the next offer
+     - 23 cycles
+     - at most 416
+   * - Mean gap from a take to the next offer
+     - 1.01 cycles
+     -
+   * - Worst beat share error under the model arbiter
+     - 0.69%
+     - under 5%
+
+With one-beat requests (BF16 or FP16 rows of dimension 32), the small queues
+would need 15/16 requests per cycle, and the 0.931 measured here falls short of
+it. The limit is the pool, where about 15 chunks are held back as reserves
+and the rest stay allocated for one memory latency plus the time their
+nonzeros wait for their streams.
 
 Timing
 ^^^^^^
