@@ -421,50 +421,35 @@ nonzeros wait for their streams.
 Timing
 ^^^^^^
 
-``hgm_csr_stream`` was synthesized on its own at the reduced size with
-``syn/unit_timing.sh`` and timed at the slow corner at 2,083 ps on data pins
-only. The flow received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as
-``VERILOG_TOP_PARAMS``. Ports carry 30% of the period as external delay.
+``hgm_csr_stream`` was synthesized on its own with ``syn/unit_timing.sh`` at
+both sizes and timed at the slow corner at 2,083 ps on data pins only. The
+reduced run received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as ``VERILOG_TOP_PARAMS``
+(``HGM_BUILD=reduced``). Ports carry 30% of the period as external delay.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 22 16 16 16 30
 
-   * - Version
+   * - Build
      - Worst slack
-     - Total negative slack
+     - Cells
      - Cell area
-   * - Before the rate changes
-     - +117.2 ps
-     - 0
-     - 28,731 um2
-   * - With the rate changes, first run
-     - -46.2 ps
-     - -17,319.5 ps
-     - 33,928 um2
-   * - Segment queues write at their plain write index
-     - -85.1 ps
-     - -1,208.5 ps
-     - 33,927 um2
-   * - Drops applied one cycle late
-     - +18.7 ps
-     - 0
-     - 33,930 um2
-   * - Value reads limited to the used entries
-     - +1.3 ps
-     - 0
-     - 35,018 um2
+     - Worst path
+   * - Full (16 queues, 64 chunks)
+     - +165.8 ps
+     - 694,989
+     - 96,946 um2
+     - ``abort.flush`` to a chunk's marked flag in the pool
+   * - Reduced (4 queues, 16 chunks)
+     - +413.6 ps
+     - 253,116
+     - 34,256 um2
+     - ``abort.flush`` to ``abort.drained``
 
-The failing paths of the first run went from ``abort.jobs`` and
-``abort.flush`` through the drop count of the 16-entry segment queues to their
-write index and entry enables. Two changes remove them. The stream queues
-(``hgm_csr_fifo``) now apply a drop one cycle after the abort arrives, while
-pops and pushes are already held off by the live abort. Only the row-pointer
-buffer accepts a beat during a drop (``PUSH_IN_DROP``), so the other queues
-write at their plain write index.
-
-In the last two runs the worst path runs from ``abort.flush`` through the pop
-of a stream queue to its write index. The run before the value read change
-reported 545.9 ps of slack on its worst register-to-register path, and the
-last run was not checked for it. The full-size unit has not been timed on its
-own.
+Both worst paths start at an abort input. The stream queues
+(``hgm_csr_fifo``) apply a drop one cycle after the abort arrives, while pops
+and pushes are already held off by the live abort, which keeps the abort inputs
+off their count and index paths. Only the row-pointer buffer accepts a beat
+during a drop (``PUSH_IN_DROP``). The refill pick is registered before the
+stream cursor is multiplexed, so neither the 64-way round robin nor the
+64-to-1 cursor multiplexer shares a cycle with the other.
