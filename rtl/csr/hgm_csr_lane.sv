@@ -80,6 +80,7 @@ module hgm_csr_lane
   logic [FLIGHT_W-1:0] in_flight;
   logic [FLIGHT_W-1:0] in_flight_after;
   logic next_front_valid;
+  logic staged_stop;
   logic [JSLOT_W-1:0] next_front_job;
 
   logic row_valid;
@@ -151,11 +152,17 @@ module hgm_csr_lane
   assign sent_pop = take || drop;
   assign in_flight = pending_count + FLIGHT_W'(head_count) + FLIGHT_W'(sent_count);
   assign in_flight_after = in_flight - FLIGHT_W'(sent_pop);
+  // A staged request of a stopped job is never pushed, so the stream is not
+  // refilled behind it. Otherwise the next job's requests could overflow the
+  // staging before the abort arrives.
+  assign staged_stop = (head_count != '0) && stopped[heads[0].job];
+
   assign eligible = active && in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
-      && (empty_unit || (seg_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
+      && !staged_stop && (empty_unit || (seg_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
   assign urgent = in_flight_after < FLIGHT_W'(OFFER_DEPTH);
 
-  assign blocked = !active || in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any;
+  assign blocked = !active || in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any
+      || staged_stop;
 
   assign refill = '{
           job: job,

@@ -136,6 +136,12 @@ module tb_csr_stream #(
   int abort_rate = 0;
   int flush_rate = 0;
 
+  // Faults abort their job and the younger one after a random delay, as the
+  // fault manager does
+  int fault_delay_max = 16;
+  longint unsigned fault_abort_at[NQ];
+  logic [JOB_SLOTS-1:0] fault_abort_mask[NQ];
+
   // Generation controls
   int fault_pct = 0;
   int wide_pct = 30;
@@ -622,6 +628,7 @@ module tb_csr_stream #(
       abort_mask[q] = '0;
       abort_flush[q] = 1'b0;
       release_pending[q] = 1'b0;
+      fault_abort_mask[q] = '0;
       abort.jobs[q] = '0;
       queue_progress[q] = cycle;
     end
@@ -1067,7 +1074,18 @@ module tb_csr_stream #(
         end
         slot_faulted[q][j] = 1'b1;
         queue_progress[q]  = cycle;
-        start_abort(q, job_and_younger(q, j), 1'b0);
+        if (fault_abort_mask[q] == '0) begin
+          fault_abort_at[q] = cycle + longint'(rand_range(0, fault_delay_max));
+        end
+        fault_abort_mask[q] = fault_abort_mask[q] | job_and_younger(q, j);
+      end
+    end
+
+    // Start the aborts of faulted jobs that are due
+    for (int q = 0; q < NQ; q++) begin
+      if (fault_abort_mask[q] != '0 && cycle >= fault_abort_at[q]) begin
+        start_abort(q, fault_abort_mask[q], 1'b0);
+        fault_abort_mask[q] = '0;
       end
     end
 
