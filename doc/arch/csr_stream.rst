@@ -338,8 +338,9 @@ request is compared with a per-stream expected sequence computed from full
 random jobs of every format and mode with empty, short, long and wide rows,
 short weighted jobs that sweep the row pointer, column and value arrays over
 all eight word offsets within a beat with ``rowptr[0]`` never a multiple of 8,
-injected pointer, index and read faults, random aborts and queue resets, a
-reset under traffic, and the minimum chunk cap of two with one block per queue
+injected pointer, index and read faults (each aborted 0 to 16 cycles after its
+report, as the fault manager would), random aborts and queue resets, a reset
+under traffic, and the minimum chunk cap of two with one block per queue
 on mixed short and long rows. The checker module asserts the push credit of every
 stream, the chunk cap and reserve rules and the first-to-last order of the
 taken requests of every stream.
@@ -360,11 +361,11 @@ which four-beat rows need for a fully used gather port.
      - Requests per cycle
      - Cycles for 12,973 requests
    * - Reduced (4 queues, 16 chunks)
-     - 0.305
-     - 42,517
+     - 0.303
+     - 42,805
    * - Full (16 queues, 64 chunks)
-     - 0.562
-     - 23,059
+     - 0.555
+     - 23,378
 
 The reduced build is limited by its 16 chunks. A chunk stays allocated for
 about one memory latency plus the time its nonzeros wait for their stream, so
@@ -403,10 +404,10 @@ latency. After 5,000 cycles of warm-up it measures two 30,000-cycle windows.
      - 0.931
      - at least 0.473
    * - Longest gap from a take to the next offer
-     - 23 cycles
+     - 6 cycles
      - at most 416
    * - Mean gap from a take to the next offer
-     - 1.01 cycles
+     - 1.00 cycles
      -
    * - Worst beat share error under the model arbiter
      - 0.69%
