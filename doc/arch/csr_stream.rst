@@ -414,8 +414,9 @@ latency. After 5,000 cycles of warm-up it measures two 30,000-cycle windows.
      - under 5%
 
 The longest gap depends on the job contents. Runs of this phase with three other
-job seeds, outside the test, gave 6, 25 and 243 cycles, all at job starts,
-where the first chunks of the next job wait for the share.
+job seeds, outside the test, gave 6, 25 and 243 cycles. The long gaps come
+from a queue that holds one chunk or none and waits for a free chunk beyond the
+reserves of the other queues.
 
 With one-beat requests (BF16 or FP16 rows of dimension 32), the small queues
 would need 15/16 requests per cycle, and the 0.931 measured here falls short of
