@@ -1314,8 +1314,14 @@ beats of credit. A request is granted when the queue's credit covers it, and
 its gather beats are then subtracted. An empty row slice moves no gather beats
 and is charged its ``write_beats`` instead, so a job of empty rows is shared
 fairly too. A queue keeps its credit while it has work and loses it when it has
-none. Over time, queues with backlogged work receive gather beats in
-proportion to their weights. A queue with weight 0 or quantum 0 gains no credit
+none. Its deficit never exceeds ``WEIGHT * QUANTUM`` plus its largest request,
+which is the larger of ``max_beats`` and the largest ``write_beats`` of an empty
+slice, ``(min(dim, 256) * osize + 62) / 32`` rounded down, over its dispatched
+jobs. A queue that cannot use its turn, because of its caps, its accumulator
+space or requests not yet prepared, therefore gets back at most one round of
+credit. Over time, queues with backlogged work receive gather beats in
+proportion to their weights. Within a queue, the four CSR streams are served
+in rotation, and which ready stream is granted first is free. A queue with weight 0 or quantum 0 gains no credit
 and is not granted anything until you raise it. Its descriptors are still
 fetched, and a fault, resume or queue reset still completes.
 

@@ -1,10 +1,11 @@
 Fair arbiter
 ~~~~~~~~~~~~
 
-``hgm_fair_arb`` decides which queue's offer goes to the gather issuer next and
-hands it the resources it needs: a run of tags, a run of return-buffer slots
-and, for the first request of a row slice, an accumulator block. It is built
-from four sub-modules:
+``hgm_fair_arb`` decides which request goes to the gather issuer next and hands
+it the resources it needs: a run of tags, a run of return-buffer slots and, for
+the first request of a row slice, an accumulator block. It grants at most one
+request per cycle and can grant in every cycle. It is built from five
+sub-modules:
 
 .. list-table::
    :header-rows: 1
@@ -12,8 +13,10 @@ from four sub-modules:
 
    * - Module
      - Contents
+   * - ``hgm_arb_offer``
+     - Offer register queue of one (queue, stream), with kill marks
    * - ``hgm_arb_drr``
-     - Deficit counters, round-robin pointer and the pick
+     - Deficit counters, round-robin pointer, stream rotation and the grant
    * - ``hgm_arb_acc_alloc``
      - Free bitmap, per-class candidates, owner table and abort sweep
    * - ``hgm_arb_block_search``
@@ -21,68 +24,111 @@ from four sub-modules:
    * - ``hgm_arb_waiters``
      - Arrival order of queues waiting for shared accumulator space
 
+Offer registers
+^^^^^^^^^^^^^^^
+
+The CSR streamer pushes requests into an offer register queue per (queue,
+stream), ``OFFER_DEPTH`` (2) entries deep, at index ``queue * STREAMS +
+stream`` of ``req_if``. It drives ``push`` and ``offer`` from flops and never
+has more than ``OFFER_DEPTH`` entries of a stream that are neither taken nor
+dropped. The arbiter answers with one-cycle pulses on the same index:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Signal
+     - Meaning
+   * - ``take``
+     - The oldest entry of the stream was granted this cycle. At most one
+       ``take`` is high per cycle
+   * - ``drop``
+     - The oldest entry of the stream was discarded because its job is in
+       ``abort.jobs`` or its queue is in ``abort.flush``
+   * - ``backlog``
+     - From the streamer, per queue. The queue has a running job whose
+       requests are not all pushed yet
+
+Each stream is taken oldest first, so CSR order within a stream holds. An
+entry can be granted from the cycle after its push. A first request that cannot
+get an accumulator block stays in its register while the queue's other streams
+are served. Within a queue the streams are served in rotation, starting after
+the stream granted last, so that consecutive nonzeros of one row stay spread.
+
 Pipeline
 ^^^^^^^^
 
-The arbiter works in two steps. In the evaluation cycle every queue's offer is
-checked in parallel against its caps, the free tag and slot counts and the
-allocator, and the results are registered together with each queue's deficit
-after a credit. In the pick cycle a rotating priority encoder starting at the
-round-robin pointer selects the winner from these flags. If the winner's tags,
-slots and block are all available, the grant is committed in the same cycle.
-The grant then enters a two-entry skid buffer towards the gather issuer and
-``req.take`` pulses for the queue. The evaluation flags are stale after a
-commit, so the next pick comes two cycles later. The grant rate is therefore at
-most one grant every second cycle. This is enough because a request of two or
-more beats keeps the gather port busy for as long, and one-beat requests are
-bound by tags below 0.5 grants per cycle. The split puts the compare of count
-plus request against each cap and the counter updates after the selection in
-different cycles, so neither has to share the 2.083 ns period with the other.
+Every decision is taken in one cycle from registers, so no input port reaches
+``take``. In each cycle the head of every stream is checked in parallel. A
+head is ready when it is live (not killed), its job slot is not barred by an
+abort or a sweep, it fits the queue's caps, and, if it needs a block, a block
+is available from the queue's own reservation or from the shared candidate of
+its class. It fits when the free tag and slot counts cover it.
 
-A pick is deferred for up to four cycles (``DEFER_CYCLES``) when the queue that
-holds the turn has no offer, is still backlogged (see Deficit rule) and holds
-more than one credit of deficit, or more than the largest request of its jobs
-if that is larger. Passing such a queue would cut its turn short, so a queue
-whose offers often come a cycle late would fall below its share. The deferral count restarts at every pick. Deferred cycles are not
-picks, and the bounded wait under Verification is counted in picks.
+The queue that holds the turn keeps it while it has a ready head whose cost is
+within its deficit, and the first such head in stream rotation is chosen. When
+it has none, the turn changes in the same cycle to the first queue after the
+pointer, in round-robin order with the old pointer last, that has a ready head
+within its deficit plus one credit. The chosen request is granted when it fits
+and the grant skid buffer has room. Otherwise it is held: the pointer stays on
+its queue, no other queue is chosen, and the same request is chosen again in
+the next cycle. A large request is therefore never starved of tags or slots by
+small ones. A held request that stops being ready (a cap, its block, an abort)
+ends the turn at once.
 
-A winner that lacks tags, slots or a settled block candidate is held. While a
-grant is held no other queue is picked, so a large request cannot be starved by
-small ones. The held request is re-checked every cycle against its caps and the
-abort state. It is dropped if a cap no longer allows it, if its job is aborted,
-or if its block turns out to be unavailable. A held grant never commits in its
-first cycle, because the deficit evaluation must first catch up with the pick.
+The caps, the free counts and the block candidates all include the grant of the
+previous cycle, so back-to-back grants can never overrun them. The room left
+under each cap is kept in a saturated 6-bit register, and the room after a
+grant is prepared for every stream of the queue before the grant is known.
+The grant only selects it. The same holds for the deficit, where the
+difference after a grant is prepared for every stream, once for the queue's
+own turn and once for a new turn. What remains after the grant is decided is a
+one-hot select, so the grant path is one compare of deficit and cost per
+stream, a rotation over four streams, and one find-first over the queues.
+
+The grant enters a two-entry skid buffer towards the gather issuer. Its tag and
+slot are the heads of the tag and slot rings. An empty row slice takes neither
+and is granted with tag and slot 0.
 
 Deficit rule
 ^^^^^^^^^^^^
 
-Each queue has a deficit counter in beats. Its credit per round is
-``WEIGHT * QUANTUM``. A request costs its gather beats, or ``write_beats`` for
-an empty row slice, and at least one beat. The queue under the pointer keeps
-its turn while its deficit covers its next request, and it is credited again
-only after the pointer has gone round.
+Each queue has a deficit counter in beats, and a credit per round of ``WEIGHT *
+QUANTUM``. A request costs its gather beats, or ``write_beats`` for an empty
+row slice, and at least one beat. The deficit changes as follows:
 
-A queue counts as backlogged while it has an offer or while ``req.backlog`` is
-high, which the streamer asserts while the queue has a running job whose
-requests are not all offered. When the pointer passes a backlogged queue, the
-queue gains its credit even if its offer is not there yet. When it passes a
-queue that is not backlogged, the deficit is cleared. A queue whose turn ends
-because its next offer is late keeps its deficit. Such a turn ends only after
-the deferral described under Pipeline has run out or the deficit has dropped to
-one credit.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
 
-The deficit after a credit is bounded at one credit plus the larger of the
-queue's bank and the cost of its current offer. The bank is the larger of the
-``max_beats`` of the queue's two job slots and four credits (``BANK_SHIFT``
-is 2) capped at 127 beats. A queue whose streamer runs dry for up to four turns,
-for example while a column chunk is fetched, therefore makes those turns up
-once its offers return. A bound of one credit plus the largest request would
-cost a queue of 2-beat requests a whole quantum for every turn without an
-offer, and queues of wide requests would take the difference. The deficit never exceeds one credit plus 127 beats,
-so the bounded wait under Verification is unchanged.
+   * - Event
+     - New deficit
+   * - Grant within the queue's own turn
+     - Deficit minus cost
+   * - Queue wins a new turn
+     - ``min(deficit + credit, limit)``, minus the cost if granted at once
+   * - Pointer passes the queue, queue has work
+     - ``min(deficit + credit, limit)``
+   * - Pointer passes the queue, queue has no work
+     - 0
+   * - Turn of the queue ends, queue has work
+     - Unchanged
+   * - Turn of the queue ends, queue has no work
+     - 0
+   * - Release of a queue reset
+     - 0
 
-A queue with weight 0 or quantum 0 gains no credit and is never granted
-anything, even with deficit left over. Its offer stays pending until you raise
+A queue has work while it holds a live entry or ``req.backlog`` is high. When
+no queue can take a new turn, every queue is passed. The limit is one credit
+plus the queue's largest request, which is the largest, over its two job
+slots, of ``max_beats`` and the largest ``write_beats`` of an empty slice,
+``(min(dim, 256) * osize + 62) / 32`` rounded down. The deficit therefore never
+exceeds ``WEIGHT * QUANTUM`` plus the largest request, and a queue that could
+not use its turn (caps, blocks, offers still being prepared) gets at most one
+round of credit back. There is no catch-up allowance beyond this bound.
+
+A queue with weight 0 or quantum 0 gains no credit and never wins a turn, even
+with deficit left over. Its requests stay in their registers until you raise
 the weight.
 
 Caps
@@ -96,12 +142,11 @@ largest request of the queue's dispatched jobs. For beats and slots this floor
 is the larger ``max_beats`` of the two job slots, and for vectors it is
 ``2^max_acc_class``. The floors are taken from each dispatch on ``job_if``, so
 a lowered cap takes full effect from the next dispatch. Cap, weight and
-quantum writes act within three cycles of the register change, and the bank
-follows one cycle later.
+quantum writes act within four cycles of the register change. Returns are
+registered, so a freed beat, slot or vector counts one cycle after it arrives.
 
-A first request that fails its vector cap is passed with ``req.no_block``,
-because a queue stuck on such an offer could never finish the rows that would
-free its vectors.
+A first request that fails its vector cap waits in its register. The queue's
+other streams carry on, and their rows free the vectors it needs.
 
 Accumulator allocator
 ^^^^^^^^^^^^^^^^^^^^^
@@ -110,20 +155,22 @@ Blocks are aligned groups of 1, 2, 4 or 8 vectors. The top
 ``8 * NUM_QUEUES`` vectors are reserved, eight for each queue, and only that
 queue allocates there. With ``S = ACC_VECTORS - 8 * NUM_QUEUES``, queue ``q``
 owns vectors ``S + 8q`` to ``S + 8q + 7`` and vectors 0 to ``S - 1`` are
-shared. A first
-request takes a block from its own reservation when one fits and from the
-shared space otherwise. In both areas blocks of one or two vectors are taken
-from the top and blocks of four or eight from the bottom.
+shared. A first request takes a block from its own reservation when one fits
+and from the shared space otherwise. In both areas blocks of one or two vectors
+are taken from the top and blocks of four or eight from the bottom. The fit in
+the own reservation is found for every class of every queue.
 
-For the shared space the allocator keeps one candidate per size class in
+The block of a grant is written into the free bitmap one cycle later, and in
+that cycle every reader sees the bitmap with the block already removed. For
+the shared space the allocator keeps one candidate per size class in
 registers. Each class has its own two-stage search of the free bitmap. The
 first stage finds the best block in each group of 16 and the second picks the
 best group. A result therefore describes the bitmap of two cycles earlier. It
 is discarded if it overlaps the block granted in the cycle the search started,
 and a registered candidate is not used if it overlaps the block granted in the
 cycle before. Every class is checked, because a granted small block can lie
-inside the candidate of a larger class. A discarded candidate reads as pending,
-not as missing, so the offer is held rather than passed with ``no_block``.
+inside the candidate of a larger class. A discarded candidate reads as pending.
+A shared class can therefore hand out a block every third cycle.
 
 An owner table holds the queue, job slot and class of every live block at its
 base vector. ``free.acc_valid`` returns a block one cycle after it arrives.
@@ -135,10 +182,12 @@ not granted, so blocks of a new job in that slot are never swept.
 Waiter order
 ^^^^^^^^^^^^
 
-A queue whose first request is passed with ``no_block`` for lack of space joins
-the waiters, which are kept in arrival order by an age matrix. Queues that join
-in the same pick are ordered by their distance from the round-robin pointer.
-While any queue waits, only the oldest waiter may take a block from the shared
+A queue joins the waiters when one of its ready-but-for-space heads needs a
+block that neither its own reservation nor an allowed shared candidate can
+give, no candidate of that class is pending, and the queue has a credit. The
+waiters are kept in arrival order by an age matrix. Queues that join in the
+same cycle are ordered by their distance from the round-robin pointer. While
+any queue waits, only the oldest waiter may take a block from the shared
 space. Other queues can still use their own reservation. A waiter leaves when
 it is granted a block, or when the job it waits for is aborted or the queue is
 reset. The oldest waiter always gets a block in the end, because its own
@@ -151,32 +200,46 @@ first grant and returned in ``grant.acc_base`` for the rest of the slice.
 Abort and queue reset
 ^^^^^^^^^^^^^^^^^^^^^
 
-Offers of jobs in ``abort.jobs``, of a queue in ``abort.flush``, and of job
-slots under sweep are not granted and not passed with ``no_block``. The abort
-view is registered in the evaluation cycle. An abort therefore stops grants
-from the cycle after ``abort.jobs`` rises, and an offer of the job can still be
-granted in the first cycle. The streamer withdraws the offer of an aborted job
-in that first cycle, so a commit also needs the live ``req.valid`` of its queue,
-which puts that one input on the path to ``req.take``. Such a grant is counted as pending for ``drained``, and its tags
-are marked dead by the return buffer like any tag granted while the abort is
-held. A granted request is never taken back. ``abort.drained[DRAIN_ARB][q]`` is
-high when no held grant and no grant in the skid buffer belongs to an aborted
-job of the queue. At the release of a queue reset the arbiter clears the queue's deficit,
-its turn, its job floors, its row-slice bases and its waiter entry.
+The arbiter registers ``abort.jobs`` and ``abort.flush`` before use. From the
+cycle after they rise, every entry of an aborted job, or every entry of a
+reset queue, carries a kill mark that stays with it after the release. A
+killed entry is never granted and is dropped as soon as it is the oldest of its
+stream. An entry can still be granted in the first cycle of its job's abort.
+Such a grant is counted as pending for ``drained``, and its tags are marked
+dead by the return buffer like any tag granted while the abort is held. A
+granted request is never taken back.
+
+``abort.drained[DRAIN_ARB][q]`` is high when no unkilled entry of an aborted
+job of the queue is held or being pushed, and no grant of such a job waits in
+the skid buffer. Killed entries that wait behind a live entry do not hold the
+drain back. At the release of a queue reset the arbiter clears the queue's
+deficit, its turn, its job floors, its row-slice bases and its waiter entry.
+For ``ACC_VECTORS`` cycles after any release, the job slots that were aborted
+are barred while the sweep runs.
 
 Verification
 ^^^^^^^^^^^^
 
-The bound checker ``hgm_fair_arb_chk`` keeps its own counts from the ports and
-asserts that no queue exceeds a cap except by the floor, that tags and slots
-are granted in ring order and never over-allocated, that no two live blocks
-overlap, that shared space goes to the oldest waiter, and that a queue eligible
-at every pick is picked within
-``(127 + 2) * (1 + sum over the other queues of (credit + 127))`` picks.
+The bound checker ``hgm_fair_arb_chk`` keeps its own copy of every offer
+register from the ports and asserts:
+
+* no push into a full stream, at most one take per cycle, take and drop only of
+  a held entry and never both, and no take of a job aborted a cycle or more
+  earlier;
+* every pushed request costs at most the largest request of its job;
+* no queue exceeds a cap except by the floor, tags and slots are granted in
+  ring order and never over-allocated, no two live blocks overlap, and shared
+  space goes to the oldest waiter;
+* every deficit stays within the largest credit plus the largest request the
+  queue has had since reset;
+* a queue that keeps a ready head and a credit is granted before other queues
+  get ``(L + 2) * (1 + sum over the other queues of (credit + L'))`` grants,
+  with ``L`` its largest request and ``L'`` theirs.
 
 The unit test ``make unit-fair_arb`` runs the arbiter at the reduced size and at
-full size against models of the streamer, return buffer and output writer. Its
-checks are computed from the models, not from the design.
+full size against models of the streamer (with its own offer credits), return
+buffer and output writer. Its checks are computed from the models, not from
+the design.
 
 .. list-table::
    :header-rows: 1
@@ -189,18 +252,18 @@ checks are computed from the models, not from the design.
      - One queue, random rows with empties
      - Grants match takes, all resources return
    * - ``reset_in_traffic``
-     - Reset under traffic, offer valid at release
-     - No take in reset, offer taken within 20 cycles
+     - Reset under traffic, a dispatch in the first cycle after it
+     - Nothing taken in reset, the pushed request taken within 20 cycles
    * - ``weighted_shares``
      - Four queues, weights 1 to 4, three windows of 20,000 cycles
      - Beat share within 5% of weight share
    * - ``overlap``
      - Only the top eight shared vectors free, a one-vector and an
        eight-vector block asked for together, in both orders
-     - One grant, no overlap, waiter served after a free
+     - One grant, no overlap, the other served after a free
    * - ``waiters``
      - Long rows of large blocks
-     - Shared space only to the oldest waiter
+     - Shared space runs out, no first request waits over 20,000 cycles
    * - ``caps``
      - Caps rewritten every 2,000 cycles, 30% of them to zero
      - No cap exceeded beyond the floor, grants in every round
@@ -212,97 +275,110 @@ checks are computed from the models, not from the design.
      - No grant at weight 0, grants after
    * - ``abort``
      - Sixteen aborts of one or both jobs and queue resets, at both sizes
-     - No take a cycle or more into an abort, drain, every block back (leak
-       check)
+     - No take a cycle or more into an abort, drops only of killed requests,
+       drain, every block back (leak check)
+   * - ``grant_rate``
+     - Full size, short latency, one queue of 1-beat requests alone, then
+       fifteen queues of 1-beat and one of 17-beat requests
+     - At least 0.95 grants per cycle for the single queue, beat shares within
+       5% for the sixteen
    * - ``shares_mixed``
      - Full size, equal weights, one queue of 17-beat requests and fifteen of
        1-beat requests, three windows of 20,000 cycles
      - Beat share within 5% of weight share
    * - ``shares_late``
-     - Full size, equal weights, memory latency 192 to 384 cycles, one queue of
-       16-beat requests and fifteen of 2-beat requests whose next offer comes a
-       cycle late after 30% of takes, three windows of 20,000 cycles
+     - Full size, memory latency 192 to 384 cycles, one queue of 16-beat and
+       fifteen of 2-beat requests whose streams skip 30% of their pushes
      - Beat share within 5% of weight share
 
-The largest request the request format allows in practice is 17 beats (an FP32
-slice of 256 elements at an unaligned start), so ``shares_mixed`` uses 17-beat
-rather than larger requests.
-
-``formal/fair_arb/drr_bound.sby`` proves with ``abc pdr``, without a depth
-bound, that the scheduler picks queue 0 within
-``(MAX_COST + 2) * (1 + 2 * (MAX_CREDIT + MAX_COST)) = 36`` picks while it
-stays eligible. The proof runs on ``hgm_arb_drr`` alone with three queues,
-costs of 1 or 2 beats, fixed credits of at most 2 and every winner committed at
-its pick. Held grants, caps and the allocator are not part of the proof. Run it
-with ``sby -f drr_bound.sby`` in that folder.
-
-Top-level shares
-^^^^^^^^^^^^^^^^
-
-The shares below come from ``target2_fair`` and ``target3_isolation`` on the
-full build with ``+verilator+rand+reset+2 +verilator+seed+7``. They were taken
-with the harness check of memory-port reads against the CSR arrays switched
-off, because the streamer currently reads just past its arrays.
-
-.. list-table::
+.. list-table:: Unit results (``make unit-fair_arb``)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 25 25
 
    * - Measure
      - Result
      - Limit
-   * - Beats per 100,000-cycle window (target 2)
-     - 61,134 to 62,206
+   * - Grant rate, one queue of 1-beat requests
+     - 1.000 per cycle
+     - at least 0.95
+   * - Grant rate, sixteen queues (bound by the one-beat return model)
+     - 0.867 per cycle
      -
-   * - Queue 0 share (target 2)
-     - 0.0654 to 0.0664
+   * - Share range, ``grant_rate`` sixteen queues
+     - 0.0623 to 0.0627
      - 0.0594 to 0.0656
-   * - Smallest share of the other queues (target 2)
-     - 0.0582 to 0.0590
-     - 0.0594
-   * - Worst relative share error (target 2)
-     - 6.87%
-     - 5%
-   * - Largest share move of the other queues (target 3)
-     - 9.25%
-     - 2%
 
-Both targets are still missed. The fifteen dimension-32 queues run out of
-offers while they are backlogged (about 12.4 of the 16 queues hold an offer on
-average, and each misses 40 to 150 of about 560 turns per window), so their
-supply from the streamer, not the arbiter, sets their share. Queue 0 takes the
-turns they leave. The deferral and the bank recover short gaps only.
+``formal/fair_arb/drr_bound.sby`` proves with ``abc pdr``, without a depth
+bound, three properties of ``hgm_arb_drr`` alone with three queues of two
+streams, costs of 1 or 2 beats, fixed credits of at most 2 and a limit of
+credit plus 2. Ready, fits and the skid are free inputs. Queue 0 is granted
+before the others get ``(2 + 2) * (1 + 2 * (2 + 2)) = 36`` grants while it keeps
+a ready head, every deficit stays within credit plus 2, and at most one stream
+is granted per cycle. Caps, the allocator and the offer registers are not part
+of the proof. Run it with ``make formal`` or ``sby -f drr_bound.sby`` in that
+folder.
 
 Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
-arbiter (about 64,000 cells) and times it at the slow corner before placement,
-with 30% of the period as input and output delay on every port. The figures
-below were taken before the bank and the pick deferral were added and have not
-been rerun since. The deferral adds a 16-to-1 select of registered flags in
-front of ``pick``, and the bank is registered, so the cost path into
-``u_drr.credited_less`` is unchanged apart from a gate on ``req.valid``.
+arbiter and times it at the slow corner before placement, with 30% of the
+period as input and output delay on every port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 40 20 40
 
    * - Path group
      - Worst slack
      - Example
+   * - Input or register to output
+     - +99.6 ps
+     - ``u_drr.deficit`` to ``req.take``
    * - Register to register
-     - +116.9 ps
-     - ``u_drr.pointer`` to ``acc_held``
-   * - Input to register
-     - -241.3 ps
-     - ``req.offer`` cost bits to ``u_drr.credited_less``
+     - +363.6 ps
+     - ``u_acc_alloc.claim_last_valid`` to a per-queue count
    * - Input to output
      - none
      -
 
-The input paths fail only under the unit's port budget. Their logic inside the
-arbiter takes about 1.7 ns, so they fit the period if the streamer drives
-``req.offer`` straight from flops. Otherwise the cost fields must be
-registered at the arbiter input. This has not been done, because a queue's
-next offer must still be seen in the cycle after ``req.take``.
+The full-size arbiter has 199,127 cells (27,069 um2), of which 30,017 are
+flip-flops. The offer registers hold most of them, 128 entries of ``req_t``. The
+worst path ends in a chain of five fanout buffers that the synthesis netlist
+places in front of ``req.take``.
+
+Top-level shares
+^^^^^^^^^^^^^^^^
+
+The figures below come from the full build with ``+verilator+rand+reset+2
++verilator+seed+7``, run as ``make top-target1_util top-target2_fair
+top-target3_isolation top-target4_latency``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Measure
+     - Result
+     - Limit
+   * - Gather utilisation, one queue BF16 dim 128 (target 1)
+     - 92.49%
+     - at least 90%
+   * - Beats per 100,000-cycle window (target 2)
+     - 68,282 to 68,441
+     -
+   * - Share range of the sixteen queues (target 2)
+     - 0.0624 to 0.0626
+     - 0.0594 to 0.0656
+   * - Worst relative share error (target 2)
+     - 0.17%
+     - 5%
+   * - Largest share move of the other queues, 22 aborts (target 3)
+     - 0.25%
+     - 2%
+   * - Worst abort time from the last gather beat (target 3)
+     - 393 cycles
+     - 2,000 cycles
+   * - Loaded over unloaded latency of an eight-nonzero job (target 4)
+     - 1.87
+     - 4

@@ -421,6 +421,12 @@ module hgm_fair_arb_chk
         taken_here && taken.first && !taken.empty
         |-> acc_held[q] + (1 << taken.acc_class) <= acc_cap);
 
+    // Returns never exceed what was granted
+    a_beats_returned :
+    assert property (@(posedge clk) disable iff (!rst_n) beats_out[q] >= 0 && slots_held[q] >= 0);
+    a_vectors_returned :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_held[q] >= 0);
+
     a_drained_no_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
         grant_valid && int'(grant_info.qid) == q && abort_drained[q]
