@@ -211,10 +211,14 @@ module hgm_fair_arb_chk
       int slots_delta;
       logic [ACC_VECTORS-1:0] used_next;
       logic [ACC_VECTORS-1:0] owned_next;
+      int acc_delta[NUM_QUEUES];
       tags_delta  = free_tag_valid ? -1 : 0;
       slots_delta = free_slot_valid ? -1 : 0;
       used_next   = used;
       owned_next  = owned;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        acc_delta[q] = 0;
+      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         int beats_delta;
         int held_delta;
@@ -260,25 +264,27 @@ module hgm_fair_arb_chk
         owned_next[commit_block] = 1'b1;
         owner_queue[commit_block] <= int'(commit_queue);
         owner_class[commit_block] <= int'(taken.acc_class);
-        acc_held[commit_queue] <= acc_held[commit_queue] + size;
+        acc_delta[commit_queue] += size;
       end
       if (free_acc_valid && owned[free_acc_base[ACC_BITS-1:0]]) begin
         for (int v = 0; v < (1 << free_acc_class); v++) begin
           used_next[int'(free_acc_base)+v] = 1'b0;
         end
         owned_next[free_acc_base[ACC_BITS-1:0]] = 1'b0;
-        acc_held[owner_queue[free_acc_base[ACC_BITS-1:0]]]
-            <= acc_held[owner_queue[free_acc_base[ACC_BITS-1:0]]] - (1 << free_acc_class);
+        acc_delta[owner_queue[free_acc_base[ACC_BITS-1:0]]] -= 1 << free_acc_class;
       end
       if (swept_valid && owned[swept_base]) begin
         for (int v = 0; v < (1 << swept_class); v++) begin
           used_next[int'(swept_base)+v] = 1'b0;
         end
         owned_next[swept_base] = 1'b0;
-        acc_held[owner_queue[swept_base]] <= acc_held[owner_queue[swept_base]] - (1 << swept_class);
+        acc_delta[owner_queue[swept_base]] -= 1 << swept_class;
       end
       used  <= used_next;
       owned <= owned_next;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        acc_held[q] <= acc_held[q] + acc_delta[q];
+      end
 
       if (grant_valid && grant_ready && !grant_info.req.empty) begin
         tag_next  <= (tag_next + int'(grant_info.req.bursts)) % NUM_TAGS;
