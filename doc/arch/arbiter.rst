@@ -304,8 +304,8 @@ the design.
    * - Grant rate, sixteen queues (bound by the one-beat return model)
      - 0.867 per cycle
      -
-   * - Share range, ``grant_rate`` sixteen queues
-     - 0.0623 to 0.0627
+   * - Share of the 17-beat queue, ``grant_rate`` sixteen queues
+     - 0.0620 to 0.0628
      - 0.0594 to 0.0656
 
 ``formal/fair_arb/drr_bound.sby`` proves with ``abc pdr``, without a depth
