@@ -442,15 +442,15 @@ reduced run received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as ``VERILOG_TOP_PARAMS``
      - Cell area
      - Worst path
    * - Full (16 queues, 64 chunks)
-     - +165.8 ps
-     - 694,989
-     - 96,946 um2
-     - ``abort.flush`` to a chunk's marked flag in the pool
+     - +215.2 ps
+     - 701,921
+     - 97,367 um2
+     - ``abort.flush`` to a chunk's closed flag in the pool
    * - Reduced (4 queues, 16 chunks)
-     - +413.6 ps
-     - 253,116
-     - 34,256 um2
-     - ``abort.flush`` to ``abort.drained``
+     - +344.2 ps
+     - 252,696
+     - 34,218 um2
+     - ``abort.jobs`` to a walker's fault row
 
 Both worst paths start at an abort input. The stream queues
 (``hgm_csr_fifo``) apply a drop one cycle after the abort arrives, while pops
