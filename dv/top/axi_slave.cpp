@@ -16,6 +16,8 @@ void AxiSlave::reset() {
   write_beats_.clear();
   responses_.clear();
   current_read_id_ = ~0u;
+  for (unsigned& left : stall_left_) left = 0;
+  stray_r_ = stray_b_ = false;
 }
 
 size_t AxiSlave::reads_outstanding() const {
@@ -41,6 +43,64 @@ size_t AxiSlave::writes_outstanding() const {
 uint64_t AxiSlave::beat_address(uint64_t addr, uint32_t index) const {
   uint64_t aligned = addr & ~static_cast<uint64_t>(config_.beat_bytes - 1);
   return aligned + static_cast<uint64_t>(index) * config_.beat_bytes;
+}
+
+bool AxiSlave::read_outstanding(uint32_t id) const {
+  auto found = reads_.find(id);
+  return found != reads_.end() && !found->second.empty();
+}
+
+bool AxiSlave::write_outstanding(uint32_t id) const {
+  auto found = responses_.find(id);
+  if (found != responses_.end() && !found->second.empty()) return true;
+  for (const WriteBurst& pending : write_order_) {
+    if (pending.id == id) return true;
+  }
+  return false;
+}
+
+// Count down a running stall burst, or start one
+bool AxiSlave::stalled(int channel) {
+  unsigned& left = stall_left_[channel];
+  if (left > 0) {
+    --left;
+    return true;
+  }
+  if (config_.stall_rate <= 0 || !chance(config_.stall_rate)) return false;
+  left = static_cast<unsigned>(latency(config_.stall_min, config_.stall_max)) - 1;
+  return true;
+}
+
+// An R beat with an ID that is neither outstanding nor on the AR channel
+bool AxiSlave::choose_stray_read() {
+  std::vector<uint32_t> free_ids;
+  for (uint32_t id = 0; id < config_.stray_id_limit; ++id) {
+    if (read_outstanding(id) || (last_read_.arvalid && last_read_.arid == id)) continue;
+    free_ids.push_back(id);
+  }
+  if (free_ids.empty()) return false;
+  out_.rvalid = true;
+  out_.rid = free_ids[std::uniform_int_distribution<size_t>(0, free_ids.size() - 1)(rng_)];
+  for (unsigned lane = 0; lane < config_.beat_bytes; ++lane) out_.rdata[lane] = static_cast<uint8_t>(rng_());
+  out_.rresp = static_cast<uint8_t>(rng_() % 4 == 0 ? kRespSlverr : kRespOkay);
+  out_.rlast = rng_() % 2;
+  stray_r_ = true;
+  return true;
+}
+
+// A B response with an ID that has no write outstanding and is not on the AW channel
+bool AxiSlave::choose_stray_write() {
+  std::vector<uint32_t> free_ids;
+  for (uint32_t id = 0; id < config_.stray_id_limit; ++id) {
+    if (write_outstanding(id) || (last_write_.awvalid && last_write_.awid == id)) continue;
+    free_ids.push_back(id);
+  }
+  if (free_ids.empty()) return false;
+  out_.bvalid = true;
+  out_.bid = free_ids[std::uniform_int_distribution<size_t>(0, free_ids.size() - 1)(rng_)];
+  out_.bresp = static_cast<uint8_t>(rng_() % 4 == 0 ? kRespDecerr : kRespOkay);
+  stray_b_ = true;
+  return true;
 }
 
 void AxiSlave::sample(const ReadPins& read, const WritePins& write, bool in_reset, uint64_t cycle) {
@@ -274,7 +334,9 @@ void AxiSlave::advance(uint64_t cycle) {
   }
 
   // Read data
-  if (r_fire_) {
+  if (r_fire_ && stray_r_) {
+    ++stray_reads_;
+  } else if (r_fire_) {
     auto& queue = reads_[out_.rid];
     ReadBurst& burst = queue.front();
     if (hooks_.on_read_beat) hooks_.on_read_beat(burst.addr, burst.id, out_.rresp, cycle);
@@ -314,7 +376,9 @@ void AxiSlave::advance(uint64_t cycle) {
   drain_write_beats(cycle);
 
   // Write response
-  if (b_fire_) {
+  if (b_fire_ && stray_b_) {
+    ++stray_writes_;
+  } else if (b_fire_) {
     auto& queue = responses_[out_.bid];
     const WriteBurst& burst = queue.front();
     if (hooks_.on_write_done) {
@@ -325,11 +389,31 @@ void AxiSlave::advance(uint64_t cycle) {
   }
 
   // Outputs for the next cycle
-  out_.arready = chance(config_.ar_ready);
+  bool stall[kStallChannels];
+  for (int channel = 0; channel < kStallChannels; ++channel) stall[channel] = stalled(channel);
+  out_.arready = !stall[kStallAr] && chance(config_.ar_ready);
   if (config_.has_write) {
-    out_.awready = chance(config_.aw_ready);
-    out_.wready = chance(config_.w_ready);
+    out_.awready = !stall[kStallAw] && chance(config_.aw_ready);
+    out_.wready = !stall[kStallW] && chance(config_.w_ready);
   }
-  if (!out_.rvalid || r_fire_) choose_read_beat(cycle);
-  if (config_.has_write && (!out_.bvalid || b_fire_)) choose_write_response(cycle);
+  if (!out_.rvalid || r_fire_) {
+    stray_r_ = false;
+    if (stall[kStallR]) {
+      out_.rvalid = false;
+    } else if (config_.stray_rate > 0 && chance(config_.stray_rate) && choose_stray_read()) {
+      out_.arready = false;
+    } else {
+      choose_read_beat(cycle);
+    }
+  }
+  if (config_.has_write && (!out_.bvalid || b_fire_)) {
+    stray_b_ = false;
+    if (stall[kStallB]) {
+      out_.bvalid = false;
+    } else if (config_.stray_rate > 0 && chance(config_.stray_rate) && choose_stray_write()) {
+      out_.awready = false;
+    } else {
+      choose_write_response(cycle);
+    }
+  }
 }

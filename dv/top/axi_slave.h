@@ -50,6 +50,18 @@ struct PortConfig {
   uint32_t max_len = 255;     // largest AxLEN allowed
   uint32_t id_limit = 256;    // IDs must be below this
   uint32_t cache = 0x2;
+
+  // Stall bursts: each cycle a channel that is not stalled starts a stall of stall_min to stall_max cycles
+  // with this chance. Ready is held low on AR, AW and W, and no R beat or B response is offered
+  double stall_rate = 0.0;
+  unsigned stall_min = 16;
+  unsigned stall_max = 64;
+
+  // Stray responses: the chance each cycle of an R beat (and a B response) with an ID below stray_id_limit
+  // that is not outstanding. ARREADY and AWREADY are held low in that cycle, so no request with that ID can
+  // be accepted alongside it
+  double stray_rate = 0.0;
+  uint32_t stray_id_limit = 256;
 };
 
 struct ReadPins {
@@ -121,6 +133,8 @@ class AxiSlave {
   uint64_t read_beats() const { return read_beats_; }
   uint64_t read_bursts() const { return read_bursts_; }
   uint64_t write_bursts() const { return write_bursts_; }
+  uint64_t stray_reads() const { return stray_reads_; }
+  uint64_t stray_writes() const { return stray_writes_; }
   size_t reads_outstanding() const;
   uint64_t beats_outstanding() const;
   size_t writes_outstanding() const;
@@ -159,6 +173,11 @@ class AxiSlave {
   void choose_write_response(uint64_t cycle);
   void fail(const std::string& message) { hooks_.fail(config_.name + ": " + message); }
   uint64_t beat_address(uint64_t addr, uint32_t index) const;
+  bool stalled(int channel);
+  bool read_outstanding(uint32_t id) const;
+  bool write_outstanding(uint32_t id) const;
+  bool choose_stray_read();
+  bool choose_stray_write();
 
   PortConfig config_;
   SparseMemory& memory_;
@@ -181,6 +200,11 @@ class AxiSlave {
   std::deque<WriteBurst> write_order_;
   std::deque<WriteBeat> write_beats_;
   std::map<uint32_t, std::deque<WriteBurst>> responses_;
+
+  enum { kStallAr, kStallR, kStallAw, kStallW, kStallB, kStallChannels };
+  unsigned stall_left_[kStallChannels] = {};
+  bool stray_r_ = false, stray_b_ = false;
+  uint64_t stray_reads_ = 0, stray_writes_ = 0;
 
   uint64_t read_beats_ = 0;
   uint64_t read_bursts_ = 0;

@@ -4,7 +4,9 @@
 #define HGM_AXIL_MASTER_H
 
 #include <cstdint>
+#include <deque>
 #include <functional>
+#include <map>
 #include <random>
 #include <string>
 
@@ -18,41 +20,80 @@ struct LiteOutputs {
   uint32_t awaddr = 0, wdata = 0, wstrb = 0, araddr = 0;
 };
 
+// Stalls the master adds on top of its random delays, in cycles
+struct LiteStalls {
+  unsigned aw_lag = 0;  // AW offered this long after the write reaches the head of the AW channel
+  unsigned w_lag = 0;   // W offered this long after the write reaches the head of the W channel
+  unsigned ar_lag = 0;  // AR offered this long after the read reaches the head of the AR channel
+  unsigned b_hold = 0;  // BREADY low for this long once a write has sent AW and W
+  unsigned r_hold = 0;  // RREADY low for this long once a read has sent AR
+};
+
+struct LiteResult {
+  uint32_t data = 0;
+  uint32_t resp = 0;
+};
+
+// Writes and reads queue up and overlap. Responses of each kind return in request order
 class AxiLiteMaster {
  public:
   AxiLiteMaster(std::function<void(const std::string&)> fail, uint64_t seed) : fail_(std::move(fail)), rng_(seed) {}
 
+  uint64_t post_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    Op op;
+    op.ticket = ++next_ticket_;
+    op.addr = addr;
+    op.data = data;
+    op.strb = strb;
+    op.aw_delay = delay() + stalls_.aw_lag;
+    op.w_delay = delay() + stalls_.w_lag;
+    writes_.push_back(op);
+    return op.ticket;
+  }
+
+  uint64_t post_read(uint32_t addr, bool at_once = false) {
+    Op op;
+    op.ticket = ++next_ticket_;
+    op.addr = addr;
+    op.ar_delay = at_once ? 0 : delay() + stalls_.ar_lag;
+    reads_.push_back(op);
+    return op.ticket;
+  }
+
+  bool finished(uint64_t ticket) const { return results_.count(ticket) != 0; }
+
+  LiteResult take(uint64_t ticket) {
+    LiteResult result = results_.at(ticket);
+    results_.erase(ticket);
+    return result;
+  }
+
+  // One transfer at a time
   void start_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
-    kind_ = kWrite;
-    addr_ = addr;
-    data_ = data;
-    strb_ = strb;
-    aw_done_ = w_done_ = false;
-    aw_delay_ = delay();
-    w_delay_ = delay();
-    done_ = false;
+    results_.erase(current_);
+    current_ = post_write(addr, data, strb);
   }
 
   void start_read(uint32_t addr, bool at_once = false) {
-    kind_ = kRead;
-    addr_ = addr;
-    ar_done_ = false;
-    ar_delay_ = at_once ? 0 : delay();
-    done_ = false;
+    results_.erase(current_);
+    current_ = post_read(addr, at_once);
   }
 
-  bool busy() const { return kind_ != kIdle; }
-  bool done() const { return done_; }
-  uint32_t result() const { return result_; }
-  uint32_t resp() const { return resp_; }
+  bool busy() const { return !writes_.empty() || !reads_.empty(); }
+  bool done() const { return finished(current_); }
+  uint32_t result() const { return finished(current_) ? results_.at(current_).data : 0; }
+  uint32_t resp() const { return finished(current_) ? results_.at(current_).resp : 0; }
   const LiteOutputs& outputs() const { return out_; }
   void set_random(bool random) { random_ = random; }
+  void set_stalls(const LiteStalls& stalls) { stalls_ = stalls; }
 
   void reset() {
-    kind_ = kIdle;
+    writes_.clear();
+    reads_.clear();
+    results_.clear();
     out_ = LiteOutputs{};
-    done_ = false;
     b_waiting_ = r_waiting_ = false;
+    b_hold_left_ = r_hold_left_ = 0;
     reset_cycles_ = 0;
   }
 
@@ -60,17 +101,20 @@ class AxiLiteMaster {
   void drive(bool in_reset) {
     out_ = LiteOutputs{};
     if (in_reset) return;
-    out_.bready = !random_ || chance(0.7);
-    out_.rready = !random_ || chance(0.7);
-    if (kind_ == kWrite) {
-      out_.awvalid = !aw_done_ && aw_delay_ == 0;
-      out_.wvalid = !w_done_ && w_delay_ == 0;
-      out_.awaddr = addr_;
-      out_.wdata = data_;
-      out_.wstrb = strb_;
-    } else if (kind_ == kRead) {
-      out_.arvalid = !ar_done_ && ar_delay_ == 0;
-      out_.araddr = addr_;
+    out_.bready = b_hold_left_ == 0 && (!random_ || chance(0.7));
+    out_.rready = r_hold_left_ == 0 && (!random_ || chance(0.7));
+    if (Op* op = head(writes_, &Op::aw_done)) {
+      out_.awvalid = op->aw_delay == 0;
+      out_.awaddr = op->addr;
+    }
+    if (Op* op = head(writes_, &Op::w_done)) {
+      out_.wvalid = op->w_delay == 0;
+      out_.wdata = op->data;
+      out_.wstrb = op->strb;
+    }
+    if (Op* op = head(reads_, &Op::ar_done)) {
+      out_.arvalid = op->ar_delay == 0;
+      out_.araddr = op->addr;
     }
   }
 
@@ -88,56 +132,82 @@ class AxiLiteMaster {
         (r_waiting_ && (!pins.rvalid || pins.rdata != last_.rdata || pins.rresp != last_.rresp))) {
       fail_("register port response dropped or changed before ready at cycle " + std::to_string(cycle));
     }
-    if ((pins.bvalid && kind_ != kWrite) || (pins.rvalid && kind_ != kRead) ||
-        (pins.bvalid && !(aw_done_ && w_done_)) || (pins.rvalid && !ar_done_)) {
+    bool write_answerable = !writes_.empty() && writes_.front().aw_done && writes_.front().w_done;
+    bool read_answerable = !reads_.empty() && reads_.front().ar_done;
+    if ((pins.bvalid && !write_answerable) || (pins.rvalid && !read_answerable)) {
       fail_("register port response without a request at cycle " + std::to_string(cycle));
     }
     b_waiting_ = pins.bvalid && !out_.bready;
     r_waiting_ = pins.rvalid && !out_.rready;
     last_ = pins;
+    if (b_hold_left_ > 0) --b_hold_left_;
+    if (r_hold_left_ > 0) --r_hold_left_;
 
-    if (kind_ == kWrite) {
-      if (out_.awvalid && pins.awready) aw_done_ = true;
-      if (out_.wvalid && pins.wready) w_done_ = true;
-      if (aw_delay_ > 0) --aw_delay_;
-      if (w_delay_ > 0) --w_delay_;
-      if (pins.bvalid && out_.bready) {
-        resp_ = pins.bresp;
-        finish();
+    // Address and data handshakes, and delays of the transfers at the head of each channel
+    if (Op* op = head(writes_, &Op::aw_done)) {
+      if (out_.awvalid && pins.awready) {
+        op->aw_done = true;
+        if (op->w_done) b_hold_left_ = stalls_.b_hold;
       }
-    } else if (kind_ == kRead) {
-      if (out_.arvalid && pins.arready) ar_done_ = true;
-      if (ar_delay_ > 0) --ar_delay_;
-      if (pins.rvalid && out_.rready) {
-        resp_ = pins.rresp;
-        result_ = pins.rdata;
-        finish();
+      if (op->aw_delay > 0) --op->aw_delay;
+    }
+    if (Op* op = head(writes_, &Op::w_done)) {
+      if (out_.wvalid && pins.wready) {
+        op->w_done = true;
+        if (op->aw_done) b_hold_left_ = stalls_.b_hold;
       }
+      if (op->w_delay > 0) --op->w_delay;
+    }
+    if (Op* op = head(reads_, &Op::ar_done)) {
+      if (out_.arvalid && pins.arready) {
+        op->ar_done = true;
+        r_hold_left_ = stalls_.r_hold;
+      }
+      if (op->ar_delay > 0) --op->ar_delay;
+    }
+
+    // Responses
+    if (pins.bvalid && out_.bready) {
+      results_[writes_.front().ticket] = LiteResult{0, pins.bresp};
+      writes_.pop_front();
+    }
+    if (pins.rvalid && out_.rready) {
+      results_[reads_.front().ticket] = LiteResult{pins.rdata, pins.rresp};
+      reads_.pop_front();
     }
   }
 
  private:
-  enum Kind { kIdle, kWrite, kRead };
+  struct Op {
+    uint64_t ticket = 0;
+    uint32_t addr = 0, data = 0, strb = 0xF;
+    bool aw_done = false, w_done = false, ar_done = false;
+    unsigned aw_delay = 0, w_delay = 0, ar_delay = 0;
+  };
+
+  static Op* head(std::deque<Op>& ops, bool Op::*done) {
+    for (Op& op : ops) {
+      if (!(op.*done)) return &op;
+    }
+    return nullptr;
+  }
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   unsigned delay() { return random_ ? static_cast<unsigned>(rng_() % 3) : 0; }
-  void finish() {
-    kind_ = kIdle;
-    done_ = true;
-  }
 
   std::function<void(const std::string&)> fail_;
   std::mt19937_64 rng_;
-  Kind kind_ = kIdle;
-  uint32_t addr_ = 0, data_ = 0, strb_ = 0xF;
-  bool aw_done_ = false, w_done_ = false, ar_done_ = false;
-  unsigned aw_delay_ = 0, w_delay_ = 0, ar_delay_ = 0;
-  bool done_ = false;
+  std::deque<Op> writes_;
+  std::deque<Op> reads_;
+  std::map<uint64_t, LiteResult> results_;
+  uint64_t next_ticket_ = 0;
+  uint64_t current_ = 0;
   bool random_ = true;
-  uint32_t result_ = 0, resp_ = 0;
+  LiteStalls stalls_;
   LiteOutputs out_;
   LitePins last_;
   bool b_waiting_ = false, r_waiting_ = false;
+  unsigned b_hold_left_ = 0, r_hold_left_ = 0;
   unsigned reset_cycles_ = 0;
 };
 

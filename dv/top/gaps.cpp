@@ -61,8 +61,10 @@ void test_index_wrap(Harness& h) {
   uint64_t start = h.cycle;
   bool wrap_checked = false;
   while (submitted < kJobs || !h.all_done(0)) {
+    // An odd first batch, so that one doorbell write carries the tail across 65,536 to a nonzero value
     unsigned room = h.ring_room(0);
-    unsigned count = static_cast<unsigned>(std::min<uint64_t>(std::min(room, 64u), kJobs - submitted));
+    unsigned batch = submitted == 0 ? 37u : 64u;
+    unsigned count = static_cast<unsigned>(std::min<uint64_t>(std::min(room, batch), kJobs - submitted));
     for (unsigned i = 0; i < count; ++i) {
       Template& entry = templates[submitted % kTemplates];
       hgm_model::Descriptor desc = entry.desc;

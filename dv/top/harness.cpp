@@ -412,6 +412,25 @@ uint32_t Harness::write_reg(uint32_t addr, uint32_t data, uint32_t strb) {
   return lite_->resp();
 }
 
+// Post every access at once, so writes and reads overlap, and wait for all responses
+void Harness::register_batch(std::vector<RegAccess>& accesses, uint64_t limit) {
+  std::vector<uint64_t> tickets;
+  for (const RegAccess& access : accesses) {
+    tickets.push_back(access.write ? lite_->post_write(access.addr, access.data, access.strb)
+                                   : lite_->post_read(access.addr));
+  }
+  uint64_t start = cycle;
+  for (size_t i = 0; i < accesses.size(); ++i) {
+    while (!lite_->finished(tickets[i])) {
+      tick();
+      if (cycle - start > limit) fail("register batch did not complete");
+    }
+    LiteResult result = lite_->take(tickets[i]);
+    accesses[i].resp = result.resp;
+    if (!accesses[i].write) accesses[i].data = result.data;
+  }
+}
+
 void Harness::expect_reg(uint32_t addr, uint32_t value, uint32_t mask, const std::string& what) {
   uint32_t got = read_reg(addr);
   if ((got & mask) != (value & mask)) {

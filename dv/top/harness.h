@@ -95,6 +95,15 @@ struct Job {
   int pending_at_record_all = -1;   // the same, with the younger jobs of the queue
 };
 
+// One access of a register batch, with its read data and response filled in
+struct RegAccess {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  uint32_t strb = 0xF;
+  uint32_t resp = 0;
+};
+
 struct QueueSoft {
   bool configured = false;
   uint64_t ring_base = 0;
@@ -138,6 +147,9 @@ class Harness {
   uint32_t read_reg(uint32_t addr, uint32_t* resp = nullptr);
   uint32_t write_reg(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
   void expect_reg(uint32_t addr, uint32_t value, uint32_t mask, const std::string& what);
+  void register_batch(std::vector<RegAccess>& accesses, uint64_t limit = 20000);
+  void set_register_stalls(const LiteStalls& stalls) { lite_->set_stalls(stalls); }
+  void set_register_random(bool random) { lite_->set_random(random); }
   uint32_t first_cycle_read() const { return first_cycle_value_; }
 
   // Memory allocation

@@ -1,5 +1,6 @@
 // Memory model self-test
 
+#include <algorithm>
 #include <cstdio>
 #include <map>
 #include <stdexcept>
@@ -270,12 +271,153 @@ void test_writes() {
   check(!bench.violations.empty(), "write outside the window flagged");
 }
 
+void test_stalls() {
+  std::printf("stalls: bursts of 16 to 20 cycles on AR and R\n");
+  PortConfig config;
+  config.name = "gather";
+  config.read_latency_min = 2;
+  config.read_latency_max = 4;
+  config.r_gap = 0;
+  config.ar_ready = 1.0;
+  config.rready_always = true;
+  config.unique_ids = false;
+  config.stall_rate = 0.05;
+  config.stall_min = 16;
+  config.stall_max = 20;
+  Bench bench(config);
+
+  uint32_t issued = 0, beats = 0, run = 0, gap = 0, longest_gap = 0;
+  unsigned short_runs = 0, long_runs = 0;
+  bool mid_burst = false;
+  while (issued < 200 && bench.cycle < 20000) {
+    ReadPins pins;
+    pins.rready = true;
+    pins.arvalid = true;
+    pins.arid = issued % 8;
+    pins.araddr = 0x10000 + 0x100 * (issued % 64);
+    pins.arlen = 3;
+    pins.arsize = 6;
+    pins.arburst = 1;
+    pins.arcache = 2;
+    const SlaveOutputs out = bench.port.outputs();
+    bench.step(pins, WritePins{});
+    if (out.arready) {
+      ++issued;
+      if (run > 0) (run < 16 ? short_runs : long_runs) += 1;
+      run = 0;
+    } else {
+      ++run;
+    }
+    if (out.rvalid) {
+      ++beats;
+      longest_gap = std::max(longest_gap, gap);
+      gap = 0;
+      mid_burst = !out.rlast;
+    } else if (mid_burst) {
+      ++gap;
+    }
+  }
+  for (int i = 0; i < 2000; ++i) {
+    ReadPins pins;
+    pins.rready = true;
+    if (bench.port.outputs().rvalid) ++beats;
+    bench.step(pins, WritePins{});
+  }
+  check(issued == 200 && beats == 800, "every burst issued and returned under stalls");
+  check(long_runs > 0 && short_runs == 0, "ARREADY low only in runs of at least 16 cycles");
+  check(longest_gap >= 16, "a gap of 16 cycles inside a burst");
+  check(bench.violations.empty(), "no violation under stalls");
+}
+
+void test_strays() {
+  std::printf("strays: R beats and B responses with IDs that are not outstanding\n");
+  PortConfig config;
+  config.name = "mem";
+  config.beat_bytes = 32;
+  config.expected_size = 5;
+  config.has_write = true;
+  config.read_latency_min = 2;
+  config.read_latency_max = 30;
+  config.write_latency_min = 2;
+  config.write_latency_max = 30;
+  config.ar_ready = config.aw_ready = config.w_ready = 1.0;
+  config.r_gap = 0;
+  config.b_gap = 0;
+  config.unique_ids = false;
+  config.stray_rate = 0.05;
+  config.stray_id_limit = 16;
+  Bench bench(config);
+
+  std::map<uint32_t, int> reads_out, writes_out;
+  unsigned stray_r = 0, stray_b = 0, real_r = 0, real_b = 0, same_cycle = 0;
+  uint32_t next_read = 0, next_write = 0, next_data = 0;
+  for (uint32_t i = 0; i < 3000; ++i) {
+    ReadPins read;
+    read.rready = true;
+    read.arvalid = next_read < 1000 && i >= 3 * next_read;
+    read.arid = next_read % 4;
+    read.araddr = 0x10000 + 0x40 * (next_read % 64);
+    read.arlen = 1;
+    read.arsize = 5;
+    read.arburst = 1;
+    read.arcache = 2;
+    WritePins write;
+    write.bready = true;
+    write.awvalid = next_write < 600 && i >= 5 * next_write;
+    write.wvalid = write.wlast = next_data < 600 && next_data <= next_write;
+    write.awid = next_write % 4;
+    write.awaddr = 0x20000 + 0x20 * (next_write % 64);
+    write.awsize = 5;
+    write.awburst = 1;
+    write.awcache = 2;
+    write.wstrb = 0xF;
+    const SlaveOutputs out = bench.port.outputs();
+    bench.step(read, write);
+
+    // A stray carries an ID with nothing outstanding, and no request is accepted beside it
+    if (out.rvalid) {
+      if (reads_out[out.rid] == 0) {
+        ++stray_r;
+        same_cycle += read.arvalid && out.arready;
+      } else {
+        ++real_r;
+        if (out.rlast) --reads_out[out.rid];
+      }
+    }
+    if (out.bvalid) {
+      if (writes_out[out.bid] == 0) {
+        ++stray_b;
+        same_cycle += write.awvalid && out.awready;
+      } else {
+        ++real_b;
+        --writes_out[out.bid];
+      }
+    }
+    if (read.arvalid && out.arready) {
+      ++reads_out[read.arid];
+      ++next_read;
+    }
+    if (write.awvalid && out.awready) {
+      ++writes_out[write.awid];
+      ++next_write;
+    }
+    if (write.wvalid && out.wready) ++next_data;
+  }
+  check(stray_r > 10 && stray_b > 10, "stray R beats and B responses offered");
+  check(same_cycle == 0, "no request accepted in the cycle of a stray");
+  check(bench.port.stray_reads() == stray_r && bench.port.stray_writes() == stray_b, "stray counts");
+  check(real_r > 1000 && real_b > 400, "real responses continue beside strays");
+  check(bench.violations.empty(), "no violation with strays");
+}
+
 }  // namespace
 
 int main() {
   test_reads();
   test_errors_and_rules();
   test_writes();
+  test_stalls();
+  test_strays();
   if (failures) {
     std::printf("FAIL: axi_memory_selftest %d mismatches\n", failures);
     return 1;

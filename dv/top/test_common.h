@@ -115,5 +115,17 @@ void test_quiesce_abort(Harness& h);
 void test_cap_mix(Harness& h);
 void test_reset_storm(Harness& h);
 void test_util_sweep(Harness& h);
+void test_desc_checks(Harness& h);
+void test_desc_limits(Harness& h);
+void test_older_fault(Harness& h);
+void test_older_gather_fault(Harness& h);
+void test_reset_abort(Harness& h);
+void test_weight_zero(Harness& h);
+void test_three_slices(Harness& h);
+void test_stray_ids(Harness& h);
+void test_stall_bursts(Harness& h);
+void test_register_stalls(Harness& h);
+void test_register_overlap(Harness& h);
+void test_register_held_b(Harness& h);
 
 #endif

@@ -1039,6 +1039,18 @@ const TestEntry kTests[] = {
     {"cap_mix", test_cap_mix, 1500000},
     {"reset_storm", test_reset_storm, 1500000},
     {"util_sweep", test_util_sweep, 2000000},
+    {"desc_checks", test_desc_checks, 800000},
+    {"desc_limits", test_desc_limits, 200000},
+    {"older_fault", test_older_fault, 1000000},
+    {"older_gather_fault", test_older_gather_fault, 400000},
+    {"reset_abort", test_reset_abort, 800000},
+    {"weight_zero", test_weight_zero, 600000},
+    {"three_slices", test_three_slices, 800000},
+    {"stray_ids", test_stray_ids, 800000},
+    {"stall_bursts", test_stall_bursts, 1500000},
+    {"register_stalls", test_register_stalls, 300000},
+    {"register_overlap", test_register_overlap, 300000},
+    {"register_held_b", test_register_held_b, 100000},
 };
 
 uint64_t seed_of(const std::string& name) {
