@@ -59,12 +59,28 @@ void test_index_wrap(Harness& h) {
   QueueSoft& soft = h.queue(0);
   uint64_t submitted = 0;
   uint64_t start = h.cycle;
+  bool overflow_checked = false;
   bool wrap_checked = false;
   while (submitted < kJobs || !h.all_done(0)) {
-    // An odd first batch, so that one doorbell write carries the tail across 65,536 to a nonzero value
+    // Just below the wrap, drain the ring so HEAD stays put, then a doorbell one past the ring, whose value
+    // wraps past 65,535, must be dropped
+    if (!overflow_checked && soft.tail >= 0xFFE0) {
+      h.wait_done(0);
+      uint32_t head = h.read_reg(HGM_Q(0, HGM_Q_HEAD)) & 0xFFFF;
+      uint32_t beyond = (head + (1u << kRingLog) + 1) & 0xFFFF;
+      h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), beyond);
+      h.expect_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail, 0xFFFF, "DOORBELL after a dropped write across the wrap");
+      h.expect_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL, HGM_INT_DOORBELL, "INT_STATUS.DOORBELL");
+      h.write_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL);
+      h.note(format("head and tail at %u; doorbell %u dropped", head, beyond));
+      overflow_checked = true;
+    }
+
     unsigned room = h.ring_room(0);
-    unsigned batch = submitted == 0 ? 37u : 64u;
-    unsigned count = static_cast<unsigned>(std::min<uint64_t>(std::min(room, batch), kJobs - submitted));
+    unsigned count = static_cast<unsigned>(std::min<uint64_t>(std::min(room, 64u), kJobs - submitted));
+
+    // Near the wrap, hold the doorbell until one write can carry the tail past 65,536 to a nonzero value
+    if (soft.tail >= 0xFFE0 && soft.tail + count <= 0x10000) count = 0;
     for (unsigned i = 0; i < count; ++i) {
       Template& entry = templates[submitted % kTemplates];
       hgm_model::Descriptor desc = entry.desc;
@@ -75,15 +91,11 @@ void test_index_wrap(Harness& h) {
     }
     if (count) h.ring_doorbell(0);
 
-    // Across the tail wrap: the same tail again, then a tail beyond the ring
+    // Across the wrap, the same tail again changes nothing
     if (!wrap_checked && soft.tail < 0x100 && submitted > 0x10000) {
       h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail);
-      uint32_t head = h.read_reg(HGM_Q(0, HGM_Q_HEAD)) & 0xFFFF;
-      h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), (head + (1u << kRingLog) + 1) & 0xFFFF);
-      h.expect_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail, 0xFFFF, "DOORBELL after a dropped write across the wrap");
-      h.expect_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL, HGM_INT_DOORBELL, "INT_STATUS.DOORBELL");
-      h.write_reg(HGM_Q(0, HGM_Q_INT_STATUS), HGM_INT_DOORBELL);
-      h.note(format("tail wrapped to %u, head %u; rewrite and overflow checked", soft.tail, head));
+      h.expect_reg(HGM_Q(0, HGM_Q_DOORBELL), soft.tail, 0xFFFF, "DOORBELL after the same tail again");
+      h.note(format("tail wrapped to %u; rewrite checked", soft.tail));
       wrap_checked = true;
     }
     if (submitted % 8192 < count) {
@@ -92,6 +104,7 @@ void test_index_wrap(Harness& h) {
     }
     h.run(64);
   }
+  if (!overflow_checked) h.fail("the doorbell overflow below the wrap was never checked");
   if (!wrap_checked) h.fail("the tail never wrapped");
   h.wait_done(0);
   h.expect_reg(HGM_Q(0, HGM_Q_FETCH), soft.tail, 0xFFFF, "FETCH after the wrap");
