@@ -72,7 +72,9 @@ module hgm_top_cover
     input logic               done_fault,
 
     // Requests, grants and bursts
-    input logic [NUM_QUEUES-1:0] req_valid,
+    input logic [NUM_QUEUES*STREAMS-1:0] req_push,
+    input logic [NUM_QUEUES*STREAMS-1:0] req_take,
+    input logic [NUM_QUEUES*STREAMS-1:0] req_drop,
     input logic                  grant_valid,
     input logic                  grant_ready,
     input grant_t                grant_info,
@@ -410,6 +412,34 @@ module hgm_top_cover
 
   assign resume_done = (resumed & complete_event) != '0;
 
+  // Track offers pushed and not yet taken or dropped
+  localparam int OFFER_COUNT_W = $clog2(OFFER_DEPTH + 1);
+
+  logic [OFFER_COUNT_W-1:0] offers_held[NUM_QUEUES*STREAMS];
+  logic [NUM_QUEUES-1:0] req_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int o = 0; o < NUM_QUEUES * STREAMS; o++) begin
+        offers_held[o] <= '0;
+      end
+    end else begin
+      for (int o = 0; o < NUM_QUEUES * STREAMS; o++) begin
+        offers_held[o] <= offers_held[o] + OFFER_COUNT_W'(req_push[o])
+            - OFFER_COUNT_W'(req_take[o]) - OFFER_COUNT_W'(req_drop[o]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      req_pending[q] = 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        req_pending[q] |= offers_held[q*STREAMS+s] != '0;
+      end
+    end
+  end
+
   // Doorbells, ring wrap and caps
   queue_cfg_t qcfg_prev[NUM_QUEUES];
   logic [DESC_IDX_W-1:0] head_prev[NUM_QUEUES];
@@ -458,7 +488,7 @@ module hgm_top_cover
               || qcfg[q].cap_acc < CAP_W'(acc_class_vectors(jobs[q][j].max_acc_class));
         end
       end
-      zero_weight_waits |= qcfg[q].weight == '0 && req_valid[q] && grant_fire
+      zero_weight_waits |= qcfg[q].weight == '0 && req_pending[q] && grant_fire
           && grant_info.qid != QUEUE_W'(q);
     end
   end
@@ -818,7 +848,9 @@ bind hgm_top hgm_top_cover #(
     .done_queue      (record.done_queue),
     .done_job        (record.done_job),
     .done_fault      (record.done_fault),
-    .req_valid       (req.valid),
+    .req_push        (req.push),
+    .req_take        (req.take),
+    .req_drop        (req.drop),
     .grant_valid     (grant.valid),
     .grant_ready     (grant.ready),
     .grant_info      (grant.info),
