@@ -85,14 +85,15 @@ First review
      - Corruption
      - The return buffer reads the burst metadata at release and carries it with
        the beat, and frees the tag only after that.
-     - Unit ``return_buf`` (metadata read at release, tag reuse), proof ``formal_return_buf_slots``. A top-level run of tag-bound traffic with a stalled reduction is not written yet
+     - Unit ``return_buf`` (metadata read at release, tag reuse), proof ``formal_return_buf_slots``, top-level ``write_stall`` (tag-bound traffic with output writes held until the ring fills)
    * - R9
      - One grant per cycle closes a loop through the free-block search, the
        queue pick and the bitmap update, about 4.5 ns against 2.08 ns.
      - Missed clock
-     - The arbiter is pipelined with one pre-found block per size class, and one
-       grant every second cycle is accepted.
-     - Unit ``fair_arb`` (one grant every second cycle) and the per-unit timing run of ``syn/unit_timing.sh``, which still fails on the offer-to-take input path (see the README's known issues)
+     - The arbiter keeps one pre-found block per size class and works on offer
+       registers of its own. The first design granted every second cycle, which
+       case C1 showed to be too slow, and the scheduler now grants every cycle.
+     - Unit ``fair_arb`` (``grant_rate``) and ``syn/unit_timing.sh hgm_fair_arb``
    * - R10
      - Fifteen queues hold every large accumulator region and the idle queue's
        eight-nonzero job loses the race for a block about one time in nine.
@@ -169,6 +170,95 @@ Second review
      - The minimum chunk cap is two. A job is rejected at dispatch below it, and a
        cap lowered during a job never acts below two.
      - Unit ``desc_fetch`` (chunk cap below 2 rejected), unit ``csr_stream`` (cap 2 runs to the end)
+
+Closure review
+--------------
+
+The cases below were found while closing the targets, by a code read of the
+arbiter, by the target and random top-level tests and by the corner tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The scheduler picks at most every second cycle. A dimension-32 BF16 row is
+       one beat, so fifteen such queues cannot take their share of a busy port,
+       and one queue of one-beat rows never passes half of it.
+     - Missed targets 2 and 3
+     - One grant every cycle. A queue keeps its turn for back-to-back grants, and
+       the turn moves to the next eligible queue without a lost cycle. Caps,
+       tags, slots and block candidates are checked against counts that already
+       hold the grant of the cycle before.
+     - Unit ``fair_arb`` (``grant_rate``), top-level ``target2_fair``
+   * - C2
+     - The path from the streamer's offer to ``req.take`` takes 430 ps more than
+       the 2,083 ps period in unit synthesis.
+     - Missed clock
+     - The streamer pushes every request from flops into offer registers of the
+       arbiter, one small queue per stream, and the arbiter picks only from them.
+     - ``syn/unit_timing.sh hgm_fair_arb``
+   * - C3
+     - A four-cycle pick deferral and a deficit bank of up to 127 beats were added
+       to cover late offers. Neither is inside the deficit bound, so a queue could
+       take more than one credit plus its largest request in a round.
+     - Broken fairness bound
+     - Both are removed. The deficit stays within the specification's bound, which
+       the arbiter checker asserts and the bounded-grant proof covers.
+     - Proof ``formal_fair_arb_drr_bound``, unit ``fair_arb``
+   * - C4
+     - A dimension-32 queue offers one request at a time and a stream can be picked
+       again only nine cycles after its previous pick, so the queue lacks an offer
+       on about a fifth of its turns (12.40% share error).
+     - Missed targets 2 and 3
+     - Every stream pushes into its own two-entry arbiter queue under credit and
+       holds four requests in all. The refill picks streams with room and a landed
+       chunk, and streams that hold fewer requests first.
+     - Unit ``csr_stream_full`` (target 2 shape), top-level ``target2_fair``
+   * - C5
+     - With sixteen busy queues the dimension-1,024 queue runs ahead and holds 13
+       to 18 of the 64 chunks, and up to eight small queues hold one or none and
+       lack offers for up to about 1,300 cycles.
+     - Missed target 2
+     - Rows without a block take a new chunk only while their job holds fewer than
+       ``max((CSR_CHUNKS - n) / n, 2)`` chunks, with ``n`` busy queues. Rows that
+       own a block are exempt, so the deadlock rules are unchanged.
+     - Unit ``csr_stream_full`` (share error and longest offer gap), top-level ``target2_fair``
+   * - C6
+     - A bad descriptor's abort releases its job slot before the fault record is
+       written, so QUIESCED and the queue's IDLE bit are set while it is still
+       ABORTING.
+     - Wrong status
+     - The register block counts an ABORTING queue as busy for IDLE and QUIESCED.
+     - Top-level ``quiesce_abort`` (both builds), unit ``regs``
+   * - C7
+     - An abort that begins just after a vector leaves the aligner in the middle of
+       a request makes the aligner checker report a broken vector order.
+     - False alarm
+     - The checker watches the open request for its abort until its next vector.
+     - Top-level ``random_s1`` and ``reduced_random_s9``, unit ``align_conv``
+   * - C8
+     - An abort that arrives while the output writer's item queue is full loses the
+       marker that closes the aborted slice. Later slices of other queues are then
+       paired with the wrong items and written as zeros.
+     - Silent corruption
+     - The marker waits for room before the slice closes, and two checker
+       assertions guard the pairing.
+     - Unit ``out_writer`` (abort with a full item queue), top-level ``write_fault_isolation`` and ``reduced_random_s3``
+   * - C9
+     - One-beat rows hold each of the 128 tags until the beat is released in ring
+       order behind the slowest beat of its window, about 395 cycles at the target
+       latency spread, so they reach about 0.32 grants per cycle, not the 0.42 of
+       the plan.
+     - Missed throughput
+     - None yet. The requirements fix 128 bursts outstanding. Freeing a tag when
+       its last beat lands would need the burst metadata kept per slot.
+     - Top-level ``util_sweep`` (a known failure)
 
 Other changes to the plan
 -------------------------
