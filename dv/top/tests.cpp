@@ -772,7 +772,9 @@ void test_cap_writes(Harness& h) {
     for (uint32_t reg : {HGM_Q_CAP_BEATS, HGM_Q_CAP_SLOTS, HGM_Q_CAP_ACC, HGM_Q_CAP_CHUNKS}) {
       h.write_reg(HGM_Q(0, reg), value);
     }
-    h.run(500);
+    // Wait out beats granted before the write. A full ring drains at one beat a
+    // cycle behind the longest latency, so allow RB_SLOTS plus read_latency_max
+    h.run(1000);
     uint64_t limit = std::max<uint64_t>(value, 17);
     for (int i = 0; i < 1500; ++i) {
       h.tick();
