@@ -783,7 +783,7 @@ void test_cap_writes(Harness& h) {
         h.fail(format("%" PRIu64 " gather beats outstanding with CAP_BEATS %u", h.gather->beats_outstanding(), value));
       }
     }
-    h.note(format("caps at %u for 2,000 cycles", value));
+    h.note(format("caps at %u for 2,500 cycles", value));
   }
   h.wait_done(0);
   if (h.job(id).faulted) h.fail("running job faulted after cap writes");
