@@ -49,10 +49,10 @@ Units and data flow
 
 A job enters through the descriptor fetcher, which reads and validates the
 descriptor and broadcasts it to the other units. The CSR streamer reads the
-row pointers, column indices and values and offers one gather request per
-queue to the fair arbiter. A request is one nonzero of one row slice. The
-arbiter grants one request at a time, with its return buffer slots, burst tags
-and accumulator block. The gather issuer forms the address and sends one or two
+row pointers, column indices and values and pushes gather requests into the
+fair arbiter's offer registers, one small queue per stream. A request is one
+nonzero of one row slice. The arbiter can grant one request in every cycle,
+with its return buffer slots, burst tags and accumulator block. The gather issuer forms the address and sends one or two
 AXI bursts per range. The return buffer lands the beats in their reserved
 slots in any order and releases them in slot order. The aligner and converter
 turns each released beat into vectors of 32 binary32 elements. The reduction
@@ -132,7 +132,8 @@ has flat ports.
        it is valid
    * - ``hgm_req_if``
      - csr_stream to fair_arb
-     - One offer per queue (``req_t``), ``take`` and ``no_block``
+     - Per-stream ``push`` of a ``req_t`` into the arbiter's offer registers,
+       ``take`` and ``drop`` back, ``backlog`` per queue
    * - ``hgm_grant_if``
      - fair_arb to gather_issue
      - ``grant_t`` with the first tag, first slot and accumulator base
@@ -197,9 +198,10 @@ Issue order and interleaving
 
 The CSR streamer forms the low 12 bits of ``base + column * stride`` for every
 staged nonzero (a 12 x 12 multiply modulo 4,096), so every offered request
-already carries its beat count and burst count. Each queue offers one request
-at a time, taken from its four streams in rotation. The arbiter grants it when
-the queue's deficit, caps, free tags and free slots allow. It then reserves
+already carries its beat count and burst count. Every stream pushes its
+requests into its own two-entry offer register queue in the arbiter, and the
+arbiter serves a queue's streams in rotation. It grants a request when the
+queue's deficit, caps, free tags and free slots allow. It then reserves
 ``beats`` consecutive slots and ``bursts`` consecutive tags, both allocated in
 grant order and freed in ring order. The gather issuer forms the full address
 after the grant and checks that its low bits agree with the request.
@@ -226,9 +228,9 @@ blocks and CSR chunks. The rules below keep every queue live.
   not starved by small ones. The held grant re-checks the queue's caps every
   cycle and is dropped when they no longer allow it.
 * A request that needs a new accumulator block never blocks a request of a row
-  slice that already owns one. When no block can be had, the arbiter passes
-  the offer with ``no_block`` and the streamer offers a request of a stream
-  whose slice owns a block.
+  slice that already owns one. The arbiter sees every stream's oldest request,
+  so when no block can be had the first request waits in its offer register
+  while the queue's streams whose slices own a block are served.
 * Queues that wait for a block are served in arrival order through a waiter
   FIFO. No later waiter takes freed space while the oldest waiter's block does
   not fit.
@@ -279,11 +281,12 @@ stage takes about 1.1 ns and a 16 x 16 multiply about 1.5 ns.
   accumulate loop, including forwarding, stays within 8 cycles.
 * The gather address ``column * stride`` (32 x 24 bits) is a pipelined multiply
   in 16 x 16 pieces.
-* The fair arbiter prepares deficit and free-count comparisons a cycle ahead.
-  The accumulator allocator keeps one pre-found free block per size class in
+* The fair arbiter decides every grant from registers. It keeps the room under
+  each cap and the deficit after a grant prepared per stream, so one grant per
+  cycle leaves one compare per stream and one find-first over the queues. The
+  accumulator allocator keeps one pre-found free block per size class in
   registers, refilled by a pipelined search of the free bitmap, so eligibility
-  reads a flag. The arbiter grants at least once every second cycle, which is
-  enough because tags bound one-beat requests below 0.5 grants per cycle.
+  reads a flag.
 * The mean reciprocal is a pipelined digit-recurrence unit that accepts one
   row per cycle. Scale and format run 16 elements per cycle, the write-port
   rate for BF16.
