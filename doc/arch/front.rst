@@ -93,10 +93,12 @@ jobs of one queue are dispatched in descriptor order.
 Checks
 ^^^^^^
 
-The checks run in a nine-stage pipeline that never stalls. The
-descriptor stays in its landing entry and every stage reads the fields it needs
-from there. The output range end is formed from four 16x16 partial products
-and 32-bit adds, with one add per stage.
+The checks run in ``hgm_desc_check``, a nine-stage pipeline that never
+stalls. The descriptor stays in its landing entry in ``hgm_desc_fetch`` and
+every stage reads the fields it needs from there, so the pipeline carries only
+the entry number and the results so far. A read error is merged in by
+``hgm_desc_fetch`` at the last stage. The output range end is formed from
+four 16x16 partial products and 32-bit adds, with one add per stage.
 
 .. list-table::
    :header-rows: 1
