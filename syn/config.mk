@@ -11,6 +11,20 @@ ifeq ($(HGM_UNIT),)
 export DESIGN_NAME = hgm_top
 export DESIGN_NICKNAME = hgm_$(HGM_BUILD)
 export VERILOG_FILES = $(addprefix $(HGM_ROOT)/,$(shell cd $(HGM_ROOT) && bash syn/filelist.sh rtl/hgm_top.f))
+
+# Slang gives every instance its own module, so the 32 FMA and dequant lanes and
+# the 16 scale multipliers would be mapped once per instance. In the full build
+# they stay black boxes, and syn/report_timing.sh maps each of them once and
+# times the stitched netlist.
+export HGM_LANES = hgm_fma32:rtl/dp.f hgm_dequant:rtl/dp.f hgm_out_fmul:rtl/out.f
+ifeq ($(HGM_BUILD),full)
+export SYNTH_BLACKBOXES = $(foreach lane,$(HGM_LANES),$(firstword $(subst :, ,$(lane))))
+
+# Keep every module below the units, because the size estimate behind a partial
+# keep fails on a black box that has no area
+export SYNTH_CANONICALIZE_TCL = $(HGM_ROOT)/syn/flatten_units.tcl
+export SYNTH_MINIMUM_KEEP_SIZE =
+endif
 else
 # Units keep their interface ports, which slang flattens into one port per signal
 export DESIGN_NAME = $(HGM_UNIT)

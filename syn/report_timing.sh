@@ -2,7 +2,7 @@
 # Slow-corner timing report of the synthesized top
 set -euo pipefail
 
-flow_dir="$1"
+flow_dir="$(cd "$1" && pwd)"
 build="$2"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 design="hgm_$build"
@@ -22,18 +22,38 @@ setting() {
   "${flow[@]}" "print-$1" | sed -n "s/^$1: //p"
 }
 
+# Map each black-box lane once on its own and stitch it into the top netlist
+stitched="$flow_dir/hgm_${build}_netlist.v"
+lanes="$(setting SYNTH_BLACKBOXES)"
+perl -0pe 's/\n(\s+)(\w+) #\(\n.*?\n\s+\) (\S+\s+\()/\n$1$2 $3/gs' "$netlist" > "$stitched"
+for lane in $(setting HGM_LANES); do
+  module="${lane%%:*}"
+  case " $lanes " in *" $module "*) ;; *) continue ;; esac
+  part="$flow_dir/lanes/results/asap7/$module/base/1_2_yosys.v"
+  echo "report_timing: synthesizing $module once"
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$flow_dir/lanes" \
+    HGM_UNIT="$module" HGM_UNIT_LIST="${lane#*:}" NUM_CORES="${JOBS:-2}" "$part" \
+    > "$flow_dir/lanes_$module.log" 2>&1 || {
+    tail -20 "$flow_dir/lanes_$module.log"
+    echo "report_timing: $module synthesis FAILED (see $flow_dir/lanes_$module.log)"
+    exit 1
+  }
+  grep -q "^module $module" "$part" || { echo "report_timing: no $module in $part"; exit 1; }
+  cat "$part" >> "$stitched"
+done
+
 # List inferred memories and count the register-file macros
 echo "report_timing: memories left to Yosys"
 sed -n '/Rows | Width/,/^$/p' "$synth_log" | tee "$flow_dir/memories_$build.txt"
 echo "report_timing: register-file macros in the netlist"
 for macro in fakeregfile_128x64 fakeregfile_64x64; do
-  printf '  %-20s %d\n' "$macro" "$(grep -c "^ *$macro " "$netlist" || true)"
+  printf '  %-20s %d\n' "$macro" "$(grep -c "^ *$macro " "$stitched" || true)"
 done | tee -a "$flow_dir/memories_$build.txt"
 
 echo "report_timing: timing $design at the slow corner"
 rm -f "$report"
 HGM_LEFS="$(setting TECH_LEF) $(setting SC_LEF) $(setting ADDITIONAL_LEFS)" \
-  HGM_LIBS="$(setting WC_LIB_FILES)" HGM_NETLIST="$netlist" HGM_TOP=hgm_top \
+  HGM_LIBS="$(setting WC_LIB_FILES)" HGM_NETLIST="$stitched" HGM_TOP=hgm_top \
   HGM_SDC="$root/syn/constraint.sdc" HGM_REPORT="$report" \
   openroad -no_init -no_splash -exit "$root/syn/sta_synth.tcl" \
   > "$flow_dir/sta_$build.log" 2>&1 || {
@@ -41,8 +61,10 @@ HGM_LEFS="$(setting TECH_LEF) $(setting SC_LEF) $(setting ADDITIONAL_LEFS)" \
   echo "report_timing: STA FAILED (see $flow_dir/sta_$build.log)"
   exit 1
 }
-grep -q "^worst slack" "$report" || { echo "report_timing: no slack in $report"; exit 1; }
+for section in "^worst slack" "^Units" "^  total "; do
+  grep -q "$section" "$report" || { echo "report_timing: no '$section' in $report"; exit 1; }
+done
 
-grep -m1 "Chip area for top module" "$stat" || grep -m1 "Chip area" "$stat"
 grep -E "^(Unbuffered|worst slack|tns)" "$report"
+sed -n '/^Units/,/^  (ports)/p' "$report"
 echo "report_timing: report in $report"

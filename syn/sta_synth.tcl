@@ -36,6 +36,132 @@ foreach entry [lrange [lsort -integer -decreasing -index 0 $fanouts] 0 9] {
 puts $channel [format "Unbuffered worst setup slack %.1f ps" [sta::worst_slack -max]]
 close $channel
 
+# Name the unit of an instance by its top-level instance name
+proc unit_of {name} {
+  if {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name -> unit]} {
+    return $unit
+  }
+  return "(top)"
+}
+
+proc count_of {table key} {
+  if {[dict exists $table $key]} {
+    return [dict get $table $key]
+  }
+  return 0
+}
+
+# Give a mapped cell of a flattened unit, which has lost the unit's name, to the
+# unit of the first named cell in its fanout
+proc owner_of {inst} {
+  global owners
+  set name [$inst getName]
+  if {[dict exists $owners $name]} {
+    return [dict get $owners $name]
+  }
+  set unit [unit_of $name]
+  dict set owners $name $unit
+  if {$unit ne "(top)"} {
+    return $unit
+  }
+  foreach iterm [$inst getITerms] {
+    if {![$iterm isOutputSignal]} {
+      continue
+    }
+    set net [$iterm getNet]
+    if {$net eq "NULL"} {
+      continue
+    }
+    foreach sink [$net getITerms] {
+      if {![$sink isInputSignal]} {
+        continue
+      }
+      set found [owner_of [$sink getInst]]
+      if {$found ne "(top)"} {
+        dict set owners $name $found
+        return $found
+      }
+    }
+  }
+  return "(top)"
+}
+
+# Count cells and area of each unit before buffering. The fanout walk can run
+# down a long carry chain, so the recursion limit is raised.
+interp recursionlimit {} 200000
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set owners [dict create]
+set unit_cells [dict create]
+set unit_area [dict create]
+foreach inst [$block getInsts] {
+  set unit [owner_of $inst]
+  set master [$inst getMaster]
+  dict incr unit_cells $unit
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $micron / $micron}]
+  dict set unit_area $unit [expr {[count_of $unit_area $unit] + $area}]
+}
+
+# Tabulate cells, area and the worst setup slack of each unit, by the
+# endpoints it holds
+proc write_unit_table {report title} {
+  global owners unit_cells unit_area unit_slack unit_worst
+  puts "sta: worst slack per unit, $title"
+  set unit_slack [dict create]
+  set unit_worst [dict create]
+  set unit_failing [dict create]
+  foreach pin [sta::endpoints] {
+    set name [get_full_name $pin]
+    set last [string last "/" $name]
+    if {$last < 0} {
+      set unit "(ports)"
+    } else {
+      set unit [count_of $owners [string range $name 0 [expr {$last - 1}]]]
+      if {$unit eq 0} {
+        set unit [unit_of $name]
+      }
+    }
+    set slack [get_property $pin slack_max]
+    if {![string is double -strict $slack] || $slack > 1e20} {
+      continue
+    }
+    if {![dict exists $unit_slack $unit] || $slack < [dict get $unit_slack $unit]} {
+      dict set unit_slack $unit $slack
+      dict set unit_worst $unit $pin
+    }
+    if {$slack < 0} {
+      dict incr unit_failing $unit
+    }
+  }
+
+  set channel [open $report a]
+  puts $channel "\nUnits, $title"
+  puts $channel [format "  %-20s %9s %12s %12s %9s" unit cells "area um2" "slack ps" failing]
+  foreach unit [lsort [dict keys $unit_cells]] {
+    set slack "-"
+    if {[dict exists $unit_slack $unit]} {
+      set slack [format "%.1f" [dict get $unit_slack $unit]]
+    }
+    puts $channel [format "  %-20s %9d %12.1f %12s %9d" $unit [dict get $unit_cells $unit] \
+      [dict get $unit_area $unit] $slack [count_of $unit_failing $unit]]
+  }
+  set total_cells 0
+  set total_area 0.0
+  foreach unit [dict keys $unit_cells] {
+    incr total_cells [dict get $unit_cells $unit]
+    set total_area [expr {$total_area + [dict get $unit_area $unit]}]
+  }
+  puts $channel [format "  %-20s %9d %12.1f %12.1f %9d" total $total_cells $total_area \
+    [sta::worst_slack -max] [sta::endpoint_violation_count max]]
+  if {[dict exists $unit_slack "(ports)"]} {
+    puts $channel [format "  %-20s %9s %12s %12.1f %9d" "(ports)" - - \
+      [dict get $unit_slack "(ports)"] [count_of $unit_failing "(ports)"]]
+  }
+  close $channel
+}
+
+write_unit_table $report unbuffered
+
 # Buffer high-fanout nets and fix slew and capacitance, as the floorplan step does
 puts "sta: buffering high-fanout nets"
 repair_design
@@ -56,3 +182,13 @@ if {[llength $clock_pins] > 0 && [llength $data_pins] > 0} {
     -fields {fanout slew cap} -digits 1 >> $report
 }
 report_check_types -max_slew -max_capacitance -violators >> $report
+write_unit_table $report buffered
+
+# Show the worst path of every failing unit
+foreach unit [lsort [dict keys $unit_worst]] {
+  if {[dict get $unit_slack $unit] < 0} {
+    report_checks -path_delay max -to [dict get $unit_worst $unit] \
+      -fields {fanout slew cap} -digits 1 >> $report
+  }
+}
+

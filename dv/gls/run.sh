@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
-# Gate-level reset check of the synthesized netlist in Icarus
+# Gate-level checks of the synthesized netlist: reset from X in Icarus, one
+# top-level test in Verilator
 set -euo pipefail
 
-netlist="$1"
-out="$2"
+build_dir="$(cd "$1" && pwd)"
+out="$build_dir/gls"
+netlist="$build_dir/flow_full/hgm_full_netlist.v"
 cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
 
 cd "$(dirname "$0")/../.."
@@ -12,7 +14,6 @@ if [ ! -f "$netlist" ]; then
   echo "FAIL: gls_reset (no netlist)"
   exit 1
 fi
-
 mkdir -p "$out"
 
 # Check the macro models on their own first
@@ -33,6 +34,8 @@ iverilog -g2012 -o "$out/sim" -s tb_gls \
   exit 1
 }
 
-echo "gls: simulating"
+echo "gls: simulating the reset from X"
 vvp -n "$out/sim" | tee "$out/sim.log"
 grep -q "^PASS: gls_reset" "$out/sim.log"
+
+bash dv/gls/run_top.sh full "$netlist" "$out"

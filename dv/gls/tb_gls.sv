@@ -227,20 +227,58 @@ module tb_gls;
     end
   end
 
-  // Hold reset from an unknown state, then idle
+  // Read one register over AXI4-Lite. Outputs are sampled at the falling edge
+  // to stay clear of the flops that switch at the rising edge.
+  task automatic read_register(input logic [15:0] address, output logic [31:0] data,
+                               output logic [1:0] resp);
+    int wait_cycles;
+
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= address;
+    wait_cycles = 0;
+    @(negedge clk);
+    while (s_axil_arready !== 1'b1 && wait_cycles < 16) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    @(posedge clk);
+    s_axil_arvalid <= 1'b0;
+    @(negedge clk);
+    while (s_axil_rvalid !== 1'b1 && wait_cycles < 32) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+  endtask
+
+  // Hold reset from an unknown state, read the ID register at once, then idle
+  localparam logic [31:0] ID_VALUE = 32'h4847_0100;
+
   initial begin
+    logic [31:0] id_data;
+    logic [ 1:0] id_resp;
+
     $display("tb_gls: holding reset for %0d cycles", RESET_CYCLES);
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
-    $display("tb_gls: reset released, idling for %0d cycles", IDLE_CYCLES);
+    $display("tb_gls: reset released, reading ID in the first cycle");
+    read_register(16'h0000, id_data, id_resp);
+    if (id_data !== (ID_VALUE | 32'(instance_id)) || id_resp !== 2'b00) begin
+      errors++;
+      $display("tb_gls: ID read %h response %b, expected %h OKAY", id_data, id_resp,
+               ID_VALUE | 32'(instance_id));
+    end
+    $display("tb_gls: idling for %0d cycles", IDLE_CYCLES);
     repeat (IDLE_CYCLES) @(posedge clk);
     if (errors == 0) begin
       $display("tb_gls: every control output known for %0d cycles", RESET_CYCLES / 2 + IDLE_CYCLES);
       $display("PASS: gls_reset");
       $finish(0);
+    end else begin
+      $display("FAIL: gls_reset %0d errors", errors);
+      $fatal(1);
     end
-    $display("FAIL: gls_reset %0d unknown control output samples", errors);
-    $fatal(1);
   end
 
 endmodule
