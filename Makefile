@@ -159,7 +159,7 @@ FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 
 .PHONY: synth pnr
 synth:
-	$(call FLOW_MAKE,full) synth
+	$(call FLOW_MAKE,full) $(CURDIR)/$(BUILD)/flow_full/results/asap7/hgm_full/base/1_2_yosys.v
 	bash syn/report_timing.sh $(BUILD)/flow_full full
 
 pnr:
@@ -168,7 +168,7 @@ pnr:
 # Gate-level reset check of the full-size netlist from make synth
 .PHONY: gls
 gls:
-	bash dv/gls/run.sh $(BUILD)/flow_full/results/asap7/hgm_full/base/1_2_yosys.v $(BUILD)/gls
+	bash dv/gls/run.sh $(BUILD)
 
 # Planted-fault table against the unit tests, one copy of the tree per row
 .PHONY: mutants
