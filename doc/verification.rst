@@ -56,6 +56,77 @@ Levels
        and the cover points below (see `Coverage`_)
      - ``make coverage``
 
+Top-level tests
+---------------
+
+Every top-level test runs ``hgm_top`` against the transaction-level model and
+checks every output row bit for bit, every completion and fault record, the
+fault registers and the counters. Tests marked "both" also run on the reduced
+build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 44 24
+
+   * - Test
+     - Builds
+     - Stimulus
+     - Check
+   * - ``fp32_single``, ``fp32_random``, ``formats``, ``special_values``, ``empty_row``, ``empty_job``, ``align_4k``, ``three_slices``
+     - full, some both
+     - Directed jobs over every format, mode and output format, empty rows and
+       jobs, rows straddling 4 KB, dimensions 513 to 768, infinite, NaN and
+       subnormal weights
+     - Outputs and records against the model
+   * - ``random_s1`` to ``random_s3``, ``random_s9``
+     - both
+     - Random queues, weights, quanta, caps, windows and jobs, with every
+       fault kind injected, cap writes and short cap cuts, queue resets,
+       quiesce and one chip reset followed by a register read in the first
+       cycle after it. The seed is the number in the name
+     - Every job, record, fault register, DOORBELL and counter
+   * - ``index_fault``, ``err_gather``, ``err_desc``, ``err_csr``, ``err_write``, ``desc_checks``, ``desc_limits``
+     - full
+     - Bad indices, SLVERR and DECERR on every port, every descriptor check
+       and a decreasing row pointer, a one-row job with a short output stride
+     - Fault records and the other queues' outputs
+   * - ``abort_outstanding``, ``two_job_faults``, ``older_fault``, ``older_gather_fault``, ``write_fault_isolation``
+     - both
+     - Aborts with beats outstanding, faults of the older and the younger job
+       of a queue, 40 write errors on one queue beside three busy queues
+     - Abort time, records, resume, other queues bit-identical
+   * - ``queue_reset``, ``reset_storm``, ``reset_abort``, ``chip_reset``, ``quiesce``, ``quiesce_abort``
+     - both
+     - Queue resets in ACTIVE, ABORTING and FAULTED, 30 resets among four busy
+       queues, quiesce around a bad-descriptor abort, chip reset in mid-traffic
+     - Reset completion, kept registers, no traffic while quiesced
+   * - ``ring_wrap``, ``index_wrap``
+     - full, reduced
+     - Ring wrap with the doorbell rewritten, and 66,000 descriptors through one
+       queue so that the 16-bit indices wrap
+     - Record indices, FETCH, DOORBELL, HEAD
+   * - ``cap_writes``, ``cap_mix``, ``weight_zero``, ``many_queues``
+     - both
+     - Caps swept to zero in mid-job, 40 cap rewrites with mixed block sizes,
+       weight and quantum 0, sixteen busy queues
+     - Cap assertions, no grant at weight 0, outputs
+   * - ``write_stall``, ``stall_bursts``, ``stray_ids``
+     - both
+     - Output writes held until the return ring fills on one-beat rows, stalls
+       of 16 to 64 cycles on every channel, responses on IDs that are not
+       outstanding
+     - No hang, outputs, the global error status
+   * - ``registers``, ``register_stalls``, ``register_overlap``, ``register_held_b``
+     - full, some both
+     - Every register, delayed and overlapped AXI4-Lite channels, writes sent
+       while BREADY is held
+     - Read values, one response per access in order
+   * - ``target1_util`` to ``target4_latency``, ``util_sweep``
+     - full
+     - The four targets of the requirements (see `Targets`_), and gather-port
+       utilisation of one queue for FP32, BF16 and INT8 at several dimensions
+     - The target figures
+
 Testbench memory
 ----------------
 
