@@ -135,7 +135,9 @@ array. Each burst gets a latency drawn from the run's distribution, and
 responses of different IDs leave in order of their due time, so they reorder
 across IDs. Beats of one ID stay in order. The memory drives random ready and
 valid gaps on every channel and can answer any burst with SLVERR or DECERR on
-a chosen beat.
+a chosen beat. Some tests also switch on stall bursts of 16 to 64 cycles on
+every channel and stray R beats and B responses on IDs that are not
+outstanding. Both are off in the target runs.
 
 The target runs use a latency uniform between 400 and 800 ns, that is 192 to
 384 cycles at 480 MHz. Correctness runs also use wider spreads, for which no
