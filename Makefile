@@ -84,7 +84,7 @@ synth:
 	bash syn/report_timing.sh $(BUILD)/flow_full full
 
 pnr:
-	bash syn/pnr.sh $(CURDIR)/$(BUILD)/flow_reduced $(JOBS)
+	bash syn/pnr.sh $(CURDIR)/$(BUILD)/pnr $(JOBS)
 
 # Gate-level reset check of the full-size netlist from make synth
 .PHONY: gls

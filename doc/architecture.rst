@@ -472,3 +472,5 @@ Units
 .. include:: arch/csr_stream.rst
 
 .. include:: arch/output.rst
+
+.. include:: arch/layout.rst

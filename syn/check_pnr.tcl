@@ -1,4 +1,4 @@
-# Routed-design checks at both corners
+# Routed-design checks of one run
 
 set results $::env(HGM_RESULTS)
 define_corners {*}$::env(CORNERS)
@@ -18,10 +18,26 @@ if {[file exists $results/6_final.spef]} {
 }
 
 set failures 0
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+
+# Count standard cells and macros, and their area, without fill and tap cells
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] == "CORE_WELLTAP"} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts [format "check_pnr: cells %d" $cells]
+puts [format "check_pnr: area %.1f um2" $area]
 
 # Count signal nets with more than one pin and no routed wire
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] != "SIGNAL"} {
     continue
   }

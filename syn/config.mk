@@ -49,3 +49,32 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Layout (make pnr), one run per unit from the reduced top netlist
+# Keep every module of the top, because a black-box lane carries no area for the
+# size threshold
+ifneq ($(HGM_PNR_UNITS),)
+export HGM_PNR_UNITS
+export SYNTH_BLACKBOXES = $(HGM_PNR_BLACKBOXES)
+export SYNTH_MINIMUM_KEEP_SIZE =
+export SYNTH_CANONICALIZE_TCL = $(HGM_ROOT)/syn/pnr_top.tcl
+endif
+
+# Unit netlist and the abstracts of the lanes that it places as macros
+ifneq ($(HGM_PNR_NETLIST),)
+export SYNTH_NETLIST_FILES = $(HGM_PNR_NETLIST)
+endif
+ifneq ($(HGM_PNR_MACROS),)
+export ADDITIONAL_LEFS += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro).lef)
+export WC_LIB_FILES += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro)_WC.lib)
+export BC_LIB_FILES += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro)_BC.lib)
+endif
+
+# Units whose die is set by their pin count rather than their cells. The pins
+# take about 0.1 um of die edge each.
+ifeq ($(HGM_UNIT),hgm_fault_mgr)
+export CORE_UTILIZATION = 8
+endif
+ifeq ($(HGM_UNIT),hgm_regs)
+export CORE_UTILIZATION = 25
+endif
