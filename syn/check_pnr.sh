@@ -20,6 +20,7 @@ for run in "${runs[@]}"; do
   # Read back the flow settings that the run was made with
   if [ ! -f "$work/settings" ] || [ ! -f "$results/6_final.odb" ]; then
     echo "check_pnr: $run has no routed design"
+    grep -h -m1 "^\[ERROR" "$logs"/*.log 2>/dev/null | sed "s/^/check_pnr: $run stopped on /" || true
     failed+=("$run")
     summary+=("| $run | not routed | | | | | | | |")
     continue

@@ -29,7 +29,11 @@ full-build default of 16 queues.
 Every run is constrained by the same SDC, so a unit's ports carry the budget of
 the block's own ports: 30% of the period as maximum input and output delay and
 20 ps as minimum. Paths between two units are therefore checked as two halves
-against this split, not end to end.
+against this split, not end to end. Note that input delays start at the ideal
+clock edge while the flops that capture them see the propagated clock, so an
+input that feeds a flop directly needs hold buffers worth the whole insertion
+delay of the unit's clock tree. In these runs the insertion delay is 80 to
+130 ps at the fast corner and 160 to 220 ps at the slow corner.
 
 Runs
 ~~~~
