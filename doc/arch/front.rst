@@ -62,6 +62,13 @@ A cause set in the cycle of its own W1C stays set. ``ERR_STATUS`` follows the
 same rule for ``gather_id_error`` and ``mem_id_error``. The three counters are
 32 bits, wrap and are cleared only by ``rst_n``.
 
+A queue reads as idle (``Q_STATE.IDLE``, and the queue's share of
+``STATUS.IDLE``) when ``status.busy`` is low and its state is not ABORTING.
+``STATUS.QUIESCED`` is ``status.quiesced`` with no queue in ABORTING. The
+state term is needed because the drain release frees the faulting job's slot
+before its fault record is written, and the interface counts that slot until
+the record.
+
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
 
@@ -220,12 +227,14 @@ The burst attributes are fixed (``ARSIZE`` and ``AWSIZE`` 5, INCR, cache
 
 R and B pass two register stages. A response handshaken at edge n is
 presented to its client from edge n + 2. ``rready`` and ``bready`` are flops
-that rise at the first edge that sees ``rst_n`` high and then stay high. The port keeps one outstanding
-flag per read ID and per write tag, set at the AR or AW handshake and cleared
-by the last R beat or the B. A response whose ID has no flag set is dropped
-and pulses ``status.mem_id_error`` once for the cycle, even when an R and a B
-are both stray. The clients must therefore keep at most one burst outstanding
-per tag. The checker asserts this.
+that rise at the first edge that sees ``rst_n`` high and then stay high. The port keeps a
+count of outstanding bursts per read ID and per write tag, raised at the AR or
+AW handshake and lowered by the last R beat or the B. AXI returns the
+responses of one ID in order, so a client may keep up to seven bursts on one
+ID. The port does not hold back an eighth, so the clients must stay within
+seven, and the checker asserts that no count overflows. A response whose ID
+has a zero count is dropped and pulses ``status.mem_id_error`` once for the
+cycle, even when an R and a B are both stray.
 
 Verification
 ~~~~~~~~~~~~
@@ -249,9 +258,10 @@ against each other. You run them with ``make unit-regs``,
        strobes, RW* refusal while enabled, not DISABLED or busy, doorbell
        limit with head wrap and the largest ring, W1C and W1S, set against
        clear in one cycle, ``irq``, reset during a transfer and an access in
-       the first cycle after reset, 6,000 random accesses with backpressure
-       against a reference model
-     - Passes, 12,000 checks
+       the first cycle after reset, ``IDLE`` and ``QUIESCED`` in every queue
+       state, 6,000 random accesses with backpressure against a reference
+       model
+     - Passes, 12,296 checks
    * - ``desc_fetch``
      - Ring wrap, every fault code and the valid limits, each cap, two jobs
        per queue, fault of the younger job, abort of two dispatched jobs,

@@ -412,6 +412,25 @@ uint32_t Harness::write_reg(uint32_t addr, uint32_t data, uint32_t strb) {
   return lite_->resp();
 }
 
+// Post every access at once, so writes and reads overlap, and wait for all responses
+void Harness::register_batch(std::vector<RegAccess>& accesses, uint64_t limit) {
+  std::vector<uint64_t> tickets;
+  for (const RegAccess& access : accesses) {
+    tickets.push_back(access.write ? lite_->post_write(access.addr, access.data, access.strb)
+                                   : lite_->post_read(access.addr));
+  }
+  uint64_t start = cycle;
+  for (size_t i = 0; i < accesses.size(); ++i) {
+    while (!lite_->finished(tickets[i])) {
+      tick();
+      if (cycle - start > limit) fail("register batch did not complete");
+    }
+    LiteResult result = lite_->take(tickets[i]);
+    accesses[i].resp = result.resp;
+    if (!accesses[i].write) accesses[i].data = result.data;
+  }
+}
+
 void Harness::expect_reg(uint32_t addr, uint32_t value, uint32_t mask, const std::string& what) {
   uint32_t got = read_reg(addr);
   if ((got & mask) != (value & mask)) {
@@ -663,6 +682,14 @@ void Harness::ring_doorbell(unsigned q) {
   }
 }
 
+// Free ring slots as the block sees them. A record is in memory a few cycles before HEAD moves past it, so
+// a doorbell that counted records could overrun the ring and be dropped.
+unsigned Harness::ring_room(unsigned q) {
+  QueueSoft& soft = queues_[q];
+  uint16_t head = static_cast<uint16_t>(read_reg(HGM_Q(q, HGM_Q_HEAD)));
+  return (1u << soft.ring_log) - static_cast<uint16_t>(soft.tail - head);
+}
+
 void Harness::check_job_outputs(Job& job) {
   uint32_t row_index = 0;
   for (const auto& row : job.prediction.rows) {
@@ -670,10 +697,21 @@ void Harness::check_job_outputs(Job& job) {
       uint8_t got = memory.read8(row.addr + i);
       if (got != row.bytes[i]) {
         uint32_t element = static_cast<uint32_t>(i / ((job.desc.control & HGM_DESC_OUT_BF16) ? 2 : 4));
-        char text[200];
+        const hgm_model::Window& window = queues_[job.queue].windows[(job.desc.control >> HGM_DESC_WINDOW_SHIFT) & 3];
+        uint32_t first = memory.read32(job.desc.rowptr_addr + 4ull * row_index);
+        uint32_t count = memory.read32(job.desc.rowptr_addr + 4ull * (row_index + 1)) - first;
+        size_t wrong = 0, zero = 0;
+        for (size_t j = 0; j < row.bytes.size(); ++j) {
+          wrong += memory.read8(row.addr + j) != row.bytes[j];
+          zero += memory.read8(row.addr + j) == 0;
+        }
+        char text[400];
         std::snprintf(text, sizeof text,
-                      "queue %u job %u (tag %u) row %u element %u byte %zu: wrote %#04x, model %#04x", job.queue,
-                      job.index, job.desc.control >> 16, row_index, element, i, got, row.bytes[i]);
+                      "queue %u job %u (tag %u) row %u element %u byte %zu: wrote %#04x, model %#04x, %zu of %zu "
+                      "bytes wrong, %zu zero (control %#x, format %u, dim %u, stride %u, %u rows, this row %u nonzeros from %u)",
+                      job.queue, job.index, job.desc.control >> 16, row_index, element, i, got, row.bytes[i], wrong,
+                      row.bytes.size(), zero, job.desc.control, window.fmt, window.dim, window.stride, job.desc.rows, count,
+                      first);
         fail(text);
       }
     }
@@ -751,7 +789,7 @@ void Harness::handle_record(unsigned q, uint64_t slot_addr, uint64_t when) {
       soft.abort_cycles.push_back(when - soft.last_beat_cycle);
     }
   }
-  note(where);
+  if (log_records || code != 0) note(where);
   soft.outstanding.erase(found);
   record_slots_.erase(slot_addr);
   ++soft.head;

@@ -3,113 +3,18 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
 #include <map>
 #include <string>
 
 #include "harness.h"
+#include "test_common.h"
 
 namespace {
 
 using hgm_model::Caps;
 using hgm_model::Window;
-
-std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
-std::string format(const char* pattern, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, pattern);
-  std::vsnprintf(text, sizeof text, pattern, args);
-  va_end(args);
-  return text;
-}
-
-unsigned queues() { return HGM_NUM_QUEUES; }
-
-// Wait for the queue to fault, check the fault registers against the record, resume
-const Job& expect_fault(Harness& h, unsigned q, uint64_t id, uint8_t code) {
-  h.wait_until([&] { return h.job(id).done; }, 200000, "fault record of queue " + std::to_string(q));
-  const Job& job = h.job(id);
-  if (!job.faulted || (code != 0 && job.code != code)) {
-    h.fail(format("queue %u index %u: expected fault %#x, record code %#x", q, job.index, code, job.code));
-  }
-  h.wait_state(q, HGM_QSTATE_FAULTED);
-  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_CODE), job.code | (static_cast<uint32_t>(job.index) << 16), ~0u, "FAULT_CODE");
-  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_ROW), job.fault_row, ~0u, "FAULT_ROW");
-  h.expect_reg(HGM_Q(q, HGM_Q_FAULT_NNZ), job.fault_nnz, ~0u, "FAULT_NNZ");
-  h.expect_reg(HGM_Q(q, HGM_Q_INT_STATUS), HGM_INT_FAULT, HGM_INT_FAULT, "INT_STATUS.FAULT");
-  h.expect_reg(HGM_Q(q, HGM_Q_HEAD), static_cast<uint16_t>(job.index + 1), 0xFFFF, "HEAD after a fault");
-  return job;
-}
-
-void report_abort(Harness& h, unsigned q, uint64_t limit) {
-  const auto& cycles = h.queue(q).abort_cycles;
-  if (cycles.empty()) h.fail("no abort time was measured");
-  uint64_t worst = *std::max_element(cycles.begin(), cycles.end());
-  h.note(format("abort time: %zu aborts, worst %" PRIu64 " cycles from the last gather beat to the record B", cycles.size(),
-                worst));
-  if (worst > limit) h.fail(format("abort took %" PRIu64 " cycles, limit %" PRIu64, worst, limit));
-}
-
-// Memory timing profiles
-void target_memory(Harness& h) {
-  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
-    PortConfig& c = port->config();
-    c.read_latency_min = 192;
-    c.read_latency_max = 384;
-    c.write_latency_min = 192;
-    c.write_latency_max = 384;
-    c.ar_ready = c.aw_ready = c.w_ready = 1.0;
-    c.r_gap = 0.0;
-    c.b_gap = 0.0;
-    c.interleave = 0.5;
-  }
-}
-
-void stress_memory(Harness& h) {
-  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
-    PortConfig& c = port->config();
-    c.read_latency_min = 4;
-    c.read_latency_max = 900;
-    c.write_latency_min = 2;
-    c.write_latency_max = 600;
-    c.ar_ready = c.aw_ready = c.w_ready = 0.4;
-    c.r_gap = 0.3;
-    c.b_gap = 0.4;
-    c.interleave = 0.8;
-  }
-}
-
-void fast_memory(Harness& h) {
-  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
-    PortConfig& c = port->config();
-    c.read_latency_min = 10;
-    c.read_latency_max = 60;
-    c.write_latency_min = 5;
-    c.write_latency_max = 40;
-  }
-}
-
-TableSpec table(uint32_t rows, uint32_t dim, uint32_t fmt, Values values = Values::kNormal, int owner = -1) {
-  TableSpec spec;
-  spec.rows = rows;
-  spec.dim = dim;
-  spec.fmt = fmt;
-  spec.values = values;
-  spec.owner = owner;
-  return spec;
-}
-
-CsrSpec csr(uint32_t rows, uint32_t nnz_min, uint32_t nnz_max, uint16_t tag) {
-  CsrSpec spec;
-  spec.rows = rows;
-  spec.nnz_min = nnz_min;
-  spec.nnz_max = nnz_max;
-  spec.tag = tag;
-  return spec;
-}
 
 // Single nonzero FP32 sum, with the completion interrupt and counters
 void test_fp32_single(Harness& h) {
@@ -820,7 +725,7 @@ void test_ring_wrap(Harness& h) {
   unsigned submitted = 0;
   while (submitted < 40) {
     QueueSoft& soft = h.queue(0);
-    unsigned room = 4 - static_cast<uint16_t>(soft.tail - soft.head);
+    unsigned room = h.ring_room(0);
     unsigned count = room ? 1 + h.rng() % room : 0;
     for (unsigned j = 0; j < count; ++j) {
       h.add_job(0, h.make_descriptor(0, csr(1 + h.rng() % 3, 1, 6, static_cast<uint16_t>(submitted++))));
@@ -1126,6 +1031,26 @@ const TestEntry kTests[] = {
     {"target2_fair", test_target2_fair, 800000},
     {"target3_isolation", test_target3_isolation, 1200000},
     {"target4_latency", test_target4_latency, 1000000},
+    {"random_s<N>", test_random, 2000000},
+    {"index_wrap", test_index_wrap, 8000000},
+    {"write_stall", test_write_stall, 1500000},
+    {"write_fault_isolation", test_write_fault_isolation, 1500000},
+    {"quiesce_abort", test_quiesce_abort, 600000},
+    {"cap_mix", test_cap_mix, 1500000},
+    {"reset_storm", test_reset_storm, 1500000},
+    {"util_sweep", test_util_sweep, 2000000},
+    {"desc_checks", test_desc_checks, 800000},
+    {"desc_limits", test_desc_limits, 200000},
+    {"older_fault", test_older_fault, 1000000},
+    {"older_gather_fault", test_older_gather_fault, 400000},
+    {"reset_abort", test_reset_abort, 800000},
+    {"weight_zero", test_weight_zero, 600000},
+    {"three_slices", test_three_slices, 800000},
+    {"stray_ids", test_stray_ids, 800000},
+    {"stall_bursts", test_stall_bursts, 1500000},
+    {"register_stalls", test_register_stalls, 300000},
+    {"register_overlap", test_register_overlap, 300000},
+    {"register_held_b", test_register_held_b, 100000},
 };
 
 uint64_t seed_of(const std::string& name) {
@@ -1144,8 +1069,11 @@ int main(int argc, char** argv) {
   }
   std::string wanted = argv[1];
   std::string label = std::string(HGM_CONFIG_PREFIX) + wanted;
+  // Random tests take their seed from the name, so random_s<N> runs for any N
+  bool random_name = wanted.rfind("random_s", 0) == 0 && wanted.size() > 8 &&
+                     wanted.find_first_not_of("0123456789", 8) == std::string::npos;
   for (const TestEntry& entry : kTests) {
-    if (wanted != entry.name) continue;
+    if (wanted != entry.name && !(random_name && std::string(entry.name) == "random_s<N>")) continue;
     std::printf("[%s] starting, %u queues, %u return slots, seed %#" PRIx64 "\n", label.c_str(), HGM_NUM_QUEUES,
                 HGM_RB_SLOTS, seed_of(label));
     std::fflush(stdout);
