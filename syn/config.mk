@@ -61,8 +61,10 @@ export SYNTH_CANONICALIZE_TCL = $(HGM_ROOT)/syn/pnr_top.tcl
 endif
 
 # Unit netlist and the abstracts of the lanes that it places as macros
+# A unit run depends on its own netlist only, so other RTL changes leave it current
 ifneq ($(HGM_PNR_NETLIST),)
 export SYNTH_NETLIST_FILES = $(HGM_PNR_NETLIST)
+export VERILOG_FILES = $(HGM_PNR_NETLIST)
 endif
 ifneq ($(HGM_PNR_MACROS),)
 export ADDITIONAL_LEFS += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro).lef)
