@@ -50,6 +50,21 @@ awk -v unit="$unit" -v path="\\\\$unit\$hgm_top.$instance" '
     printing = current in keep
     if (current == top) sub(/^module [^ (]+/, "module " unit)
   }
+
+  # Drop parameter overrides on lane instances, which the netlist reader rejects
+  printing && /^  [^ ]+ #\($/ {
+    master = $1
+    dropping = 1
+    next
+  }
+  dropping {
+    if ($1 == ")") {
+      print "  " master " " $2 " ("
+      dropping = 0
+    }
+    next
+  }
+
   printing { print }
   $1 == "endmodule" { printing = 0 }
 ' "$netlist" "$netlist"
