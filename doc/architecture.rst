@@ -477,3 +477,5 @@ Units
 .. include:: arch/csr_stream.rst
 
 .. include:: arch/output.rst
+
+.. include:: arch/layout.rst
