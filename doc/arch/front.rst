@@ -13,9 +13,12 @@ The write channels each have a one-entry holding register, so AW and W can
 arrive in either order or together. Once both are held and no B response is
 pending, the register is written and B is raised at the next edge. A read
 address is held for one cycle while the map is decoded, and R is raised at the
-next edge. One write and one read can be in progress at a time. Both
-``ready`` outputs are gated by ``rst_n``, so nothing is accepted in reset and an
-access offered in the first cycle after reset is taken at once.
+next edge. While a B response waits for ``bready``, the holding registers can
+take the next write, which is performed once that response is taken. At most
+two writes are then unanswered, and writes take effect and are answered in
+the order they arrive. One read is in progress at a time. Both ``ready``
+outputs are gated by ``rst_n``, so nothing is accepted in reset and an access
+offered in the first cycle after reset is taken at once.
 
 .. list-table:: Response timing
    :header-rows: 1

@@ -74,8 +74,13 @@ module hgm_regs_chk
       s_axil_bvalid |-> aw_pending != '0 && w_pending != '0);
   a_r_after_ar :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_pending != '0);
-  a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_pending <= 2'd1 && w_pending <= 2'd1);
+  // A second write can wait in the holding registers behind an unanswered B, and no third is taken
+  a_write_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_pending <= 2'd2 && w_pending <= 2'd2);
+  a_aw_full :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_pending == 2'd2 |-> !s_axil_awready);
+  a_w_full :
+  assert property (@(posedge clk) disable iff (!rst_n) w_pending == 2'd2 |-> !s_axil_wready);
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) ar_pending <= 2'd1);
   a_read_okay :
