@@ -131,8 +131,10 @@ module hgm_out_writer_chk
       (aw_in - aw_out) < (LEN_INDEX_W + 1)'(LEN_FIFO) && (w_in - w_out) < (LEN_INDEX_W + 1)'(LEN_FIFO));
 
   // Job windows and dispatch order, from the dispatch broadcast
-  logic [ADDR_W-1:0] window_low[NUM_QUEUES][JOB_SLOTS];
-  logic [ADDR_W-1:0] window_high[NUM_QUEUES][JOB_SLOTS];
+  logic [ADDR_W-1:0] window_base[NUM_QUEUES][JOB_SLOTS];
+  logic [ADDR_W-1:0] window_stride[NUM_QUEUES][JOB_SLOTS];
+  logic [ADDR_W-1:0] window_row_bytes[NUM_QUEUES][JOB_SLOTS];
+  logic [ROW_W-1:0] window_rows[NUM_QUEUES][JOB_SLOTS];
   logic [JOB_SLOTS-1:0] live[NUM_QUEUES];
   logic [15:0] sequence_number[NUM_QUEUES][JOB_SLOTS];
   logic [15:0] next_sequence[NUM_QUEUES];
@@ -158,19 +160,29 @@ module hgm_out_writer_chk
         live[QUEUE_BITS'(job_qid)][job_slot] <= 1'b1;
         sequence_number[QUEUE_BITS'(job_qid)][job_slot] <= next_sequence[QUEUE_BITS'(job_qid)];
         next_sequence[QUEUE_BITS'(job_qid)] <= next_sequence[QUEUE_BITS'(job_qid)] + 1'b1;
-        window_low[QUEUE_BITS'(job_qid)][job_slot] <= job_fields.out_addr;
-        window_high[QUEUE_BITS'(job_qid)][job_slot] <= job_fields.out_addr
-                                        + ADDR_W'(job_fields.rows) * ADDR_W'(job_fields.out_stride);
+        window_base[QUEUE_BITS'(job_qid)][job_slot] <= job_fields.out_addr;
+        window_stride[QUEUE_BITS'(job_qid)][job_slot] <= ADDR_W'(job_fields.out_stride);
+        window_row_bytes[QUEUE_BITS'(job_qid)][job_slot] <= ADDR_W'(job_fields.window.dim)
+            * (job_fields.out_fmt == OUT_BF16 ? ADDR_W'(2) : ADDR_W'(4));
+        window_rows[QUEUE_BITS'(job_qid)][job_slot] <= job_fields.rows;
       end
     end
   end
 
-  // Row slices are written inside their job's output rows
+  // Row slices are written inside their own output row
+  logic [ADDR_W-1:0] row_low;
+  logic [ADDR_W-1:0] row_high;
+
+  assign row_low = window_base[QUEUE_BITS'(slice.req.qid)][slice.req.job]
+      + ADDR_W'(slice.req.row) * window_stride[QUEUE_BITS'(slice.req.qid)][slice.req.job];
+  assign row_high = row_low + window_row_bytes[QUEUE_BITS'(slice.req.qid)][slice.req.job];
+
   a_slice_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_go |-> live[QUEUE_BITS'(slice.req.qid)][slice.req.job]
-      && slice.addr >= window_low[QUEUE_BITS'(slice.req.qid)][slice.req.job]
-      && slice.addr + ADDR_W'(slice.bytes) <= window_high[QUEUE_BITS'(slice.req.qid)][slice.req.job]);
+      && slice.req.row < window_rows[QUEUE_BITS'(slice.req.qid)][slice.req.job]
+      && slice.addr >= row_low
+      && slice.addr + ADDR_W'(slice.bytes) <= row_high);
 
   // Records are written inside their completion ring
   a_record_in_ring :
