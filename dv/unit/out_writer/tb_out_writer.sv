@@ -413,6 +413,16 @@ module tb_out_writer;
 
   task automatic dispatch(Job item, int slot);
     job_t fields;
+    int unsigned dim;
+
+    // Recover the table dimension from the last slice, for the checker's output window
+    dim = 0;
+    foreach (item.all[i]) begin
+      if (item.all[i].index == item.last_slice) begin
+        dim = 256 * item.last_slice + item.all[i].elems;
+      end
+    end
+
     fields = '0;
     fields.desc_index = DESC_IDX_W'(item.desc_index);
     fields.job_tag = JOB_TAG_W'(item.job_tag);
@@ -421,6 +431,7 @@ module tb_out_writer;
     fields.rows = ROW_W'(item.rows);
     fields.out_addr = item.out_addr;
     fields.out_stride = item.stride;
+    fields.window.dim = DIM_W'(dim);
     fields.last_slice = SLICE_W'(item.last_slice);
     job.valid = 1'b1;
     job.qid = QUEUE_W'(item.queue);
