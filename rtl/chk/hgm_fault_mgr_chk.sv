@@ -36,8 +36,9 @@ module hgm_fault_mgr_chk
       fault_valid && !fault_ready |=> fault_valid && $stable(
       fault_record
   ));
+  // Outputs hold their power-up value until the first reset edge, so the check starts one cycle later
   a_no_record_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !fault_valid);
+  assert property (@(posedge clk) !rst_n |=> rst_n || !fault_valid);
 
   // Live jobs, cleared at completion and at release
   logic [JOB_SLOTS-1:0] live[NUM_QUEUES];

@@ -73,8 +73,9 @@ module hgm_out_writer_chk
   ) && $stable(
       w_last
   ));
+  // Outputs hold their power-up value until the first reset edge, so the check starts one cycle later
   a_no_aw_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !aw_valid && !w_valid);
+  assert property (@(posedge clk) !rst_n |=> rst_n || !aw_valid && !w_valid);
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !vec_ready && !empty_ready);
 
