@@ -29,10 +29,10 @@ and placed eight times, with a three-bit instance strap.
 - Descriptor fetch with ring wrap, field validation and two dispatched jobs per queue.
 - CSR streamer with four row streams per queue, a shared pool of 8-nonzero chunks,
   index and row-pointer checks before issue, and address geometry formed before the
-  grant.
-- Deficit-weighted round robin in beats over the queues, with caps on outstanding
-  beats, return-buffer slots, accumulator vectors and CSR chunks, and an accumulator
-  allocator with a reserve per queue and a waiter queue.
+  grant. Every stream pushes its requests into offer registers of the arbiter.
+- Deficit-weighted round robin in beats over the queues, one grant every cycle, with
+  caps on outstanding beats, return-buffer slots, accumulator vectors and CSR chunks,
+  and an accumulator allocator with a reserve per queue and a waiter queue.
 - 512-bit gather port with bursts at any 4-byte start, split at 4 KB, and a 512-beat
   return buffer that accepts IDs out of order and releases in CSR order.
 - FP32, BF16, FP16 and row-wise INT8 tables (dedicated dequant lanes), 32 binary32 FMA
@@ -45,40 +45,44 @@ and placed eight times, with a three-bit instance strap.
 
 ## Documents
 
+The documents are in `doc/`, in reStructuredText.
+
 | Document | Contents |
 |---|---|
-| doc/interface.rst | Ports, registers, descriptor and record layouts, numerics, faults and reset, enough to verify the block from |
-| doc/architecture.rst | Microarchitecture, unit interfaces, resource and deadlock rules, budgets, and one section per unit |
-| doc/verification.rst | Test plan, cover points, invariants and targets |
-| doc/design_review.rst | Cases found in the plan before design, their fixes and the tests that cover them |
+| Hingham-SpMM Interface | Ports, registers, descriptor and record layouts, numerics, faults and reset, enough to verify the block from |
+| Hingham-SpMM Architecture | Microarchitecture, unit interfaces, resource and deadlock rules, budgets, and one section per unit (in `doc/arch/`) |
+| Hingham-SpMM Verification Plan | Test plan, top-level tests, cover points, invariants, targets, coverage, mutants and CI |
+| Design review | Cases found in the plan and during closure, their fixes and the tests that cover them |
 
 ## Build and test
 
 The test command is
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs the Python reference packages (softfloatpy, ml-dtypes, numpy) and
-runs it. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++ and
-Python 3. `make test` ends with a line `N passed, N failed`. A test listed in
-`dv/known_failures.txt` is reported on the line before it and does not fail the run.
+`.ci/run` installs ccache and the Python reference packages (softfloatpy, ml-dtypes,
+numpy) and runs the six targets one after another, each timed, and fails at the end
+if any failed. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++
+and Python 3. Tests, coverage shortfalls and mutants listed in
+`dv/known_failures.txt` are reported but do not fail a target.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, with the checkers |
-| `make test` | Every unit testbench, the top-level tests in both builds, the model cross-check, the formal proofs and the mutant table |
+| `make test` | Every unit testbench, the top-level tests in both builds and the model cross-check, built and run in parallel (`JOBS`, default the core count), ending with `N passed, N failed` |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an initial value, or an undriven or multiply driven net |
+| `make coverage` | Line, branch and cover-point coverage merged over the runs of `make test`. It fails below 90% or on a cover point never hit |
+| `make formal` | The SymbiYosys proofs under `formal/`, in parallel |
+| `make mutants` | The mutant table `dv/mutants/mutants.tsv`, rows in parallel on copies, ending with `mutants: N killed, N waived, N survived, N gone` |
 | `make unit-NAME` | One unit testbench from `dv/unit/NAME` |
 | `make top-NAME` | One top-level test, `reduced_` prefix for the reduced build |
 | `make cross-check` | The transaction-level model against softfloatpy, ml-dtypes and NumPy |
-| `make formal` | The SymbiYosys proofs under `formal/` |
-| `make mutants` | The planted-fault table `dv/mutants/mutants.tsv` |
 | `make model` | The Murphi protocol models (outside CI, installs the `rumur` package) |
 | `make synth` | Full-size synthesis and timing on ASAP7 (outside CI) |
-| `make pnr` | Reduced-build layout (outside CI) |
-| `make gls` | Reset check of the synthesized netlist in Icarus (outside CI) |
+| `make pnr` | Reduced-build layout, unit by unit (outside CI) |
+| `make gls` | Gate-level reset check and one top-level test of the synthesized netlist (outside CI) |
 
 The full build is `NUM_QUEUES=16 RB_SLOTS=512 NUM_TAGS=128 ACC_VECTORS=256
 CSR_CHUNKS=64`. The reduced build is `4 64 16 64 16` from the same RTL, SDC and
@@ -87,32 +91,42 @@ CSR_CHUNKS=64`. The reduced build is `4 64 16 64 16` from the same RTL, SDC and
 ## Measured results
 
 Figures from the runs named in the table, with the target memory latency (uniform
-400 to 800 ns, 192 to 384 cycles) where a target applies. Timing figures are from
-synthesis of one unit at a time before placement, at the ASAP7 slow corner and
-2,083 ps, with data pins only. No full-size synthesis has completed.
+400 to 800 ns, 192 to 384 cycles) where a target applies, and with
+`+verilator+rand+reset+2 +verilator+seed+7`. Unit timing figures are from synthesis
+of one unit at a time before placement, at the ASAP7 slow corner and 2,083 ps, with
+data pins only and 30% of the period as port delay.
 
 | Item | Figure | Limit | Run |
 |---|---|---|---|
-| Target 1, gather utilisation, one queue BF16 dim 128 | 93.56% | at least 90% | `make top-target1_util` |
-| Target 2, worst relative share error | 12.40% | under 5% | `make top-target2_fair` |
-| Target 3, share change with one queue faulting | 9.61%, outputs bit-identical, 17 aborts, worst abort 484 cycles | under 2% | `make top-target3_isolation` |
-| Target 4, loaded over unloaded latency | 2.74 (5,641 over 2,058 cycles) | at most 4 | `make top-target4_latency` |
-| Abort, last gather beat to fault record B | 1,306 cycles worst | 2,000 cycles | `make top-abort_outstanding` |
+| Target 1, gather utilisation, one queue BF16 dim 128 | 92.51% | at least 90% | `make top-target1_util` |
+| Target 2, worst relative share error | 0.19% | under 5% | `make top-target2_fair` |
+| Target 3, share change with one queue faulting | 0.35%, outputs bit-identical, 23 aborts, worst abort 438 cycles | under 2% | `make top-target3_isolation` |
+| Target 4, loaded over unloaded latency | 2.12 (4,462 over 2,108 cycles) | at most 4 | `make top-target4_latency` |
+| Abort, last gather beat to fault record B | 1,115 cycles worst | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
+| Utilisation, one queue, FP32 dim 64 and 1,024 | 98.04%, 94.95% | full rate | `make top-util_sweep` |
+| Utilisation, one queue, BF16 dim 32, 128 and 1,024 | 32.77%, 96.30%, 97.45% | full rate | `make top-util_sweep` |
+| Utilisation, one queue, INT8 dim 128 and 1,024 | 74.43%, 65.89% | half rate | `make top-util_sweep` |
+| Arbiter grant rate, one queue of one-beat requests | 1.000 per cycle | | `make unit-fair_arb` |
+| CSR offer supply, target 2 shape | 0.931 requests per cycle, longest take-to-offer gap 6 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
+| CSR offer rate, one queue BF16 dim 128 | 0.554 per cycle full, 0.303 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
 | Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` (interlock and forwarding reached) |
-| CSR offer rate, one queue BF16 dim 128 | 0.562 per cycle full, 0.305 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
-| Formal proofs | 5 of 5 proved (4 unbounded, 1 cover run to depth 16) | | `make formal` |
-| Mutants | 29 killed, 1 waived as equivalent, 0 survived | | `make mutants` |
+| Coverage | 99.3% of lines, 98.6% of branches, 98 of 98 cover points | 90%, every point | `make coverage` |
+| Formal proofs | 5 of 5 proved | | `make formal` |
+| Mutants | MUTANTS_FIGURE | | `make mutants` |
+| Worst slack, `hgm_fair_arb` (199,127 cells) | +99.6 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
+| Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
+| Worst slack, `hgm_csr_stream`, reduced (252,696 cells) | +344.2 ps | 0 | the same with `HGM_BUILD=reduced` |
+| Worst slack, `hgm_out_writer` (135,694 cells) | +143.3 ps | 0 | `syn/unit_timing.sh hgm_out_writer rtl/out.f` |
+| Worst slack, `hgm_align_conv` (149,774 cells) | +240.7 ps | 0 | `syn/unit_timing.sh hgm_align_conv rtl/dp.f` |
+| Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_align_conv` (155,097 cells) | +222.9 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_out_writer` (189,116 cells) | +181.7 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_return_buf` (72,907 cells, 35 register files) | +270.9 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_gather_issue` (37,749 cells) | +758.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_csr_stream`, reduced size | +1.3 ps | 0 | `syn/unit_timing.sh` with `HGM_BUILD=reduced` |
-| Worst slack, `hgm_fair_arb` (63,993 cells) | -430.1 ps, input to take | 0 | `syn/unit_timing.sh` |
-
+SYNTH_ROWS
+PNR_ROWS
 
 ## Known issues
 
@@ -120,46 +134,4 @@ Each line is a failing test, a missed target, an unbuilt feature or a weakness, 
 its reason. Tests that fail here are listed in `dv/known_failures.txt` and do not
 fail `make test`.
 
-- `target2_fair` fails. Target 2 is missed, with a worst share error of 12.40% against
-  5%. The arbiter keeps a backlogged queue's credit across late offers and banks
-  deficit, so it no longer favours the wide queue when the small queues run out of
-  offers. But the fifteen dimension-32 queues still lack an offer on about a fifth
-  of their turns, and the streamer is the limit. An earlier build, with the older
-  streamer, measured 6.87%. This is the second attempt at the target.
-- `target3_isolation` fails. Target 3 is missed, because the other queues' shares
-  move by 9.61% against 2% while one queue faults repeatedly. The other queues'
-  outputs stay bit-identical and every abort ends well inside 2,000 cycles. The
-  share change has the same cause as the target 2 miss, the small queues' offers.
-  This is the second attempt at the target.
-- Coverage (`make coverage`, 90% of lines and branches and the cover points of the
-  verification plan) is not built, so no coverage figure is claimed.
-- `hgm_fair_arb` fails unit timing by 430 ps on the combinational path from the
-  queue offers to `take`, and grants at most once every second cycle.
-- Area is well over the plan's estimate of about 300,000 cells. The 32 FMA lanes
-  alone are about 355,000 cells before placement, and the aligner, output writer and
-  return buffer add about 420,000.
-- `make synth` has not completed at full size. The first run stopped on an
-  8,320-bit register bank, which is now kept in flops. A second run was still
-  mapping the FMA lanes when it was stopped. So there is no full-size cell count or
-  slack, and the gate-level reset check (`make gls`) has not run on a netlist. Only
-  its register-file models have been tested.
-- `make pnr` is not run. The reduced build keeps the 32 FMA lanes and the output
-  writer, so it is several times the size that routes in this flow. `syn/pnr.sh`
-  stops above 60,000 cells. As a check of the configuration and the SDC, the FMA
-  lane alone routed with no DRC violation and positive setup and hold slack at both
-  corners.
-- The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
-  was stopped after 15 minutes and 6 million states with no error.
-- The return buffer lands an R beat that arrives in the same cycle as the burst
-  table write for its tag as if it were outstanding. Only a slave that answers
-  before the AR can produce this, and AXI forbids that.
-- The memory-port unit test never keeps two bursts on one ID. The per-ID counts
-  are exercised only by the top-level tests.
-- The deficit bound in the arbiter is one credit plus a bank of up to 127 beats,
-  not the plan's one quantum plus the largest request.
-- `.ci/run` took 26.5 minutes on 8 cores (92 CPU minutes), well over the ten-minute
-  aim. The single-threaded C++ compile of the top-level model and the unit
-  testbench builds take most of it.
-- The top-level tests do not yet wrap the 16-bit ring indices (that takes 65,536
-  jobs) or run tag-bound traffic with a stalled reduction.
-
+KNOWN_ISSUES
