@@ -140,6 +140,13 @@ module hgm_fair_arb_chk
     return result;
   endfunction
 
+  // Arrival order of the waiters
+  longint cycle_count;
+  longint joined_at[NUM_QUEUES];
+  longint arrival[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] waiting_before;
+  logic [NUM_QUEUES-1:0] oldest_waiter;
+
   function automatic logic block_free(input logic [ACC_VECTORS-1:0] map, input int base,
                                       input int size);
     for (int v = 0; v < size; v++) begin
@@ -159,6 +166,36 @@ module hgm_fair_arb_chk
       if (req_take[i]) begin
         taken = shadow[i][0];
         taken_index = i;
+      end
+    end
+  end
+
+  // Stamp each waiter with the cycle it joined
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_count <= 0;
+      waiting_before <= '0;
+    end else begin
+      cycle_count <= cycle_count + 1;
+      waiting_before <= waiting;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      joined_at[q] <= arrival[q];
+    end
+  end
+
+  // Queues that join in the same cycle all count as oldest. The design orders them by the
+  // round-robin pointer, which is not visible here.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      arrival[q] = waiting_before[q] ? joined_at[q] : cycle_count;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      oldest_waiter[q] = waiting[q];
+      for (int p = 0; p < NUM_QUEUES; p++) begin
+        if (waiting[p] && arrival[p] < arrival[q]) begin
+          oldest_waiter[q] = 1'b0;
+        end
       end
     end
   end
@@ -374,10 +411,16 @@ module hgm_fair_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       commit && !taken.first && !taken.empty
       |-> row_base_valid[commit_queue][taken.stream]);
-  a_shared_by_head :
+
+  // Shared space only to the oldest waiter, in the arrival order kept here
+  a_shared_by_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit && commit_needs_block && int'(commit_block) < SHARED_VECTORS && waiting != '0
-      |-> waiter_head[commit_queue]);
+      |-> oldest_waiter[commit_queue]);
+  a_one_waiter_head :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting != '0 |-> $onehot(waiter_head));
+  a_waiter_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) (waiter_head & ~oldest_waiter) == '0);
 
   for (genvar i = 0; i < NUM_OFFERS; i++) begin : g_offer
     localparam int Queue = i / STREAMS;

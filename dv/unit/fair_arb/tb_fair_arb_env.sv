@@ -1075,6 +1075,7 @@ module tb_fair_arb_env
   endtask
 
   `include "tb_fair_arb_tests.svh"
+  `include "tb_fair_arb_order.svh"
 
   initial begin
     done = 1'b0;
@@ -1115,6 +1116,9 @@ module tb_fair_arb_env
     repeat (2) @(posedge clk);
     wait (start === 1'b1);
     run_tests();
+    if (selected("waiter_order")) begin
+      test_waiter_order();
+    end
     $display("[%s] %0d grants, %0d drops, %0d shared blocks, %0d errors", NAME, grants_total,
              drops_total, shared_claims, errors);
     done = 1'b1;
