@@ -290,6 +290,11 @@ the design.
      - Full size, memory latency 192 to 384 cycles, one queue of 16-beat and
        fifteen of 2-beat requests whose streams skip 30% of their pushes
      - Beat share within 5% of weight share
+   * - ``waiter_order``
+     - Both sizes, every reservation and the shared space full, an older
+       waiter for 8 vectors and a younger one for 1 vector, space freed in
+       halves
+     - The younger waiter takes no shared space before the older one
 
 .. list-table:: Unit results (``make unit-fair_arb``)
    :header-rows: 1
