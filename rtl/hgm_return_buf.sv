@@ -78,7 +78,7 @@ module hgm_return_buf
 
   // R input register
   logic in_valid;
-  logic in_id_ok;
+  logic in_known;
   tag_index_t in_tag;
   logic [1:0] in_resp;
   logic [GATHER_DATA_W-1:0] in_data;
@@ -93,8 +93,11 @@ module hgm_return_buf
     end
   end
 
+  // Sample the tag as the beat arrives. A burst written in this cycle has not
+  // issued its AR yet, so a beat on its ID is a stray and must not land later.
   always_ff @(posedge clk) begin
-    in_id_ok <= {1'b0, m_gather_rid} < (GATHER_ID_W + 1)'(NUM_TAGS);
+    in_known <= {1'b0, m_gather_rid} < (GATHER_ID_W + 1)'(NUM_TAGS)
+        && tag_live[tag_index_t'(m_gather_rid)];
     in_tag   <= tag_index_t'(m_gather_rid);
     in_resp  <= m_gather_rresp;
     in_data  <= m_gather_rdata;
@@ -106,7 +109,7 @@ module hgm_return_buf
   slot_index_t land_slot;
   job_index_t land_owner;
 
-  assign land = in_valid && in_id_ok && tag_live[in_tag] && tag_count[in_tag] != tag_beats[in_tag];
+  assign land = in_valid && in_known && tag_count[in_tag] != tag_beats[in_tag];
   assign land_error = in_resp[1];
   assign land_slot = tag_slot[in_tag] + slot_index_t'(tag_count[in_tag]);
   assign land_owner = tag_owner[in_tag];

@@ -144,8 +144,10 @@ sets the slot's filled flag (and its error flag for SLVERR or DECERR) and
 increments the received count. ``free.beat_valid`` and ``status.beat_event``
 follow with the queue one cycle later, for every landed beat including dead
 and error beats. A beat whose ID is not below ``NUM_TAGS``, whose tag is not
-live or whose burst has already received all its beats is dropped and pulses
-``status.gather_id_error``. ``m_gather_rlast`` is not used, because the
+live in the cycle the beat arrives, or whose burst has already received all its
+beats is dropped and pulses ``status.gather_id_error``. A tag written to the
+burst table in the arrival cycle counts as not live, because its AR has not
+been issued. ``m_gather_rlast`` is not used, because the
 received count already marks the last beat.
 
 An error beat that is not dead raises ``FAULT_GATHER_SLVERR`` or
@@ -330,7 +332,5 @@ an R with an ID that has no outstanding beat never lands, and that the head
 moves within 6 cycles while the consumer and the memory stay within stated
 limits. A cover run reaches a full ring, a tag reuse and both waiting bounds, so
 the constraints are not vacuous. The proofs do not check beat data, metadata,
-faults or the drained report. One case is excluded from the unknown-ID proof: an
-R that arrives in the same cycle as the burst table write for its tag lands as
-if it were outstanding. A slave can only produce it by answering before the AR,
-which AXI forbids.
+faults or the drained report. The unknown-ID proof includes an R that arrives
+in the same cycle as the burst table write for its tag.

@@ -7,7 +7,6 @@ module hgm_return_buf_formal
     parameter int RB_SLOTS = 8,
     parameter int NUM_TAGS = 4,
     parameter bit UNKNOWN_IDS = 1'b0,
-    parameter bit STRAY_AT_WRITE = 1'b0,
     parameter bit CHECK_SLOTS = 1'b1,
     parameter bit CHECK_PROGRESS = 1'b0,
     parameter int HEAD_BOUND = 2,
@@ -213,12 +212,6 @@ module hgm_return_buf_formal
       if (!UNKNOWN_IDS) begin
         assume (r_known);
       end
-      // Keep a stray ID off the tag written in the same cycle. The return
-      // buffer classifies a beat a cycle after it arrives and lands such a
-      // beat as the first of the new burst (STRAY_AT_WRITE shows the trace).
-      if (!r_known && !STRAY_AT_WRITE) begin
-        assume (!(write_valid && {1'b0, r_id} == (GATHER_ID_W + 1)'(tag_tail)));
-      end
     end
   end
 
@@ -395,7 +388,7 @@ module hgm_return_buf_formal
       && int'(u_return_buf.head_beat) == int'(head_index)
       && int'(head_index) <= int'(tag_count[head_owner]);
   assign head_idle_match = u_return_buf.head_beat == '0 && u_return_buf.head_tag == tag_tail;
-  assign pend_in_design = u_return_buf.in_id_ok && u_return_buf.in_tag == pend_tag
+  assign pend_in_design = u_return_buf.in_known && u_return_buf.in_tag == pend_tag
       && int'(shadow_index[pend_slot]) == int'(tag_count[pend_tag]);
 
   if (CHECK_SLOTS) begin : g_slots

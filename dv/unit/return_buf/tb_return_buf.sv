@@ -111,6 +111,8 @@ module tb_return_buf;
   int cmd_r_tag[$];
   int cmd_r_resp[$];
   int cmd_unknown;
+  int cmd_unknown_on_write;
+  int written_now;
 
   // Counters
   int cycle;
@@ -434,6 +436,16 @@ module tb_return_buf;
     t = -1;
     resp = 0;
     rvalid <= 1'b0;
+    if (cmd_unknown_on_write > 0 && written_now >= 0) begin
+      cmd_unknown_on_write--;
+      rvalid <= 1'b1;
+      rid <= GATHER_ID_W'(written_now);
+      rdata <= '1;
+      rresp <= RESP_OKAY;
+      rlast <= 1'b1;
+      exp_id_errors++;
+      return;
+    end
     if (cmd_unknown > 0) begin
       int id;
       cmd_unknown--;
@@ -511,6 +523,7 @@ module tb_return_buf;
   // Drive the burst-table write
   task automatic drive_write();
     burst.valid <= 1'b0;
+    written_now = -1;
     if (write_queue.size() != 0 && $urandom_range(0, 99) < 85) begin
       int t;
       burst_t entry;
@@ -525,6 +538,7 @@ module tb_return_buf;
       burst.entry <= entry;
       tag_written[t] = 1;
       tag_write_cycle[t] = cycle;
+      written_now = t;
       tag_ready_cycle[t] = cycle + 2 +
           (($urandom_range(0, 9) == 0) ? $urandom_range(50, 400) : $urandom_range(0, 40));
     end
@@ -738,6 +752,22 @@ module tb_return_buf;
     wait_idle();
   endtask
 
+  // Stray beat on the ID whose burst-table entry is written in the same cycle
+  task automatic case_stray_on_write();
+    int t0;
+    $display("return_buf: directed case, stray beat in the cycle its tag is written");
+    ready_mode = 1;
+    for (int k = 0; k < 2 * TAGS; k++) begin
+      t0 = tag_tail;
+      cmd_unknown_on_write = 1;
+      expect_grant(k % NQ, 0, 2, 1);
+      while (cmd_unknown_on_write != 0) @(negedge clk);
+      send(t0, RESP_OKAY);
+      send(t0, RESP_OKAY);
+      wait_idle();
+    end
+  endtask
+
   initial begin
     void'($urandom(32'd20_240_611));
     rvalid = 1'b0;
@@ -754,6 +784,8 @@ module tb_return_buf;
       for (int j = 0; j < JOB_SLOTS; j++) abort.jobs[q][j] = 1'b0;
     end
     next_serial = 0;
+    cmd_unknown_on_write = 0;
+    written_now = -1;
     random_grants = 0;
     random_returns = 0;
     auto_release = 1;
@@ -777,6 +809,7 @@ module tb_return_buf;
     for (int offset = 0; offset < 6; offset++) case_abort_at_head(offset);
     case_abort_in_fifo();
     case_error_positions();
+    case_stray_on_write();
     $display("return_buf: directed cases done, %0d beats released", delivered);
 
     // Random traffic with throttled release, aborts and resets
@@ -787,6 +820,7 @@ module tb_return_buf;
       ready_percent = (phase % 3 == 0) ? 100 : (phase % 3 == 1) ? 60 : 15;
       fault_abort   = phase % 2 == 1;
       if (phase % 8 == 7) cmd_unknown = $urandom_range(1, 3);
+      if (phase % 8 == 3) cmd_unknown_on_write = $urandom_range(1, 3);
       if (phase == 10 || phase == 20) begin
         $display("return_buf: reset in mid-traffic at cycle %0d", cycle);
         wait_cycles($urandom_range(0, 500));

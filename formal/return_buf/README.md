@@ -24,7 +24,7 @@ metadata and the abort and flush inputs of both queues are free inputs.
 | Burst table write | Next tag and next slot of the rings, at least one beat, never more slots or tags than the arbiter holds free |
 | Arbiter free count | Written minus `free.slot_valid` and `free.tag_valid`, with a free pulse usable in its own cycle |
 | R beat | Only for a tag with a beat still to arrive, in order within the tag (except in `unknown_id`) |
-| R with an unknown ID (`unknown_id` only) | Any ID, except the tag being written in the same cycle |
+| R with an unknown ID (`unknown_id` only) | Any ID, including the tag being written in the same cycle |
 
 The free pulse is taken one cycle earlier than the arbiter takes it, so the
 rings are reused as early as the interface allows.
@@ -78,16 +78,3 @@ which runs in `make unit-return_buf` at 64 slots and 16 tags.
 Each prove run uses two solver processes (base case and induction). `abc pdr`
 did not converge within 7 minutes on the slot properties, so the proofs use
 k-induction with the invariants above.
-
-## Known limitation
-
-An R beat whose ID equals the tag written to the burst table in the same
-cycle is landed as the first beat of the new burst, not dropped and flagged.
-The return buffer checks the ID one cycle after the beat arrives, when the
-write is already visible. The burst's own beats then land one slot late and
-its last beat is reported as an unknown ID. Every slot is still filled and
-released once, but the burst carries wrong data. Only a slave that
-returns an ID before its AR can cause this, because the issuer writes the
-table at least one cycle before the AR. The `unknown_id` proof excludes this
-case, and you can see the trace by setting `-G STRAY_AT_WRITE=1` in
-`unknown_id.sby` (the proof then fails at step 2).
