@@ -148,6 +148,12 @@ registered, so a freed beat, slot or vector counts one cycle after it arrives.
 A first request that fails its vector cap waits in its register. The queue's
 other streams carry on, and their rows free the vectors it needs.
 
+A beat cap below twice the queue's largest request allows only one such
+request in flight, so the queue then moves one request per memory round trip.
+With 17-beat requests and ``CAP_BEATS`` at 18, that is about 17 beats in 300
+cycles at the 600 ns mean latency. Allow for this rate when you drain a queue
+whose caps are this low.
+
 Accumulator allocator
 ^^^^^^^^^^^^^^^^^^^^^
 
