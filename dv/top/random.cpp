@@ -545,17 +545,26 @@ void RandomTest::run() {
   h_.note("traffic stopped; draining");
   adding_ = false;
   end_dips(true);
-  uint64_t drain_start = h_.cycle;
+  // A queue held to one request per round trip by its caps drains slowly, so
+  // fail only when no job completes for a long stretch
+  uint64_t last_progress = h_.cycle;
+  size_t last_outstanding = SIZE_MAX;
   for (;;) {
     bool busy = !h_.all_done();
+    size_t outstanding = 0;
     for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
       if (!lanes_[q].used) continue;
       handle_faults(q);
       busy = busy || h_.queue(q).faulted;
+      outstanding += h_.queue(q).outstanding.size();
     }
     if (!busy) break;
+    if (outstanding < last_outstanding) {
+      last_outstanding = outstanding;
+      last_progress = h_.cycle;
+    }
     h_.run(256);
-    if (h_.cycle - drain_start > 400000) {
+    if (h_.cycle - last_progress > 200000) {
       std::string stuck;
       for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
         const QueueSoft& soft = h_.queue(q);
@@ -564,7 +573,7 @@ void RandomTest::run() {
                         soft.outstanding.begin()->first, h_.read_reg(HGM_Q(q, HGM_Q_STATE)),
                         h_.read_reg(HGM_Q(q, HGM_Q_FETCH)), h_.read_reg(HGM_Q(q, HGM_Q_HEAD)));
       }
-      h_.fail("jobs did not drain:" + stuck);
+      h_.fail("jobs stopped draining:" + stuck);
     }
   }
   h_.wait_done();
