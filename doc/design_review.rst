@@ -260,6 +260,24 @@ arbiter, by the target and random top-level tests and by the corner tests.
        its last beat lands would need the burst metadata kept per slot.
      - Top-level ``util_sweep`` (a known failure)
 
+   * - C10
+     - A stray R beat arrives on a gather ID in the same cycle as the burst table
+       write of that tag, one cycle before its AR. It lands as the first beat of
+       the new burst, the burst's own beats shift by one slot and the last one
+       is dropped.
+     - Silent corruption
+     - The return buffer samples whether the tag is outstanding in the cycle the
+       beat arrives, so a tag written in that cycle is not yet outstanding.
+     - Unit ``return_buf`` (stray beats on the tag being written), proof ``formal_return_buf_unknown_id`` without the earlier exclusion, top-level ``reduced_stray_ids``
+   * - C11
+     - The arbiter checker compared every shared-block grant with the design's
+       own waiter head, so a fault in the waiter order went unseen (a surviving
+       planted fault).
+     - Missed check
+     - The checker keeps its own arrival order of the waiters, and a directed
+       test serves an older waiter ahead of a younger one whose block fits first.
+     - Unit ``fair_arb`` (``waiter_order``), mutant M28
+
 Other changes to the plan
 -------------------------
 
