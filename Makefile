@@ -159,6 +159,7 @@ FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 
 .PHONY: synth pnr
 synth:
+	bash syn/flat_rtl.sh $(BUILD)/flow_full full
 	$(call FLOW_MAKE,full) $(CURDIR)/$(BUILD)/flow_full/results/asap7/hgm_full/base/1_2_yosys.v
 	bash syn/report_timing.sh $(BUILD)/flow_full full
 

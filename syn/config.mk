@@ -10,20 +10,25 @@ HGM_BUILD ?= full
 ifeq ($(HGM_UNIT),)
 export DESIGN_NAME = hgm_top
 export DESIGN_NICKNAME = hgm_$(HGM_BUILD)
-export VERILOG_FILES = $(addprefix $(HGM_ROOT)/,$(shell cd $(HGM_ROOT) && bash syn/filelist.sh rtl/hgm_top.f))
+export HGM_RTL_FILES = $(addprefix $(HGM_ROOT)/,$(shell cd $(HGM_ROOT) && bash syn/filelist.sh rtl/hgm_top.f))
+export VERILOG_FILES = $(HGM_RTL_FILES)
 
-# Slang gives every instance its own module, so the 32 FMA and dequant lanes and
-# the 16 scale multipliers would be mapped once per instance. In the full build
-# they stay black boxes, and syn/report_timing.sh maps each of them once and
-# times the stitched netlist.
+# Read flat, the 32 FMA and dequant lanes and the 16 scale multipliers would be
+# mapped once per instance. In the full build they stay black boxes, and
+# syn/report_timing.sh maps each of them once and times the stitched netlist.
 export HGM_LANES = hgm_fma32:rtl/dp.f hgm_dequant:rtl/dp.f hgm_out_fmul:rtl/out.f
 ifeq ($(HGM_BUILD),full)
 export SYNTH_BLACKBOXES = $(foreach lane,$(HGM_LANES),$(firstword $(subst :, ,$(lane))))
 
-# Keep every module below the units, because the size estimate behind a partial
-# keep fails on a black box that has no area
-export SYNTH_CANONICALIZE_TCL = $(HGM_ROOT)/syn/flatten_units.tcl
-export SYNTH_MINIMUM_KEEP_SIZE =
+# The flow reads slang with --keep-hierarchy, which drives the other units'
+# slices of a shared interface array with x. The full build is elaborated flat
+# by syn/flat_rtl.sh and read back with the Verilog front end.
+export VERILOG_FILES = $(WORK_HOME)/hgm_full_flat.v
+export SYNTH_HDL_FRONTEND =
+export SYNTH_HIERARCHICAL = 0
+else
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_HIERARCHICAL = 1
 endif
 else
 # Units keep their interface ports, which slang flattens into one port per signal
@@ -32,6 +37,7 @@ export DESIGN_NICKNAME = $(HGM_UNIT)
 export VERILOG_FILES = $(addprefix $(HGM_ROOT)/,$(shell cd $(HGM_ROOT) && for list in rtl/hgm.f $(HGM_UNIT_LIST); do bash syn/filelist.sh $$list; done))
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_BLACKBOXES = $(HGM_UNIT_BLACKBOXES)
+export SYNTH_HDL_FRONTEND = slang
 endif
 
 export VERILOG_DEFINES = -D HGM_ASAP7_MACROS
@@ -42,11 +48,7 @@ ifeq ($(HGM_BUILD),reduced)
 export VERILOG_TOP_PARAMS = NUM_QUEUES 4 RB_SLOTS 64 NUM_TAGS 16 ACC_VECTORS 64 CSR_CHUNKS 16
 endif
 
-export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-ifeq ($(HGM_UNIT),)
-export SYNTH_HIERARCHICAL = 1
-endif
 export ADDER_MAP_FILE =
 
 # Register-file macros behind hgm_ram_1r1w

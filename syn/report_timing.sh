@@ -12,9 +12,23 @@ stat="$flow_dir/reports/asap7/$design/base/synth_stat.txt"
 report="$flow_dir/timing_$build.rpt"
 export TMPDIR=/tmp
 
-for file in "$netlist" "$synth_log" "$stat"; do
+logs="$flow_dir/logs/asap7/$design/base/1_1_yosys_canonicalize.log $synth_log"
+if [ "$build" = full ]; then
+  logs="$flow_dir/flat_rtl.log $logs"
+fi
+for file in "$netlist" "$stat" $logs; do
   [ -f "$file" ] || { echo "report_timing: missing $file"; exit 1; }
 done
+
+# Reject a netlist with conflicting drivers or a driver resolved to a constant
+conflicts="$(cat $logs | grep -c -e "Driver-driver conflict" -e "is connected to constants" \
+  -e "multiple conflicting drivers" || true)"
+echo "report_timing: $conflicts driver conflicts in the synthesis logs"
+if [ "$conflicts" -ne 0 ]; then
+  cat $logs | grep -m 5 -e "Driver-driver conflict" -e "is connected to constants" \
+    -e "multiple conflicting drivers"
+  exit 1
+fi
 
 flow=(make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" HGM_BUILD="$build"
   WORK_HOME="$flow_dir")
@@ -43,8 +57,12 @@ for lane in $(setting HGM_LANES); do
 done
 
 # List inferred memories and count the register-file macros
+memories="$synth_log"
+if [ "$build" = full ]; then
+  memories="$flow_dir/flat_memories.txt"
+fi
 echo "report_timing: memories left to Yosys"
-sed -n '/Rows | Width/,/^$/p' "$synth_log" | tee "$flow_dir/memories_$build.txt"
+sed -n '/Rows | Width/,/^$/p' "$memories" | tee "$flow_dir/memories_$build.txt"
 echo "report_timing: register-file macros in the netlist"
 for macro in fakeregfile_128x64 fakeregfile_64x64; do
   printf '  %-20s %d\n' "$macro" "$(grep -c "^ *$macro " "$stitched" || true)"
