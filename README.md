@@ -114,7 +114,7 @@ data pins only and 30% of the period as port delay.
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
 | Coverage | 99.3% of lines, 98.6% of branches, 98 of 98 cover points | 90%, every point | `make coverage` |
 | Formal proofs | 5 of 5 proved | | `make formal` |
-| Mutants | MUTANTS_FIGURE | | `make mutants` |
+| Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
 | Worst slack, `hgm_fair_arb` (199,127 cells) | +99.6 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
 | Worst slack, `hgm_csr_stream`, reduced (252,696 cells) | +344.2 ps | 0 | the same with `HGM_BUILD=reduced` |
@@ -125,8 +125,10 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_return_buf` (72,907 cells, 35 register files) | +270.9 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_gather_issue` (37,749 cells) | +758.1 ps | 0 | `syn/unit_timing.sh` |
-SYNTH_ROWS
-PNR_ROWS
+| Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr` |
+| Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change |
+| Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr` |
+| Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change |
 
 ## Known issues
 
@@ -134,4 +136,73 @@ Each line is a failing test, a missed target, an unbuilt feature or a weakness, 
 its reason. Tests that fail here are listed in `dv/known_failures.txt` and do not
 fail `make test`.
 
-KNOWN_ISSUES
+- `util_sweep` fails on one shape. BF16 rows of dimension 32 are one beat each and
+  reach 32.77% of gather-port cycles against the full rate of the requirements.
+  Each of the 128 tags is held until its beat is released in ring order, behind the
+  slowest beat of its window, about 395 cycles at the target latency, so one-beat
+  rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
+  bursts outstanding, so freeing a tag when its beat lands (which needs the burst
+  metadata kept per slot) would still stop near 0.44. Every other shape passes.
+- Area is far over the plan's estimate of about 300,000 cells. Unit synthesis gives
+  `hgm_csr_stream` 701,921 cells at full size, mostly the 64 streams' request
+  queues and staging and the 16 row-pointer buffers, all in flops, and
+  `hgm_fair_arb` 199,127, mostly its 128 offer registers of the 165-bit request.
+  The FMA lanes are about 355,000, `hgm_out_writer` 135,694 and `hgm_align_conv`
+  149,774. Moving the streamer's per-stream queues into shared RAMs behind the
+  wrapper and keeping only the arbitration fields in the offer registers are the
+  next steps, and neither is done.
+- `make synth` has not yet timed a correct full-size netlist. The one completed run
+  (1,733,795 cells, worst slack -584.5 ps in the old CSR streamer) read the units
+  as separate modules with `--keep-hierarchy`, where every unit drives the whole
+  of a shared interface array such as `fault.info`. Flattening them replaced real
+  logic by constant x in 382 places, so its figures are not used here. The flow
+  now reads the RTL flat through `syn/flat_rtl.sh`, as `make elab` does, keeps the
+  FMA, dequant and output-multiplier lanes as black boxes mapped once each, and
+  `syn/report_timing.sh` fails on any driver conflict. That run had not finished
+  when this list was written, so the clock is proven only unit by unit.
+- Synthesis of the flat read reports 718 undriven bits from array reads past the
+  last entry (`page_8` of the gather issuer, the output FIFO of the return
+  buffer). They read x exactly as the RTL does, and the index is not guarded.
+- `make gls` has not run on a netlist. Icarus needs more than 18 GB to compile the
+  full-size netlist, and the reduced netlist, which keeps the 32 FMA lanes, was not
+  tried. The Verilator gate-level run of one top-level test (`dv/gls/run_top.sh`)
+  has never run on a netlist. Only the register-file models are checked.
+- `make pnr` fails. The reduced build is laid out unit by unit (see the layout
+  section of the Hingham-SpMM Architecture). 4 of its 13 runs have passed, two
+  of them on an earlier version of their unit, and they are in the results table. `hgm_fault_mgr` and `hgm_mem_port` stop in clock-tree
+  synthesis at the resizer's buffer limit with -66 ps and -130 ps of hold left,
+  on the second attempt each. The SDC starts input delays at the ideal clock
+  edge while the capturing flops see the propagated clock, so every input-to-flop
+  path lacks hold by the whole insertion delay (80 to 220 ps). Timing the ports
+  against a virtual clock with that source latency closed hold through clock-tree
+  synthesis for both units in a trial, but the SDC is not changed yet.
+  `hgm_reduce` and `hgm_align_conv` with their lane macros stop at the power grid
+  (PDN-0006), because the lane abstract blocks M7. `hgm_csr_stream` (252,163
+  cells reduced) and `hgm_out_writer` (133,147) are over the 60,000-cell limit of
+  one run and are not yet split, and `hgm_fair_arb`, `hgm_desc_fetch` and
+  `hgm_return_buf` have not been laid out. The `hgm_dequant` and `hgm_regs`
+  layouts predate their last RTL change. Paths between units are checked only
+  as two halves against the block's port budget.
+- The CSR streamer supplies 0.931 requests per cycle in target 2's shape. One-beat
+  rows of dimension 32 in that shape would need 0.941, and the chunk pool, with
+  about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
+  to a queue's next offer depends on the jobs, 6 to 243 cycles over four job seeds,
+  under the 416 cycles that target 2 allows.
+- The arbiter meets unit timing by +99.6 ps with 30% of the period on its ports,
+  and its worst path ends in a chain of five fanout buffers before `req.take`.
+- The bounded-grant proof covers `hgm_arb_drr` alone at three queues of two
+  streams. Caps, the allocator and the offer registers are covered by the checker
+  and simulation only. The arbiter checker takes waiter membership from the
+  design and only the waiter order from its own record.
+- The memory port counts up to seven bursts per ID and does not hold back an
+  eighth. The clients stay within seven and the checker asserts it.
+- The return buffer would land an R beat on a tag whose AR is waiting on ARVALID
+  but not yet accepted. Only a slave that breaks AXI can send one.
+- The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
+  was stopped after 15 minutes and 6 million states with no error.
+- The stall bursts and stray responses of the testbench memory are used by the
+  directed tests only, and the random tests never stall a channel for 16 cycles.
+- Coverage instrumentation is on in every test build, which doubles the run time
+  of the long top-level tests.
+- `.ci/run` took 9 minutes 51 seconds on a fresh clone on 8 cores (52 CPU minutes).
+  It has not been timed on 2 cores, where the CPU time suggests about half an hour.
