@@ -160,9 +160,11 @@ fail `make test`.
   FMA, dequant and output-multiplier lanes as black boxes mapped once each, and
   `syn/report_timing.sh` fails on any driver conflict. That run had not finished
   when this list was written, so the clock is proven only unit by unit.
-- Synthesis of the flat read reports 718 undriven bits from array reads past the
-  last entry (`page_8` of the gather issuer, the output FIFO of the return
-  buffer). They read x exactly as the RTL does, and the index is not guarded.
+- Synthesis of the flat read warns of 718 undriven bits, from arrays whose index
+  has more codes than entries (`page_8` of the gather issuer, the output FIFO of
+  the return buffer). The FIFO index wraps at its depth, and the page index comes
+  from at most three pages, so neither reads past the end, but no assertion
+  checks the page index.
 - `make gls` has not run on a netlist. Icarus needs more than 18 GB to compile the
   full-size netlist, and the reduced netlist, which keeps the 32 FMA lanes, was not
   tried. The Verilator gate-level run of one top-level test (`dv/gls/run_top.sh`)
