@@ -123,7 +123,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_return_buf` (72,907 cells, 35 register files) | +270.9 ps | 0 | `syn/unit_timing.sh` |
+| Worst slack, `hgm_return_buf` (72,907 cells, 35 register files) | +270.9 ps | 0 | `syn/unit_timing.sh`, before the stray-beat fix |
 | Worst slack, `hgm_gather_issue` (37,749 cells) | +758.1 ps | 0 | `syn/unit_timing.sh` |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr` |
 | Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change |
@@ -158,8 +158,9 @@ fail `make test`.
   logic by constant x in 382 places, so its figures are not used here. The flow
   now reads the RTL flat through `syn/flat_rtl.sh`, as `make elab` does, keeps the
   FMA, dequant and output-multiplier lanes as black boxes mapped once each, and
-  `syn/report_timing.sh` fails on any driver conflict. That run had not finished
-  when this list was written, so the clock is proven only unit by unit.
+  `syn/report_timing.sh` fails on any driver conflict. A full-size run of the flat
+  read had not finished when this list was written, so the clock is shown only
+  unit by unit, in the results table.
 - Synthesis of the flat read warns of 718 undriven bits, from arrays whose index
   has more codes than entries (`page_8` of the gather issuer, the output FIFO of
   the return buffer). The FIFO index wraps at its depth, and the page index comes
@@ -171,8 +172,8 @@ fail `make test`.
   has never run on a netlist. Only the register-file models are checked.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture). 4 of its 13 runs have passed, two
-  of them on an earlier version of their unit, and they are in the results table. `hgm_fault_mgr` and `hgm_mem_port` stop in clock-tree
-  synthesis at the resizer's buffer limit with -66 ps and -130 ps of hold left,
+  of them on an earlier version of their unit, and they are in the results table.
+  `hgm_fault_mgr` and `hgm_mem_port` stop in clock-tree synthesis at the resizer's buffer limit with -66 ps and -130 ps of hold left,
   on the second attempt each. The SDC starts input delays at the ideal clock
   edge while the capturing flops see the propagated clock, so every input-to-flop
   path lacks hold by the whole insertion delay (80 to 220 ps). Timing the ports
