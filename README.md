@@ -173,8 +173,9 @@ fail `make test`.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture). 4 of its 13 runs have passed, two
   of them on an earlier version of their unit, and they are in the results table.
-  `hgm_fault_mgr` and `hgm_mem_port` stop in clock-tree synthesis at the resizer's buffer limit with -66 ps and -130 ps of hold left,
-  on the second attempt each. The SDC starts input delays at the ideal clock
+  `hgm_fault_mgr` and `hgm_mem_port` stop in clock-tree synthesis at the
+  resizer's buffer limit with -66 ps and -130 ps of hold left, on the second
+  attempt each. The SDC starts input delays at the ideal clock
   edge while the capturing flops see the propagated clock, so every input-to-flop
   path lacks hold by the whole insertion delay (80 to 220 ps). Timing the ports
   against a virtual clock with that source latency closed hold through clock-tree
