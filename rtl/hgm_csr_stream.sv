@@ -119,6 +119,7 @@ module hgm_csr_stream
   logic [JSLOT_W-1:0] lane_owner_job[LANES_TOTAL];
   logic [JOB_SLOTS-1:0] lane_busy[LANES_TOTAL];
   logic [JOB_SLOTS-1:0] lane_sent[LANES_TOTAL];
+  logic [PAYLOAD_SLOT_W-1:0] lane_fill_slot[LANES_TOTAL];
 
   // Refill pipeline
   logic fill_valid;
@@ -138,6 +139,10 @@ module hgm_csr_stream
   logic [ROW_W-1:0] index_fault_row;
   logic [NNZ_W-1:0] index_fault_nnz;
   logic [JOB_SLOTS-1:0] refill_busy[NUM_QUEUES];
+  logic payload_valid;
+  logic [LANE_BITS-1:0] payload_index;
+  logic [PAYLOAD_SLOT_W-1:0] payload_slot;
+  payload_t payload;
 
   // Pool and reads
   logic [CSR_CHUNKS-1:0] chunk_ready;
@@ -423,6 +428,7 @@ module hgm_csr_stream
           .fill_valid (fill_valid && fill_lane == LANE_BITS'(L)),
           .fill_req   (fill_req),
           .fill_drop  (fill_drop && fill_lane == LANE_BITS'(L)),
+          .fill_slot  (lane_fill_slot[L]),
           .push       (req.push[L]),
           .offer      (req.offer[L]),
           .take       (req.take[L]),
@@ -468,6 +474,26 @@ module hgm_csr_stream
       .fault_nnz    (index_fault_nnz),
       .busy_jobs    (refill_busy)
   );
+
+  // Write the payload of each filled request into the arbiter, a cycle after the fill
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      payload_valid <= 1'b0;
+    end else begin
+      payload_valid <= fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    payload_index <= fill_lane;
+    payload_slot  <= lane_fill_slot[fill_lane];
+    payload       <= payload_of(fill_req);
+  end
+
+  assign req.payload_valid = payload_valid;
+  assign req.payload_index = payload_index;
+  assign req.payload_slot  = payload_slot;
+  assign req.payload       = payload;
 
   // Chunk pool
   hgm_csr_pool #(

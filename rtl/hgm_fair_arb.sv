@@ -33,7 +33,11 @@ module hgm_fair_arb
   localparam int COST_W = WRITE_BEATS_W;
   localparam int CREDIT_W = WEIGHT_W + QUANTUM_W;
   localparam int DEFICIT_W = CREDIT_W + 1;
-  localparam int PENDING_W = 2;
+  localparam int GRANT_DEPTH = 3;
+  localparam int PENDING_W = $clog2(GRANT_DEPTH + 2);
+  localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
+  localparam int PAYLOAD_DEPTH = NUM_OFFERS * PAYLOAD_SLOTS;
+  localparam int PAYLOAD_ADDR_W = $clog2(PAYLOAD_DEPTH);
   localparam int RESOURCES = 3;
   localparam int RES_BEATS = 0;
   localparam int RES_SLOTS = 1;
@@ -71,7 +75,7 @@ module hgm_fair_arb
   // Offer registers
   logic [STREAMS-1:0] head_valid[NUM_QUEUES];
   logic [STREAMS-1:0] head_dead[NUM_QUEUES];
-  req_t head_req[NUM_QUEUES][STREAMS];
+  offer_t head_offer[NUM_QUEUES][STREAMS];
   logic [COST_W-1:0] head_cost[NUM_QUEUES][STREAMS];
   logic [JOB_SLOTS-1:0] live_jobs[NUM_QUEUES][STREAMS];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -149,7 +153,8 @@ module hgm_fair_arb
   // Commit
   logic [QUEUE_BITS-1:0] commit_queue;
   logic [STREAM_W-1:0] commit_stream;
-  req_t commit_req;
+  offer_t commit_offer;
+  logic commit_read;
   logic commit_needs_block;
   logic [ACC_BITS-1:0] commit_block;
   logic [BEATS_W-1:0] commit_beats;
@@ -159,10 +164,24 @@ module hgm_fair_arb
   // Read only by the bound checker
   logic [STREAMS-1:0] row_base_valid[NUM_QUEUES];
   /* verilator lint_on UNUSEDSIGNAL */
-  grant_t commit_grant;
-  logic skid_ready;
-  logic skid_valid;
+  logic [TAG_BITS-1:0] commit_tag;
+  logic [SLOT_BITS-1:0] commit_slot;
+  logic [ACC_BITS-1:0] commit_base;
   logic [PENDING_W-1:0] pending[NUM_QUEUES][JOB_SLOTS];
+
+  // Payload join and grant queue
+  logic join_valid;
+  logic [QUEUE_BITS-1:0] join_queue;
+  logic [STREAM_W-1:0] join_stream;
+  offer_t join_offer;
+  logic [TAG_BITS-1:0] join_tag;
+  logic [SLOT_BITS-1:0] join_slot;
+  logic [ACC_BITS-1:0] join_base;
+  payload_t join_payload;
+  grant_t joined;
+  logic grant_valid;
+  logic [GRANT_COUNT_W-1:0] grant_count;
+  logic grant_room;
 
   // Largest write of an empty slice, for any output alignment
   function automatic logic [COST_W-1:0] write_bound(input logic [DIM_W-1:0] dim,
@@ -290,12 +309,12 @@ module hgm_fair_arb
           .clk       (clk),
           .rst_n     (rst_n),
           .push      (req.push[Index] && rst_n),
-          .push_req  (req.offer[Index]),
+          .push_offer(req.offer[Index]),
           .kill      (kill[q]),
           .pop       (req.take[Index] || req.drop[Index]),
           .head_valid(head_valid[q][s]),
           .head_dead (head_dead[q][s]),
-          .head_req  (head_req[q][s]),
+          .head_offer(head_offer[q][s]),
           .head_cost (head_cost[q][s]),
           .live_jobs (live_jobs[q][s]),
           .overflow  (overflow[Index])
@@ -311,10 +330,10 @@ module hgm_fair_arb
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int s = 0; s < STREAMS; s++) begin
         logic [ACC_CLASS_W-1:0] acc_class;
-        acc_class = head_req[q][s].acc_class;
-        needs_block[q][s] = head_req[q][s].first && !head_req[q][s].empty;
-        gather_beats[q][s] = head_req[q][s].empty ? '0 : head_req[q][s].beats;
-        gather_bursts[q][s] = head_req[q][s].empty ? '0 : head_req[q][s].bursts;
+        acc_class = head_offer[q][s].acc_class;
+        needs_block[q][s] = head_offer[q][s].first && !head_offer[q][s].empty;
+        gather_beats[q][s] = head_offer[q][s].empty ? '0 : head_offer[q][s].beats;
+        gather_bursts[q][s] = head_offer[q][s].empty ? '0 : head_offer[q][s].bursts;
         head_class[q][s] = acc_class;
         usage[q][s][RES_BEATS] = ROOM_W'(gather_beats[q][s]);
         usage[q][s][RES_SLOTS] = ROOM_W'(gather_beats[q][s]);
@@ -343,17 +362,17 @@ module hgm_fair_arb
             && usage[q][s][RES_ACC] <= room[q][RES_ACC];
         shared_ok = shared_allowed[q] && cand_ok[acc_class];
         shared_wait = shared_allowed[q] && cand_pending[acc_class];
-        ready[q][s] = live && !barred[q][head_req[q][s].job] && rooms_ok
+        ready[q][s] = live && !barred[q][head_offer[q][s].job] && rooms_ok
             && (!needs_block[q][s] || own_fit[q][acc_class] || shared_ok);
         fits[q][s] = TAG_COUNT_W'(gather_bursts[q][s]) <= tags_free
             && SLOT_COUNT_W'(gather_beats[q][s]) <= slots_free;
         if (live) begin
           work[q] = 1'b1;
         end
-        if (live && !barred[q][head_req[q][s].job] && needs_block[q][s] && rooms_ok
+        if (live && !barred[q][head_offer[q][s].job] && needs_block[q][s] && rooms_ok
             && !own_fit[q][acc_class] && !shared_ok && !shared_wait && !blocked[q]) begin
           blocked[q] = 1'b1;
-          blocked_job[q] = head_req[q][s].job;
+          blocked_job[q] = head_offer[q][s].job;
         end
       end
     end
@@ -371,7 +390,7 @@ module hgm_fair_arb
       .cost   (head_cost),
       .ready  (ready),
       .fits   (fits),
-      .advance(skid_ready && rst_n),
+      .advance(grant_room && rst_n),
       .credit (credit),
       .limit  (limit),
       .work   (work),
@@ -384,62 +403,108 @@ module hgm_fair_arb
   );
 
   // Select the chosen head. The choice is one-hot and known before the grant, so the wide
-  // select does not load the grant and take nets.
+  // select and the payload read do not load the grant and take nets.
   always_comb begin
     commit_queue = '0;
     commit_stream = '0;
-    commit_req = '0;
+    commit_offer = '0;
     commit_needs_block = 1'b0;
     commit_block = '0;
     commit_beats = '0;
     commit_bursts = '0;
+    commit_read = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int s = 0; s < STREAMS; s++) begin
         if (chosen[q][s]) begin
           commit_queue = commit_queue | QUEUE_BITS'(q);
           commit_stream = commit_stream | STREAM_W'(s);
-          commit_req = commit_req | head_req[q][s];
+          commit_offer = commit_offer | head_offer[q][s];
           commit_needs_block = commit_needs_block | needs_block[q][s];
           commit_block = commit_block | head_block[q][s];
           commit_beats = commit_beats | gather_beats[q][s];
           commit_bursts = commit_bursts | gather_bursts[q][s];
+          commit_read = 1'b1;
         end
       end
     end
   end
 
+  // Resources of the grant. An empty row slice takes no tag, slot or block.
   always_comb begin
-    commit_grant = '0;
-    commit_grant.qid = QUEUE_W'(commit_queue);
-    commit_grant.req = commit_req;
-    commit_grant.tag = TAG_W'(tag_head);
-    commit_grant.slot = SLOT_W'(slot_head);
+    commit_tag  = commit_offer.empty ? '0 : tag_head;
+    commit_slot = commit_offer.empty ? '0 : slot_head;
+    commit_base = '0;
     if (commit_needs_block) begin
-      commit_grant.acc_base = ACC_W'(commit_block);
-    end else if (!commit_req.empty) begin
-      commit_grant.acc_base = ACC_W'(row_base[commit_queue][commit_stream]);
-    end
-    if (commit_req.empty) begin
-      commit_grant.tag  = '0;
-      commit_grant.slot = '0;
+      commit_base = commit_block;
+    end else if (!commit_offer.empty) begin
+      commit_base = row_base[commit_queue][commit_stream];
     end
   end
 
-  hgm_skid #(
-      .WIDTH($bits(grant_t))
-  ) u_grant_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (commit),
-      .in_ready (skid_ready),
-      .in_data  (commit_grant),
-      .out_valid(skid_valid),
-      .out_ready(grant.ready),
-      .out_data (grant.info)
+  // Read the payload of the chosen head. Its data arrives with the registered grant in the
+  // next cycle, and the streamer reuses the slot only after that.
+  hgm_ram_1r1w #(
+      .WIDTH($bits(payload_t)),
+      .DEPTH(PAYLOAD_DEPTH)
+  ) u_payload (
+      .clk    (clk),
+      .wr_en  (req.payload_valid),
+      .wr_addr(PAYLOAD_ADDR_W'({req.payload_index, req.payload_slot})),
+      .wr_data(req.payload),
+      .rd_en  (commit_read),
+      .rd_addr(PAYLOAD_ADDR_W'({commit_queue, commit_stream, commit_offer.slot})),
+      .rd_data(join_payload)
   );
 
-  // Keep the grant port quiet while rst_n is low, the skid clears only at the first reset edge
-  assign grant.valid = skid_valid && rst_n;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      join_valid <= 1'b0;
+    end else begin
+      join_valid <= commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    join_queue  <= commit_queue;
+    join_stream <= commit_stream;
+    join_offer  <= commit_offer;
+    join_tag    <= commit_tag;
+    join_slot   <= commit_slot;
+    join_base   <= commit_base;
+  end
+
+  always_comb begin
+    joined.qid = QUEUE_W'(join_queue);
+    joined.req = join_request(join_offer, join_payload, join_stream);
+    joined.tag = TAG_W'(join_tag);
+    joined.slot = SLOT_W'(join_slot);
+    joined.acc_base = ACC_W'(join_base);
+  end
+
+  // Grant queue towards the gather issuer. A grant enters it one cycle after its commit, so
+  // the arbiter commits only while two entries are free.
+  hgm_fifo #(
+      .WIDTH($bits(grant_t)),
+      .DEPTH(GRANT_DEPTH)
+  ) u_grant_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (join_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Room is kept by grant_room, the checker asserts it
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data  (joined),
+      .out_valid(grant_valid),
+      .out_ready(grant.ready),
+      .out_data (grant.info),
+      .count    (grant_count)
+  );
+
+  assign grant_room  = grant_count <= GRANT_COUNT_W'(GRANT_DEPTH - 2);
+
+  // Keep the grant port quiet while rst_n is low, the queue clears only at the first reset edge
+  assign grant.valid = grant_valid && rst_n;
 
   // Block bases of the open row slices
   always_ff @(posedge clk) begin
@@ -563,9 +628,9 @@ module hgm_fair_arb
       .cand_base   (cand_base),
       .claim_valid (commit && commit_needs_block),
       .claim_base  (commit_block),
-      .claim_class (commit_req.acc_class),
+      .claim_class (commit_offer.acc_class),
       .claim_queue (commit_queue),
-      .claim_job   (commit_req.job),
+      .claim_job   (commit_offer.job),
       .free_valid  (free.acc_valid),
       .free_base   (ACC_BITS'(free.acc_base)),
       .free_class  (free.acc_class),
@@ -631,13 +696,13 @@ module hgm_fair_arb
     end
   end
 
-  // Grants waiting in the skid, per job
+  // Grants waiting in the join stage and the grant queue, per job
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int j = 0; j < JOB_SLOTS; j++) begin
         logic push;
         logic pop;
-        push = commit && commit_queue == QUEUE_BITS'(q) && commit_req.job == JSLOT_W'(j);
+        push = commit && commit_queue == QUEUE_BITS'(q) && commit_offer.job == JSLOT_W'(j);
         pop = grant.valid && grant.ready && grant.info.qid == QUEUE_W'(q)
             && grant.info.req.job == JSLOT_W'(j);
         if (!rst_n) begin
@@ -649,7 +714,7 @@ module hgm_fair_arb
     end
   end
 
-  // Drained when no live offer, arriving offer or skid entry belongs to an aborted job
+  // Drained when no live offer, arriving offer or queued grant belongs to an aborted job
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [JOB_SLOTS-1:0] stopped;

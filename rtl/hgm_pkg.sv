@@ -13,6 +13,8 @@ package hgm_pkg;
   localparam int STREAMS = 4;
   localparam int STREAM_W = 2;
   localparam int OFFER_DEPTH = 2;
+  localparam int PAYLOAD_SLOTS = 4;
+  localparam int PAYLOAD_SLOT_W = 2;
   localparam int LANES = 32;
   localparam int WINDOWS = 4;
   localparam int WINDOW_W = 2;
@@ -203,8 +205,8 @@ package hgm_pkg;
     logic [ACC_CLASS_W-1:0] max_acc_class;
   } job_t;
 
-  // One request as offered by the CSR streamer: one nonzero of one row slice,
-  // or an empty-row slice that gathers nothing
+  // One request of the CSR streamer: one nonzero of one row slice, or an
+  // empty-row slice that gathers nothing
   typedef struct packed {
     logic [JSLOT_W-1:0] job;
     logic [STREAM_W-1:0] stream;
@@ -222,6 +224,30 @@ package hgm_pkg;
     logic [ACC_CLASS_W-1:0] acc_class;
     logic [WRITE_BEATS_W-1:0] write_beats;
   } req_t;
+
+  // Fields of a request that arbitration reads, held in the offer registers.
+  // The slot names the request's payload entry within its stream.
+  typedef struct packed {
+    logic [JSLOT_W-1:0] job;
+    logic empty;
+    logic first;
+    logic last;
+    logic [BEATS_W-1:0] beats;
+    logic [BURSTS_W-1:0] bursts;
+    logic [ACC_CLASS_W-1:0] acc_class;
+    logic [WRITE_BEATS_W-1:0] write_beats;
+    logic [PAYLOAD_SLOT_W-1:0] slot;
+  } offer_t;
+
+  // Fields of a request that only the gather issuer reads, held in the payload RAM
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [SLICE_W-1:0] slice;
+    logic [NNZ_W-1:0] row_nnz;
+    logic [COL_W-1:0] column;
+    fp32_t weight;
+    logic [11:0] addr_low;
+  } payload_t;
 
   // A granted request with the resources it holds
   typedef struct packed {
@@ -294,6 +320,62 @@ package hgm_pkg;
     logic [ROW_W-1:0] row;
     logic [NNZ_W-1:0] nnz;
   } record_t;
+
+  // Split a request into its offer and its payload, and join them again. Each half
+  // reads only its own fields of the request, and the join does not read the slot.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic offer_t offer_of(req_t request, logic [PAYLOAD_SLOT_W-1:0] slot);
+    return
+    '{
+        job: request.job,
+        empty: request.empty,
+        first: request.first,
+        last: request.last,
+        beats: request.beats,
+        bursts: request.bursts,
+        acc_class: request.acc_class,
+        write_beats: request.write_beats,
+        slot: slot
+    }
+    ;
+  endfunction
+
+  function automatic payload_t payload_of(req_t request);
+    return
+    '{
+        row: request.row,
+        slice: request.slice,
+        row_nnz: request.row_nnz,
+        column: request.column,
+        weight: request.weight,
+        addr_low: request.addr_low
+    }
+    ;
+  endfunction
+
+  function automatic req_t join_request(offer_t offer, payload_t payload,
+                                        logic [STREAM_W-1:0] stream);
+    return
+    '{
+        job: offer.job,
+        stream: stream,
+        empty: offer.empty,
+        row: payload.row,
+        slice: payload.slice,
+        row_nnz: payload.row_nnz,
+        first: offer.first,
+        last: offer.last,
+        column: payload.column,
+        weight: payload.weight,
+        beats: offer.beats,
+        bursts: offer.bursts,
+        addr_low: payload.addr_low,
+        acc_class: offer.acc_class,
+        write_beats: offer.write_beats
+    }
+    ;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Accumulator vectors of a block size class
   function automatic int unsigned acc_class_vectors(logic [ACC_CLASS_W-1:0] acc_class);

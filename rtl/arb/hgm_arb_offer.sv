@@ -9,18 +9,18 @@ module hgm_arb_offer
     input logic clk,
     input logic rst_n,
 
-    input logic push,
-    input req_t push_req,
+    input logic   push,
+    input offer_t push_offer,
 
     // Jobs of the queue under abort or reset, as registered by the arbiter
     input logic [JOB_SLOTS-1:0] kill,
 
     input logic pop,
 
-    output logic              head_valid,
-    output logic              head_dead,
-    output req_t              head_req,
-    output logic [COST_W-1:0] head_cost,
+    output logic                head_valid,
+    output logic                head_dead,
+    output offer_t              head_offer,
+    output logic   [COST_W-1:0] head_cost,
 
     // Entries not yet killed, per job slot
     output logic [JOB_SLOTS-1:0] live_jobs,
@@ -30,7 +30,7 @@ module hgm_arb_offer
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  req_t entry[DEPTH];
+  offer_t entry[DEPTH];
   logic [COST_W-1:0] cost[DEPTH];
   logic [DEPTH-1:0] dead;
   logic [DEPTH-1:0] occupied;
@@ -53,7 +53,7 @@ module hgm_arb_offer
 
   // Entries stay in place and the pointers move, so a pop loads only the read pointer
   assign head_valid = occupied[read_ptr];
-  assign head_req = entry[read_ptr];
+  assign head_offer = entry[read_ptr];
   assign head_cost = cost[read_ptr];
   assign head_dead = dead[read_ptr] || kill[entry[read_ptr].job];
   assign popped = pop && head_valid;
@@ -94,8 +94,8 @@ module hgm_arb_offer
   always_ff @(posedge clk) begin
     for (int i = 0; i < DEPTH; i++) begin
       if (push && write_ptr == PTR_W'(i)) begin
-        entry[i] <= push_req;
-        cost[i]  <= charge(push_req.empty, push_req.write_beats, push_req.beats);
+        entry[i] <= push_offer;
+        cost[i]  <= charge(push_offer.empty, push_offer.write_beats, push_offer.beats);
       end
     end
   end
@@ -106,7 +106,7 @@ module hgm_arb_offer
       if (!rst_n) begin
         dead[i] <= 1'b0;
       end else if (push && write_ptr == PTR_W'(i)) begin
-        dead[i] <= kill[push_req.job];
+        dead[i] <= kill[push_offer.job];
       end else begin
         dead[i] <= dead[i] || kill[entry[i].job];
       end

@@ -6,18 +6,23 @@ module hgm_csr_stream_chk
 #(
     parameter int NUM_QUEUES = 16,
     parameter int CSR_CHUNKS = 64,
-    localparam int HELD_W = $clog2(CSR_CHUNKS) + 1
+    localparam int HELD_W = $clog2(CSR_CHUNKS) + 1,
+    localparam int OFFER_BITS = $clog2(NUM_QUEUES * STREAMS)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Offers, one register queue per stream in the arbiter
-    input logic [NUM_QUEUES*STREAMS-1:0] push,
-    input req_t                          offer    [NUM_QUEUES*STREAMS],
-    input logic [NUM_QUEUES*STREAMS-1:0] take,
-    input logic [NUM_QUEUES*STREAMS-1:0] drop,
-    input logic [         JOB_SLOTS-1:0] drop_jobs[        NUM_QUEUES],
-    input logic [        NUM_QUEUES-1:0] release_q,
+    // Offers, one register queue per stream in the arbiter, and payload writes
+    input logic     [NUM_QUEUES*STREAMS-1:0] push,
+    input offer_t                            offer        [NUM_QUEUES*STREAMS],
+    input logic                              payload_valid,
+    input logic     [        OFFER_BITS-1:0] payload_index,
+    input logic     [    PAYLOAD_SLOT_W-1:0] payload_slot,
+    input payload_t                          payload,
+    input logic     [NUM_QUEUES*STREAMS-1:0] take,
+    input logic     [NUM_QUEUES*STREAMS-1:0] drop,
+    input logic     [         JOB_SLOTS-1:0] drop_jobs    [        NUM_QUEUES],
+    input logic     [        NUM_QUEUES-1:0] release_q,
 
     // Pool counts and operations
     input logic [    HELD_W-1:0] used            [NUM_QUEUES],
@@ -38,6 +43,14 @@ module hgm_csr_stream_chk
   logic [HELD_W:0] reserve_count;
   logic [CAP_W-1:0] cap_prev[NUM_QUEUES];
   logic [CAP_W-1:0] granted_cap;
+  payload_t stored[NUM_QUEUES*STREAMS][PAYLOAD_SLOTS];
+
+  // Shadow of the arbiter's payload RAM
+  always_ff @(posedge clk) begin
+    if (payload_valid) begin
+      stored[payload_index][payload_slot] <= payload;
+    end
+  end
 
   // Caps as the pool rules saw them one cycle earlier
   always_ff @(posedge clk) begin
@@ -90,7 +103,12 @@ module hgm_csr_stream_chk
       localparam int SENT_W = $clog2(OFFER_DEPTH + 2);
 
       req_t sent[OFFER_DEPTH];
+      logic [PAYLOAD_SLOT_W-1:0] sent_slot[OFFER_DEPTH];
       logic [SENT_W-1:0] sent_count;
+      logic [PAYLOAD_SLOTS-1:0] written;
+      logic [PAYLOAD_SLOTS-1:0] in_arbiter;
+      logic write_here;
+      payload_t push_payload;
       /* verilator lint_off UNUSEDSIGNAL */
       // Only the ordering fields of a taken request are tracked
       req_t front;
@@ -102,6 +120,38 @@ module hgm_csr_stream_chk
       logic [NNZ_W-1:0] taken;
 
       assign front = sent[0];
+      assign write_here = payload_valid && payload_index == OFFER_BITS'(L);
+
+      // Payload of a push, written in an earlier cycle or in this one
+      always_comb begin
+        push_payload = stored[L][offer[L].slot];
+        if (write_here && payload_slot == offer[L].slot) begin
+          push_payload = payload;
+        end
+        in_arbiter = '0;
+        for (int i = 0; i < OFFER_DEPTH; i++) begin
+          if (SENT_W'(i) < sent_count) begin
+            in_arbiter[sent_slot[i]] = 1'b1;
+          end
+        end
+      end
+
+      // Slots written since their last push
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          written <= '0;
+        end else begin
+          logic [PAYLOAD_SLOTS-1:0] next;
+          next = written;
+          if (write_here) begin
+            next[payload_slot] = 1'b1;
+          end
+          if (push[L]) begin
+            next[offer[L].slot] = 1'b0;
+          end
+          written <= next;
+        end
+      end
 
       // Mirror the arbiter's offer register queue of this stream
       always_ff @(posedge clk) begin
@@ -118,11 +168,13 @@ module hgm_csr_stream_chk
         if (take[L] || drop[L]) begin
           for (int i = 0; i < OFFER_DEPTH - 1; i++) begin
             sent[i] <= sent[i+1];
+            sent_slot[i] <= sent_slot[i+1];
           end
         end
         for (int i = 0; i < OFFER_DEPTH; i++) begin
           if (push[L] && index == SENT_W'(i)) begin
-            sent[i] <= offer[L];
+            sent[i] <= join_request(offer[L], push_payload, STREAM_W'(s));
+            sent_slot[i] <= offer[L].slot;
           end
         end
       end
@@ -138,11 +190,21 @@ module hgm_csr_stream_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           release_q[q] && drop_jobs[q] == '1 |-> sent_count == '0);
 
-      // Pushes name their stream and never carry a job aborted a cycle earlier
+      // A payload is written before or with its push, and never over a slot that the
+      // arbiter may still read
+      a_payload_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          push[L] |-> written[offer[L].slot] || (write_here && payload_slot == offer[L].slot));
+      a_payload_not_live :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write_here |-> !in_arbiter[payload_slot]);
+      a_push_slot_unique :
+      assert property (@(posedge clk) disable iff (!rst_n) push[L] |-> !in_arbiter[offer[L].slot]);
+
+      // Pushes carry rows of their stream and never a job aborted a cycle earlier
       a_offer_stream :
       assert property (@(posedge clk) disable iff (!rst_n)
-          push[L] |-> offer[L].stream == STREAM_W'(s)
-              && (offer[L].empty || offer[L].row[STREAM_W-1:0] == STREAM_W'(s)));
+          push[L] |-> push_payload.row[STREAM_W-1:0] == STREAM_W'(s) || offer[L].empty);
       a_push_not_dropped :
       assert property (@(posedge clk) disable iff (!rst_n) push[L] |-> !drop_last[offer[L].job]);
       a_empty_alone :
@@ -202,6 +264,10 @@ bind hgm_csr_stream hgm_csr_stream_chk #(
     .rst_n           (rst_n),
     .push            (req.push),
     .offer           (req.offer),
+    .payload_valid   (req.payload_valid),
+    .payload_index   (req.payload_index),
+    .payload_slot    (req.payload_slot),
+    .payload         (req.payload),
     .take            (req.take),
     .drop            (req.drop),
     .drop_jobs       (drop_jobs),

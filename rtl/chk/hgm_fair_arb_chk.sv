@@ -10,7 +10,8 @@ module hgm_fair_arb_chk
     parameter int DEFICIT_W   = 17,
     localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
     localparam int ACC_BITS = $clog2(ACC_VECTORS),
-    localparam int NUM_OFFERS = NUM_QUEUES * STREAMS
+    localparam int NUM_OFFERS = NUM_QUEUES * STREAMS,
+    localparam int OFFER_BITS = $clog2(NUM_OFFERS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,10 +26,14 @@ module hgm_fair_arb_chk
     input logic     [      DIM_W-1:0] job_dim,
     input out_fmt_e                   job_out_fmt,
 
-    input logic [NUM_OFFERS-1:0] req_push,
-    input req_t                  req_offer[NUM_OFFERS],
-    input logic [NUM_OFFERS-1:0] req_take,
-    input logic [NUM_OFFERS-1:0] req_drop,
+    input logic     [    NUM_OFFERS-1:0] req_push,
+    input offer_t                        req_offer        [NUM_OFFERS],
+    input logic                          req_payload_valid,
+    input logic     [    OFFER_BITS-1:0] req_payload_index,
+    input logic     [PAYLOAD_SLOT_W-1:0] req_payload_slot,
+    input payload_t                      req_payload,
+    input logic     [    NUM_OFFERS-1:0] req_take,
+    input logic     [    NUM_OFFERS-1:0] req_drop,
 
     input logic   grant_valid,
     input logic   grant_ready,
@@ -36,6 +41,8 @@ module hgm_fair_arb_chk
     // The block base of a grant is checked by the testbench
     input grant_t grant_info,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic   join_valid,
+    input logic   grant_queue_ready,
 
     input logic                   free_beat_valid,
     input logic [    QUEUE_W-1:0] free_beat_queue,
@@ -69,15 +76,21 @@ module hgm_fair_arb_chk
 
   localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
 
-  // Shadow offer registers, kept from the ports
-  req_t shadow[NUM_OFFERS][OFFER_DEPTH];
+  localparam int EXPECT_DEPTH = 8;
+
+  // Shadow offer registers and payload RAM, kept from the ports
+  offer_t shadow[NUM_OFFERS][OFFER_DEPTH];
   int shadow_count[NUM_OFFERS];
-  req_t head[NUM_OFFERS];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the fields that hold resources are checked
-  req_t taken;
-  /* verilator lint_on UNUSEDSIGNAL */
+  offer_t head[NUM_OFFERS];
+  offer_t taken;
   int taken_index;
+  payload_t stored[NUM_OFFERS][PAYLOAD_SLOTS];
+
+  // Granted requests in commit order, as the grant port must carry them
+  logic [QUEUE_W-1:0] expect_qid[EXPECT_DEPTH];
+  req_t expect_req[EXPECT_DEPTH];
+  int expect_read;
+  int expect_count;
 
   // Shadow counts
   int beats_out[NUM_QUEUES];
@@ -167,6 +180,36 @@ module hgm_fair_arb_chk
         taken = shadow[i][0];
         taken_index = i;
       end
+    end
+  end
+
+  // Shadow payload RAM
+  always_ff @(posedge clk) begin
+    if (req_payload_valid) begin
+      stored[req_payload_index][req_payload_slot] <= req_payload;
+    end
+  end
+
+  // Record each commit with its payload, and retire it at the grant handshake
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_read  <= 0;
+      expect_count <= 0;
+    end else begin
+      int count;
+      count = expect_count;
+      if (grant_valid && grant_ready && count > 0) begin
+        expect_read <= (expect_read + 1) % EXPECT_DEPTH;
+        count--;
+      end
+      if (commit) begin
+        expect_qid[(expect_read+expect_count)%EXPECT_DEPTH] <= QUEUE_W'(commit_queue);
+        expect_req[(expect_read+expect_count)%EXPECT_DEPTH] <= join_request(
+            taken, stored[taken_index][taken.slot], STREAM_W'(taken_index % STREAMS)
+        );
+        count++;
+      end
+      expect_count <= count;
     end
   end
 
@@ -373,6 +416,17 @@ module hgm_fair_arb_chk
   a_no_grant_in_reset :
   assert property (@(posedge clk) !rst_n |-> !grant_valid && req_take == '0 && req_drop == '0);
 
+  // Grants leave in commit order with the payload written for their offer, and the grant
+  // queue always has room for the grant of the previous cycle
+  a_grant_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> expect_count > 0 && grant_info.qid == expect_qid[expect_read]
+          && grant_info.req == expect_req[expect_read]);
+  a_grant_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) join_valid |-> grant_queue_ready);
+  a_expect_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_count <= EXPECT_DEPTH);
+
   // Global rings
   a_tags_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) tags_out >= 0 && tags_out <= NUM_TAGS);
@@ -410,7 +464,7 @@ module hgm_fair_arb_chk
   a_row_base_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit && !taken.first && !taken.empty
-      |-> row_base_valid[commit_queue][taken.stream]);
+      |-> row_base_valid[commit_queue][taken_index%STREAMS]);
 
   // Shared space only to the oldest waiter, in the arrival order kept here
   a_shared_by_oldest :
@@ -432,10 +486,7 @@ module hgm_fair_arb_chk
     a_take_or_drop :
     assert property (@(posedge clk) disable iff (!rst_n) !(req_take[i] && req_drop[i]));
 
-    // Stream of the entry and a request within the largest of its job
-    a_push_stream :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_push[i] |-> int'(req_offer[i].stream) == i % STREAMS);
+    // A request within the largest of its job
     a_push_largest :
     assert property (@(posedge clk) disable iff (!rst_n) req_push[i] |-> cost_of(
         req_offer[i].empty, req_offer[i].write_beats, req_offer[i].beats
@@ -537,11 +588,17 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .job_out_fmt       (job.fields.out_fmt),
     .req_push          (req.push[NUM_QUEUES*STREAMS-1:0]),
     .req_offer         (req.offer[0:NUM_QUEUES*STREAMS-1]),
+    .req_payload_valid (req.payload_valid),
+    .req_payload_index (req.payload_index),
+    .req_payload_slot  (req.payload_slot),
+    .req_payload       (req.payload),
     .req_take          (req.take[NUM_QUEUES*STREAMS-1:0]),
     .req_drop          (req.drop[NUM_QUEUES*STREAMS-1:0]),
     .grant_valid       (grant.valid),
     .grant_ready       (grant.ready),
     .grant_info        (grant.info),
+    .join_valid        (join_valid),
+    .grant_queue_ready (u_grant_fifo.in_ready),
     .free_beat_valid   (free.beat_valid),
     .free_beat_queue   (free.beat_queue),
     .free_slot_valid   (free.slot_valid),

@@ -34,14 +34,20 @@ module hgm_csr_lane
     output refill_t refill,
     input  logic    pick,
     input  logic    fill_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The stream writes the payload fields into the arbiter's RAM
     input  req_t    fill_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic    fill_drop,
 
+    // Payload slot that the next fill takes
+    output logic [PAYLOAD_SLOT_W-1:0] fill_slot,
+
     // Offer register queue of this stream in the arbiter
-    output logic push,
-    output req_t offer,
-    input  logic take,
-    input  logic drop,
+    output logic   push,
+    output offer_t offer,
+    input  logic   take,
+    input  logic   drop,
 
     // Block ownership and jobs held
     output logic                 owner,
@@ -59,6 +65,19 @@ module hgm_csr_lane
   localparam int SENT_COUNT_W = $clog2(OFFER_DEPTH + 1);
   localparam int FLIGHT_W = $clog2(STREAM_DEPTH + 1);
 
+  // Staged request: its offer, and the row slice that block ownership follows
+  typedef struct packed {
+    offer_t offer;
+    logic [ROW_W-1:0] row;
+    logic [SLICE_W-1:0] slice;
+  } head_t;
+
+  initial begin
+    if (STREAM_DEPTH > PAYLOAD_SLOTS) begin
+      $error("hgm_csr_lane: fewer payload slots than requests in flight");
+    end
+  end
+
   logic active;
   logic [JSLOT_W-1:0] job;
   logic [ROW_W-1:0] row;
@@ -67,13 +86,15 @@ module hgm_csr_lane
   logic [NNZ_W-1:0] remaining;
   logic [NNZ_W-1:0] base;
   logic [WORD_W-1:0] word_offset;
-  req_t heads[HEAD_DEPTH];
+  head_t heads[HEAD_DEPTH];
   logic [HEAD_COUNT_W-1:0] head_count;
   logic [HEAD_COUNT_W-1:0] head_kept;
   logic [FLIGHT_W-1:0] pending_count;
   logic [JOB_SLOTS-1:0] pending_jobs;
   logic [JOB_SLOTS-1:0] heads_hold;
+  logic [PAYLOAD_SLOTS-1:0] slots_held;
   sent_t sent[OFFER_DEPTH];
+  logic [PAYLOAD_SLOT_W-1:0] sent_slot[OFFER_DEPTH];
   logic [SENT_COUNT_W-1:0] sent_count;
   logic [SENT_COUNT_W-1:0] sent_after;
   logic sent_pop;
@@ -155,7 +176,7 @@ module hgm_csr_lane
   // A staged request of a stopped job is never pushed, so the stream is not
   // refilled behind it. Otherwise the next job's requests could overflow the
   // staging before the abort arrives.
-  assign staged_stop = (head_count != '0) && stopped[heads[0].job];
+  assign staged_stop = (head_count != '0) && stopped[heads[0].offer.job];
 
   assign eligible = active && in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
       && !staged_stop && (empty_unit || (seg_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
@@ -220,12 +241,13 @@ module hgm_csr_lane
 
   // Staged requests, dropping the younger job from the back. The front entry is
   // left alone while it is pushed, because the arbiter drops it in its own queue.
-  assign offer = heads[0];
+  // The payload goes to the arbiter's RAM, so only the offer and the row slice stay here.
+  assign offer = heads[0].offer;
 
   always_comb begin
     head_kept = head_count;
     for (int i = HEAD_DEPTH - 1; i >= 0; i--) begin
-      if (HEAD_COUNT_W'(i) < head_count && drop_jobs[heads[i].job] && !(i == 0 && push)) begin
+      if (HEAD_COUNT_W'(i) < head_count && drop_jobs[heads[i].offer.job] && !(i == 0 && push)) begin
         head_kept = HEAD_COUNT_W'(i);
       end
     end
@@ -256,7 +278,11 @@ module hgm_csr_lane
     end
     for (int i = 0; i < HEAD_DEPTH; i++) begin
       if (fill_valid && head_kept == HEAD_COUNT_W'(i)) begin
-        heads[i] <= fill_req;
+        heads[i] <= '{
+            offer: offer_of(fill_req, fill_slot),
+            row: fill_req.row,
+            slice: fill_req.slice
+        };
       end
     end
   end
@@ -269,7 +295,7 @@ module hgm_csr_lane
     next_front_valid = (head_kept != '0) || fill_valid;
     next_front_job   = fill_req.job;
     if (head_kept != '0) begin
-      next_front_job = push ? heads[1].job : heads[0].job;
+      next_front_job = push ? heads[1].offer.job : heads[0].offer.job;
     end
   end
 
@@ -298,18 +324,20 @@ module hgm_csr_lane
     if (sent_pop) begin
       for (int i = 0; i < OFFER_DEPTH - 1; i++) begin
         sent[i] <= sent[i+1];
+        sent_slot[i] <= sent_slot[i+1];
       end
     end
     for (int i = 0; i < OFFER_DEPTH; i++) begin
       if (push && sent_index == SENT_COUNT_W'(i)) begin
         sent[i] <= '{
-            job: heads[0].job,
-            empty: heads[0].empty,
-            first: heads[0].first,
-            last: heads[0].last,
+            job: heads[0].offer.job,
+            empty: heads[0].offer.empty,
+            first: heads[0].offer.first,
+            last: heads[0].offer.last,
             row: heads[0].row,
             slice: heads[0].slice
         };
+        sent_slot[i] <= heads[0].offer.slot;
       end
     end
   end
@@ -338,12 +366,34 @@ module hgm_csr_lane
     end
   end
 
+  // Payload slots in use by staged and pushed requests. A slot freed by a take or
+  // drop is reused from the next cycle on, after the arbiter has read it.
+  always_comb begin
+    slots_held = '0;
+    for (int i = 0; i < HEAD_DEPTH; i++) begin
+      if (HEAD_COUNT_W'(i) < head_count) begin
+        slots_held[heads[i].offer.slot] = 1'b1;
+      end
+    end
+    for (int i = 0; i < OFFER_DEPTH; i++) begin
+      if (SENT_COUNT_W'(i) < sent_count) begin
+        slots_held[sent_slot[i]] = 1'b1;
+      end
+    end
+    fill_slot = '0;
+    for (int i = PAYLOAD_SLOTS - 1; i >= 0; i--) begin
+      if (!slots_held[i]) begin
+        fill_slot = PAYLOAD_SLOT_W'(i);
+      end
+    end
+  end
+
   // Anything held of each job
   always_comb begin
     heads_hold = '0;
     for (int i = 0; i < HEAD_DEPTH; i++) begin
       if (HEAD_COUNT_W'(i) < head_count) begin
-        heads_hold[heads[i].job] = 1'b1;
+        heads_hold[heads[i].offer.job] = 1'b1;
       end
     end
     sent_jobs = '0;

@@ -6,12 +6,21 @@ interface hgm_req_if #(
   import hgm_pkg::*;
 
   localparam int NUM_OFFERS = NUM_QUEUES * STREAMS;
+  localparam int OFFER_BITS = $clog2(NUM_OFFERS);
 
   // One offer register queue per (queue, stream), index queue * STREAMS + stream.
   // The streamer pushes from flops and keeps at most OFFER_DEPTH entries of a
   // stream that have not yet been taken or dropped.
   logic [NUM_OFFERS-1:0] push;
-  req_t offer[NUM_OFFERS];
+  offer_t offer[NUM_OFFERS];
+
+  // Payload of a request, written into entry (index, slot) of the arbiter's
+  // payload RAM no later than the cycle its offer is pushed. The streamer does
+  // not write the slot again until the cycle after that offer is taken or dropped.
+  logic payload_valid;
+  logic [OFFER_BITS-1:0] payload_index;
+  logic [PAYLOAD_SLOT_W-1:0] payload_slot;
+  payload_t payload;
 
   // Oldest entry of the stream granted this cycle
   logic [NUM_OFFERS-1:0] take;
@@ -23,6 +32,12 @@ interface hgm_req_if #(
   // keeps its deficit while the next offer is being prepared
   logic [NUM_QUEUES-1:0] backlog;
 
-  modport stream(output push, offer, backlog, input take, drop);
-  modport arb(input push, offer, backlog, output take, drop);
+  modport stream(
+      output push, offer, payload_valid, payload_index, payload_slot, payload, backlog,
+      input take, drop
+  );
+  modport arb(
+      input push, offer, payload_valid, payload_index, payload_slot, payload, backlog,
+      output take, drop
+  );
 endinterface
