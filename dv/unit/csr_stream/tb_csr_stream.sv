@@ -107,6 +107,8 @@ module tb_csr_stream #(
   // Arbiter model: offer register queue of every stream, and the abort view the
   // streamer had in the previous cycle
   req_t offers[NQ][STREAMS][$];
+  payload_t payloads[NQ*STREAMS][PAYLOAD_SLOTS];
+  bit payload_fresh[NQ*STREAMS][PAYLOAD_SLOTS];
   logic [JOB_SLOTS-1:0] drop_seen[NQ];
   model_e model = MODEL_RANDOM;
   int model_queue = 0;
@@ -919,15 +921,25 @@ module tb_csr_stream #(
       end
     endcase
 
+    // Payloads go to the arbiter's RAM and join their offers at the push
+    if (req.payload_valid) begin
+      payloads[req.payload_index][req.payload_slot] = req.payload;
+      payload_fresh[req.payload_index][req.payload_slot] = 1'b1;
+    end
+
     // Pushes land behind the entries left after this cycle's take and drops
     for (int q = 0; q < NQ; q++) begin
       for (int s = 0; s < STREAMS; s++) begin
         if (req.push[q*STREAMS+s]) begin
-          req_t r;
-          r = req.offer[q*STREAMS+s];
-          if (int'(r.stream) != s) begin
-            fail($sformatf("q%0d stream %0d pushes a request of stream %0d", q, s, r.stream));
+          req_t   r;
+          offer_t pushed;
+          pushed = req.offer[q*STREAMS+s];
+          r = join_request(pushed, payloads[q*STREAMS+s][pushed.slot], STREAM_W'(s));
+          if (!payload_fresh[q*STREAMS+s][pushed.slot]) begin
+            fail($sformatf(
+                 "q%0d stream %0d pushes slot %0d without a new payload", q, s, pushed.slot));
           end
+          payload_fresh[q*STREAMS+s][pushed.slot] = 1'b0;
           if (drop_seen[q][r.job]) begin
             fail($sformatf("q%0d stream %0d pushes job %0d a cycle into its abort", q, s, r.job));
           end

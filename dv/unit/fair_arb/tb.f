@@ -1,6 +1,6 @@
 -f rtl/hgm.f
 -f rtl/arb.f
-rtl/chk/hgm_skid_chk.sv
+rtl/chk/hgm_fifo_chk.sv
 rtl/chk/hgm_fair_arb_chk.sv
 +incdir+dv/unit/fair_arb
 dv/unit/fair_arb/tb_fair_arb_env.sv

@@ -19,6 +19,7 @@ module tb_fair_arb_env
   localparam int NO_BASE = -1;
   localparam int JOB_DIM = 256;
   localparam int LEAK_HOLD = 1_000_000;
+  localparam int STAGED_DEPTH = PAYLOAD_SLOTS - OFFER_DEPTH;
 
   logic rst_n;
 
@@ -74,6 +75,7 @@ module tb_fair_arb_env
 
   typedef struct {
     req_t req;
+    int   slot;
     bit   killed;
     int   pushed_at;
   } entry_t;
@@ -93,17 +95,18 @@ module tb_fair_arb_env
   } stream_t;
 
   typedef struct {
-    int queue;
-    int job;
-    int stream;
-    int row;
-    int slice;
-    bit first;
-    bit last;
-    bit empty;
-    int beats;
-    int bursts;
-    int acc_class;
+    int   queue;
+    int   job;
+    int   stream;
+    int   row;
+    int   slice;
+    bit   first;
+    bit   last;
+    bit   empty;
+    int   beats;
+    int   bursts;
+    int   acc_class;
+    req_t req;
   } taken_t;
 
   typedef struct {
@@ -139,6 +142,8 @@ module tb_fair_arb_env
   stream_t streams[NUM_QUEUES][STREAMS];
   int current_job[NUM_QUEUES];
   entry_t held[NUM_QUEUES][STREAMS][$];
+  entry_t staged[NUM_QUEUES][STREAMS][$];
+  int write_pointer;
   int job_out[NUM_QUEUES][JOB_SLOTS];
   bit job_aborted[NUM_QUEUES][JOB_SLOTS];
   bit releasing[NUM_QUEUES];
@@ -269,6 +274,7 @@ module tb_fair_arb_env
       end
       for (int s = 0; s < STREAMS; s++) begin
         held[q][s].delete();
+        staged[q][s].delete();
       end
       for (int j = 0; j < JOB_SLOTS; j++) begin
         job_out[q][j] = 0;
@@ -282,6 +288,7 @@ module tb_fair_arb_env
     end
     dispatch_queue.delete();
     dispatch_slot.delete();
+    write_pointer = 0;
     taken_list.delete();
     flights.delete();
     for (int s = 0; s < RB_SLOTS; s++) begin
@@ -438,7 +445,7 @@ module tb_fair_arb_env
     offer.first = (st.index == 0);
     offer.last = st.empty || (st.index == st.nnz - 1);
     offer.column = COL_W'($urandom);
-    offer.weight = FP32_ONE;
+    offer.weight = fp32_t'($urandom);
     offer.beats = BEATS_W'(beats);
     offer.bursts = st.empty ? '0 : BURSTS_W'(urange(1, (beats < MAX_BURSTS) ? beats : MAX_BURSTS));
     offer.addr_low = 12'($urandom);
@@ -447,13 +454,34 @@ module tb_fair_arb_env
     return 1'b1;
   endfunction
 
-  // Move a stream past a pushed request
-  task automatic pushed(input int q, input int stream, input req_t offer);
+  // A payload slot of a stream that no staged or pushed request holds, picked at random
+  function automatic bit free_slot(input int q, input int stream, output int slot);
+    bit [PAYLOAD_SLOTS-1:0] used;
+    int choices[$];
+    used = '0;
+    foreach (staged[q][stream][i]) used[staged[q][stream][i].slot] = 1'b1;
+    foreach (held[q][stream][i]) used[held[q][stream][i].slot] = 1'b1;
+    for (int i = 0; i < PAYLOAD_SLOTS; i++) begin
+      if (!used[i]) begin
+        choices.push_back(i);
+      end
+    end
+    slot = 0;
+    if (choices.size() == 0) begin
+      return 1'b0;
+    end
+    slot = choices[$urandom%choices.size()];
+    return 1'b1;
+  endfunction
+
+  // Stage a request whose payload is written, and move its stream on
+  task automatic prepared(input int q, input int stream, input req_t offer, input int slot);
     entry_t entry;
     entry.req = offer;
-    entry.killed = abort.jobs[q][offer.job] || abort.flush[q];
-    entry.pushed_at = now;
-    held[q][stream].push_back(entry);
+    entry.slot = slot;
+    entry.killed = 1'b0;
+    entry.pushed_at = 0;
+    staged[q][stream].push_back(entry);
     job_out[q][offer.job]++;
     if (profile[q].script) begin
       void'(script_list[q].pop_front());
@@ -526,7 +554,7 @@ module tb_fair_arb_env
 
   function automatic bit queue_holds(input int q);
     for (int s = 0; s < STREAMS; s++) begin
-      if (held[q][s].size() != 0) begin
+      if (held[q][s].size() != 0 || staged[q][s].size() != 0) begin
         return 1'b1;
       end
     end
@@ -617,6 +645,7 @@ module tb_fair_arb_env
       free.acc_valid <= 1'b0;
       grant.ready <= 1'b0;
       req.push <= '0;
+      req.payload_valid <= 1'b0;
       job.valid <= dispatch_at_release;
       if (dispatch_at_release) begin
         job.qid <= '0;
@@ -742,6 +771,7 @@ module tb_fair_arb_env
               taken.beats = int'(offer.beats);
               taken.bursts = int'(offer.bursts);
               taken.acc_class = int'(offer.acc_class);
+              taken.req = offer;
               taken_list.push_back(taken);
             end
           end
@@ -757,6 +787,20 @@ module tb_fair_arb_env
           foreach (held[q][s][i]) begin
             if (abort.jobs[q][held[q][s][i].req.job] || abort.flush[q]) begin
               held[q][s][i].killed = 1'b1;
+            end
+          end
+        end
+      end
+
+      // Staged requests of a job aborted since the previous cycle are never pushed
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          for (int i = staged[q][s].size() - 1; i >= 0; i--) begin
+            int j;
+            j = int'(staged[q][s][i].req.job);
+            if ((abort.jobs[q][j] && jobs_before[q][j]) || (abort.flush[q] && flush_before[q])) begin
+              job_out[q][j]--;
+              staged[q][s].delete(i);
             end
           end
         end
@@ -785,6 +829,19 @@ module tb_fair_arb_env
                  "grant of queue %0d does not match the taken request of queue %0d",
                  info.qid,
                  expected.queue
+                 ));
+          end else if (info.req != expected.req) begin
+            fail($sformatf(
+                 "grant of queue %0d stream %0d row %0d carries column %0h weight %0h low %0h, expected %0h %0h %0h",
+                 info.qid,
+                 info.req.stream,
+                 info.req.row,
+                 info.req.column,
+                 info.req.weight,
+                 info.req.addr_low,
+                 expected.req.column,
+                 expected.req.weight,
+                 expected.req.addr_low
                  ));
           end
           if (!expected.empty) begin
@@ -934,22 +991,48 @@ module tb_fair_arb_env
         q_dispatch = -1;
       end
 
-      // Push the next request of every stream that has room, from flops
+      // Write one payload per cycle, for the next stream in turn with a free staging entry
       for (int q = 0; q < NUM_QUEUES; q++) begin
         roll_jobs(q);
+      end
+      req.payload_valid <= 1'b0;
+      for (int k = 0; k < NUM_QUEUES * STREAMS; k++) begin
+        int   index;
+        int   slot;
+        req_t offer;
+        index = (write_pointer + k) % (NUM_QUEUES * STREAMS);
+        if (staged[index/STREAMS][index%STREAMS].size() < STAGED_DEPTH && free_slot(
+                index / STREAMS, index % STREAMS, slot
+            ) && build_offer(
+                index / STREAMS, index % STREAMS, offer
+            )) begin
+          req.payload_valid <= 1'b1;
+          req.payload_index <= $bits(req.payload_index)'(index);
+          req.payload_slot  <= PAYLOAD_SLOT_W'(slot);
+          req.payload       <= payload_of(offer);
+          prepared(index / STREAMS, index % STREAMS, offer, slot);
+          write_pointer = (index + 1) % (NUM_QUEUES * STREAMS);
+          break;
+        end
+      end
+
+      // Push the oldest staged request of every stream that has room, from flops. A
+      // payload written in this cycle may be pushed with it.
+      for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int s = 0; s < STREAMS; s++) begin
-          req_t offer;
-          int   index;
+          int index;
           index = q * STREAMS + s;
           req.push[index] <= 1'b0;
-          if (held[q][s].size() < OFFER_DEPTH && !chance(
+          if (held[q][s].size() < OFFER_DEPTH && staged[q][s].size() != 0 && !chance(
                   profile[q].gap_pct
-              ) && build_offer(
-                  q, s, offer
               )) begin
+            entry_t entry;
+            entry = staged[q][s].pop_front();
+            entry.killed = abort.jobs[q][entry.req.job] || abort.flush[q];
+            entry.pushed_at = now;
+            held[q][s].push_back(entry);
             req.push[index]  <= 1'b1;
-            req.offer[index] <= offer;
-            pushed(q, s, offer);
+            req.offer[index] <= offer_of(entry.req, PAYLOAD_SLOT_W'(entry.slot));
           end
         end
       end
@@ -1097,6 +1180,7 @@ module tb_fair_arb_env
       abort.jobs[q] = '0;
     end
     req.push = '0;
+    req.payload_valid = 1'b0;
     for (int i = 0; i < NUM_QUEUES * STREAMS; i++) begin
       req.offer[i] = '0;
     end

@@ -50,15 +50,27 @@ task automatic release_shared(input int q, input int acc_class);
   fail($sformatf("queue %0d holds no shared block of class %0d to free", q, acc_class));
 endtask
 
+// Count the requests of a queue staged but not yet pushed
+function automatic int staged_count(input int q);
+  int total;
+  total = 0;
+  for (int s = 0; s < STREAMS; s++) begin
+    total += staged[q][s].size();
+  end
+  return total;
+endfunction
+
 // Wait until a queue's scripted requests are all in its offer registers
 task automatic wait_pushed(input int q);
   int waited;
   waited = 0;
-  while (script_list[q].size() != 0 && waited < ORDER_STEP_LIMIT) begin
+  while ((script_list[q].size() != 0 || staged_count(
+      q
+  ) != 0) && waited < ORDER_STEP_LIMIT) begin
     @(posedge clk);
     waited++;
   end
-  if (script_list[q].size() != 0) begin
+  if (script_list[q].size() != 0 || staged_count(q) != 0) begin
     fail($sformatf("queue %0d did not push its requests", q));
   end
 endtask
