@@ -24,14 +24,48 @@ sub-modules:
    * - ``hgm_arb_waiters``
      - Arrival order of queues waiting for shared accumulator space
 
-Offer registers
-^^^^^^^^^^^^^^^
+Offer registers and payload RAM
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The CSR streamer pushes requests into an offer register queue per (queue,
+A request is split in two. The offer (``offer_t``, 23 bits) holds what
+arbitration reads: job slot, empty, first, last, beats, bursts, block class,
+``write_beats`` and a payload slot. The payload (``payload_t``, 142 bits) holds
+what only the gather issuer reads: row, slice, row nonzero count, column,
+weight and ``addr_low``. Offers wait in registers. Payloads wait in one RAM
+behind ``hgm_ram_1r1w`` with ``PAYLOAD_SLOTS`` (4) entries per (queue, stream),
+256 entries at full size, addressed by ``{queue, stream, slot}``.
+
+The CSR streamer pushes offers into an offer register queue per (queue,
 stream), ``OFFER_DEPTH`` (2) entries deep, at index ``queue * STREAMS +
 stream`` of ``req_if``. It drives ``push`` and ``offer`` from flops and never
 has more than ``OFFER_DEPTH`` entries of a stream that are neither taken nor
-dropped. The arbiter answers with one-cycle pulses on the same index:
+dropped. The payload of each request is written through a single write port,
+one request per cycle, as the streamer's refill pipeline produces them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Signal
+     - Meaning
+   * - ``payload_valid``
+     - Write ``payload`` into entry (``payload_index``, ``payload_slot``)
+   * - ``payload_index``
+     - Offer index, ``queue * STREAMS + stream``
+   * - ``payload_slot``
+     - Slot of the stream, the same value that the offer will carry
+   * - ``payload``
+     - Row, slice, row nonzero count, column, weight and ``addr_low``
+
+The streamer must write a payload no later than the cycle its offer is pushed,
+and must not write that slot again before the cycle after the offer is taken
+or dropped. Each stream allocates its own slots from a mask of the slots that
+its staged and pushed requests hold, so a request dropped out of order (an
+aborted job in staging, a flushed queue, a drop in the arbiter) frees its slot
+without disturbing the others. A stream holds at most ``STREAM_DEPTH`` (4)
+requests past its refill pipeline, so a fill always finds a free slot.
+
+The arbiter answers offers with one-cycle pulses on the same index:
 
 .. list-table::
    :header-rows: 1
@@ -70,7 +104,7 @@ within its deficit, and the first such head in stream rotation is chosen. When
 it has none, the turn changes in the same cycle to the first queue after the
 pointer, in round-robin order with the old pointer last, that has a ready head
 within its deficit plus one credit. The chosen request is granted when it fits
-and the grant skid buffer has room. Otherwise it is held: the pointer stays on
+and the grant queue has two free entries. Otherwise it is held: the pointer stays on
 its queue, no other queue is chosen, and the same request is chosen again in
 the next cycle. A large request is therefore never starved of tags or slots by
 small ones. A held request that stops being ready (a cap, its block, an abort)
@@ -86,9 +120,20 @@ own turn and once for a new turn. What remains after the grant is decided is a
 one-hot select, so the grant path is one compare of deficit and cost per
 stream, a rotation over four streams, and one find-first over the queues.
 
-The grant enters a two-entry skid buffer towards the gather issuer. Its tag and
-slot are the heads of the tag and slot rings. An empty row slice takes neither
-and is granted with tag and slot 0.
+The payload RAM is read in every cycle that a head is chosen, at the chosen
+head's address, which is known before the grant. In the cycle after a grant
+the registered grant meets the RAM data, and the joined ``grant_t`` enters a
+three-entry grant queue towards the gather issuer. Because a grant enters the
+queue a cycle after it is decided, the arbiter grants only while the queue
+holds at most one entry. That is a single bit of the queue's count, so the
+queue adds no logic to the grant path and still takes one grant per cycle
+while the gather issuer keeps up. A grant reaches ``grant_if`` two cycles after
+its ``take``. Its tag and slot are the heads of the tag and slot rings. An empty
+row slice takes neither and is granted with tag and slot 0.
+
+The RAM is written at least one cycle before it is read for a new offer, and a
+slot freed by a take is written again no earlier than the cycle after the
+take, so a read never meets a write to the same entry.
 
 Deficit rule
 ^^^^^^^^^^^^
@@ -217,7 +262,7 @@ granted request is never taken back.
 
 ``abort.drained[DRAIN_ARB][q]`` is high when no unkilled entry of an aborted
 job of the queue is held or being pushed, and no grant of such a job waits in
-the skid buffer. Killed entries that wait behind a live entry do not hold the
+the join stage or the grant queue. Killed entries that wait behind a live entry do not hold the
 drain back. At the release of a queue reset the arbiter clears the queue's
 deficit, its turn, its job floors, its row-slice bases and its waiter entry.
 For ``ACC_VECTORS`` cycles after any release, the job slots that were aborted
@@ -227,11 +272,14 @@ Verification
 ^^^^^^^^^^^^
 
 The bound checker ``hgm_fair_arb_chk`` keeps its own copy of every offer
-register from the ports and asserts:
+register and of the payload RAM from the ports and asserts:
 
 * no push into a full stream, at most one take per cycle, take and drop only of
   a held entry and never both, and no take of a job aborted a cycle or more
   earlier;
+* grants leave in commit order, each with the whole request of its take and
+  the payload last written for its slot, and the grant queue has room for
+  every joined grant;
 * every pushed request costs at most the largest request of its job;
 * no queue exceeds a cap except by the floor, tags and slots are granted in
   ring order and never over-allocated, no two live blocks overlap, and shared
@@ -242,10 +290,17 @@ register from the ports and asserts:
   get ``(L + 2) * (1 + sum over the other queues of (credit + L'))`` grants,
   with ``L`` its largest request and ``L'`` theirs.
 
+The CSR streamer checker ``hgm_csr_stream_chk`` asserts the streamer's side of
+the payload rules: every push carries a slot written since that slot's last
+push, and no payload is written into a slot that an entry in the arbiter still
+holds.
+
 The unit test ``make unit-fair_arb`` runs the arbiter at the reduced size and at
-full size against models of the streamer (with its own offer credits), return
-buffer and output writer. Its checks are computed from the models, not from
-the design.
+full size against models of the streamer (with its own offer credits, two
+staged requests and random payload slots per stream, and one payload write per
+cycle), return buffer and output writer. Every grant is compared with the whole
+request that was taken, payload included. Its checks are computed from the
+models, not from the design.
 
 .. list-table::
    :header-rows: 1
