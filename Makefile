@@ -9,13 +9,17 @@ export TMPDIR ?= /tmp
 REDUCED_PARAMS := -GNUM_QUEUES=4 -GRB_SLOTS=64 -GNUM_TAGS=16 -GACC_VECTORS=64 -GCSR_CHUNKS=16
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 
-.PHONY: all lint lint-verilator lint-slang test elab model unit-tests coverage mutants
+.PHONY: all lint lint-verilator lint-slang lint-size test elab model unit-tests coverage mutants
 .PHONY: $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint test elab coverage formal mutants
 
-# Lint both builds with Verilator and slang
-lint: lint-verilator lint-slang
+# Lint both builds with Verilator and slang, and hold every module under the
+# split limit of 600 lines of logic (declarations not counted)
+lint: lint-verilator lint-slang lint-size
+
+lint-size:
+	@python3 dv/logic_lines.py $(wildcard rtl/*.sv rtl/*/*.sv)
 
 lint-verilator:
 	@echo "lint: verilator full build"

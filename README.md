@@ -70,7 +70,7 @@ and Python 3. Tests, coverage shortfalls and mutants listed in
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, with the checkers |
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, with the checkers, and a limit of 600 lines of logic per module (declarations not counted) |
 | `make test` | Every unit testbench, the top-level tests in both builds and the model cross-check, built and run in parallel (`JOBS`, default the core count), ending with `N passed, N failed` |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an initial value, or an undriven or multiply driven net |
 | `make coverage` | Line, branch and cover-point coverage merged over the runs of `make test`. It fails below 90% or on a cover point never hit |
@@ -114,6 +114,7 @@ data pins only and 30% of the period as port delay.
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
 | Coverage | 99.3% of lines, 98.6% of branches, 98 of 98 cover points | 90%, every point | `make coverage` |
 | Formal proofs | 5 of 5 proved | | `make formal` |
+| Largest module | 502 lines of logic (`hgm_out_writer`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
 | Worst slack, `hgm_fair_arb` (199,127 cells) | +99.6 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
