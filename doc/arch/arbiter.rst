@@ -63,7 +63,8 @@ or dropped. Each stream allocates its own slots from a mask of the slots that
 its staged and pushed requests hold, so a request dropped out of order (an
 aborted job in staging, a flushed queue, a drop in the arbiter) frees its slot
 without disturbing the others. A stream holds at most ``STREAM_DEPTH`` (4)
-requests past its refill pipeline, so a fill always finds a free slot.
+requests in its refill pipeline, staging and offer registers together, so a
+fill always finds a free slot.
 
 The arbiter answers offers with one-cycle pulses on the same index:
 
