@@ -68,17 +68,19 @@ module hgm_mem_port
   assign m_mem_awcache = CACHE_MODIFIABLE;
   assign m_mem_awprot  = 3'b000;
 
-  // Round robin between the read clients
+  // Round robin between the read clients that have room on their ID
   logic prefer_csr;
+  logic desc_request;
+  logic csr_request;
   logic grant_desc;
   logic grant_csr;
   logic ar_in_valid;
   logic ar_in_ready;
   logic [ADDR_CMD_W-1:0] ar_in_data;
 
-  assign grant_csr = csr_rd.ar_valid && (!desc_rd.ar_valid || prefer_csr);
-  assign grant_desc = desc_rd.ar_valid && !grant_csr;
-  assign ar_in_valid = rst_n && (desc_rd.ar_valid || csr_rd.ar_valid);
+  assign grant_csr = csr_request && (!desc_request || prefer_csr);
+  assign grant_desc = desc_request && !grant_csr;
+  assign ar_in_valid = rst_n && (desc_request || csr_request);
   assign ar_in_data = grant_csr ?
       {1'(MEM_CLIENT_CSR), csr_rd.ar_tag, csr_rd.ar_addr, csr_rd.ar_len} :
       {1'(MEM_CLIENT_DESC), desc_rd.ar_tag, desc_rd.ar_addr, desc_rd.ar_len};
@@ -110,7 +112,9 @@ module hgm_mem_port
   logic aw_in_ready;
   logic w_in_ready;
 
-  assign out_wr.aw_ready = rst_n && aw_in_ready;
+  logic aw_request;
+
+  assign out_wr.aw_ready = rst_n && aw_in_ready && aw_request;
   assign out_wr.w_ready  = rst_n && w_in_ready;
 
   hgm_skid #(
@@ -118,7 +122,7 @@ module hgm_mem_port
   ) u_aw_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rst_n && out_wr.aw_valid),
+      .in_valid (rst_n && aw_request),
       .in_ready (aw_in_ready),
       .in_data  ({1'b0, out_wr.aw_tag, out_wr.aw_addr, out_wr.aw_len}),
       .out_valid(m_mem_awvalid),
@@ -186,6 +190,7 @@ module hgm_mem_port
   // Outstanding bursts per ID. AXI lets a client keep several bursts on one ID,
   // and their responses return in order, so a small count per ID is enough
   localparam int PER_ID_W = 3;
+  localparam int PER_ID_MAX = (1 << PER_ID_W) - 1;
 
   logic [PER_ID_W-1:0] read_count[READ_IDS];
   logic [PER_ID_W-1:0] write_count[WRITE_IDS];
@@ -213,6 +218,28 @@ module hgm_mem_port
       write_full[id] = write_count[id] == '1;
     end
   end
+
+  // Hold back a request whose ID has no room left
+  // A request is taken only while the skid buffer's ready is high, and then the
+  // buffer holds at most the command it shows on AR or AW, so the count plus
+  // that one command is every burst already taken on the ID.
+  logic [MEM_ID_W-1:0] desc_id;
+  logic [MEM_ID_W-1:0] csr_id;
+  logic [  PER_ID_W:0] desc_taken;
+  logic [  PER_ID_W:0] csr_taken;
+  logic [  PER_ID_W:0] aw_taken;
+
+  assign desc_id = {1'(MEM_CLIENT_DESC), desc_rd.ar_tag};
+  assign csr_id = {1'(MEM_CLIENT_CSR), csr_rd.ar_tag};
+  assign desc_taken = {1'b0, read_count[desc_id]}
+      + (PER_ID_W + 1)'(m_mem_arvalid && m_mem_arid == desc_id);
+  assign csr_taken = {1'b0, read_count[csr_id]}
+      + (PER_ID_W + 1)'(m_mem_arvalid && m_mem_arid == csr_id);
+  assign aw_taken = {1'b0, write_count[out_wr.aw_tag]}
+      + (PER_ID_W + 1)'(m_mem_awvalid && m_mem_awid[MEM_TAG_W-1:0] == out_wr.aw_tag);
+  assign desc_request = desc_rd.ar_valid && desc_taken < (PER_ID_W + 1)'(PER_ID_MAX);
+  assign csr_request = csr_rd.ar_valid && csr_taken < (PER_ID_W + 1)'(PER_ID_MAX);
+  assign aw_request = out_wr.aw_valid && aw_taken < (PER_ID_W + 1)'(PER_ID_MAX);
 
   // Count bursts in at AR or AW and out at the last R beat or the B
   always_ff @(posedge clk) begin

@@ -225,21 +225,32 @@ writes.
 The two read clients share AR in round robin. After a grant the other client
 has priority, so a client that waits through one grant wins the next. AR, AW
 and W each leave through a two-entry skid buffer, so every ``m_mem`` output is
-a flop. A client ``ready`` depends only on the skid buffer's registered full
-flag, the arbitration and ``rst_n``.
+a flop. A client ``ready`` depends on the skid buffer's registered full flag,
+the arbitration, the count of the requested ID and ``rst_n``.
 The burst attributes are fixed (``ARSIZE`` and ``AWSIZE`` 5, INCR, cache
 ``4'b0010``, protection 0, no lock).
 
 R and B pass two register stages. A response handshaken at edge n is
 presented to its client from edge n + 2. ``rready`` and ``bready`` are flops
-that rise at the first edge that sees ``rst_n`` high and then stay high. The port keeps a
-count of outstanding bursts per read ID and per write tag, raised at the AR or
-AW handshake and lowered by the last R beat or the B. AXI returns the
-responses of one ID in order, so a client may keep up to seven bursts on one
-ID. The port does not hold back an eighth, so the clients must stay within
-seven, and the checker asserts that no count overflows. A response whose ID
-has a zero count is dropped and pulses ``status.mem_id_error`` once for the
-cycle, even when an R and a B are both stray.
+that rise at the first edge that sees ``rst_n`` high and then stay high.
+
+The port keeps a three-bit count of outstanding bursts per read ID and per
+write tag, raised at the AR or AW handshake on ``m_mem`` and lowered by the
+last R beat or the B. AXI returns the responses of one ID in order, so up to
+seven bursts can be outstanding on one ID. A request is taken from a client
+only while its ID has fewer than seven bursts taken, counting the one that may
+wait in the skid buffer. An eighth request waits with ``ready`` low until a
+burst of that ID ends. A held read client does not block the other one, which
+then wins the arbitration. The count of an ID is lowered one cycle before its
+client sees the last response, so a client that counts its own bursts and
+stays within seven is never held. A response whose ID has a zero count is
+dropped and pulses ``status.mem_id_error`` once for the cycle, even when an R
+and a B are both stray.
+
+The checker keeps its own count per ID from the client handshake to the last
+response the client receives. It asserts that no eighth burst is taken on an
+ID and that a request with room waits only for the skid buffer or the other
+read client.
 
 Verification
 ~~~~~~~~~~~~
@@ -277,8 +288,10 @@ against each other. You run them with ``make unit-regs``,
    * - ``mem_port``
      - Routing of interleaved out-of-order R and B, round robin, stray R and
        B IDs, backpressure on every channel, reset in mid-traffic with
-       requests in the first cycle after it
-     - Passes, 55,000 checks
+       requests in the first cycle after it, up to three bursts on one ID,
+       an eighth read and write held on a full ID while the other read client
+       is taken every cycle, random traffic up to ten bursts deep per ID
+     - Passes, 85,634 checks
 
 The tests were also run with at least ten other seeds each and passed. Several one-line
 faults were put into each unit by hand, and each was caught by its test. The

@@ -22,12 +22,24 @@ module hgm_mem_port_chk
     input logic [        ADDR_W-1:0] m_mem_araddr,
     input logic [               7:0] m_mem_arlen,
     input logic                      m_mem_rready,
+    input logic                      desc_ar_valid,
     input logic                      desc_ar_ready,
+    input logic [     MEM_TAG_W-1:0] desc_ar_tag,
+    input logic                      csr_ar_valid,
     input logic                      csr_ar_ready,
+    input logic [     MEM_TAG_W-1:0] csr_ar_tag,
+    input logic                      ar_in_ready,
     input logic                      desc_r_valid,
     input logic                      csr_r_valid,
+    input logic [     MEM_TAG_W-1:0] r_tag,
+    input logic                      r_last,
+    input logic                      out_aw_valid,
     input logic                      out_aw_ready,
+    input logic [     MEM_TAG_W-1:0] out_aw_tag,
+    input logic                      aw_in_ready,
     input logic                      out_w_ready,
+    input logic                      out_b_valid,
+    input logic [     MEM_TAG_W-1:0] out_b_tag,
     input logic [ (1<<MEM_ID_W)-1:0] read_full,
     input logic [(1<<MEM_TAG_W)-1:0] write_full
 );
@@ -88,6 +100,84 @@ module hgm_mem_port_chk
       m_mem_awvalid && m_mem_awready |-> m_mem_awid[MEM_ID_W-1] == 1'b0
       && !write_full[m_mem_awid[MEM_TAG_W-1:0]]);
 
+  // Count bursts per ID as the clients see them, from their address handshake
+  // to the last beat or the B they receive
+  localparam int READ_IDS = 1 << MEM_ID_W;
+  localparam int WRITE_IDS = 1 << MEM_TAG_W;
+  localparam int ID_LIMIT = 7;
+
+  typedef logic [4:0] client_count_t;
+
+  client_count_t read_taken[READ_IDS];
+  client_count_t write_taken[WRITE_IDS];
+  logic [MEM_ID_W-1:0] desc_id;
+  logic [MEM_ID_W-1:0] csr_id;
+  logic [MEM_ID_W-1:0] r_id;
+  logic r_done;
+  logic b_done;
+  client_count_t desc_held;
+  client_count_t csr_held;
+  client_count_t aw_held;
+
+  assign desc_id = {1'(MEM_CLIENT_DESC), desc_ar_tag};
+  assign csr_id = {1'(MEM_CLIENT_CSR), csr_ar_tag};
+  assign r_id = {csr_r_valid, r_tag};
+  assign r_done = (desc_r_valid || csr_r_valid) && r_last;
+  assign b_done = out_b_valid;
+
+  // Leave out a burst that ends in this cycle, because the port frees its ID a
+  // cycle before the client sees the last response
+  assign desc_held = read_taken[desc_id] - client_count_t'(r_done && r_id == desc_id);
+  assign csr_held = read_taken[csr_id] - client_count_t'(r_done && r_id == csr_id);
+  assign aw_held = write_taken[out_aw_tag] - client_count_t'(b_done && out_b_tag == out_aw_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < READ_IDS; id++) begin
+        read_taken[id] <= '0;
+      end
+      for (int id = 0; id < WRITE_IDS; id++) begin
+        write_taken[id] <= '0;
+      end
+    end else begin
+      for (int id = 0; id < READ_IDS; id++) begin
+        read_taken[id] <= read_taken[id]
+            + client_count_t'(desc_ar_valid && desc_ar_ready && desc_id == MEM_ID_W'(id))
+            + client_count_t'(csr_ar_valid && csr_ar_ready && csr_id == MEM_ID_W'(id))
+            - client_count_t'(r_done && r_id == MEM_ID_W'(id));
+      end
+      for (int id = 0; id < WRITE_IDS; id++) begin
+        write_taken[id] <= write_taken[id]
+            + client_count_t'(out_aw_valid && out_aw_ready && out_aw_tag == MEM_TAG_W'(id))
+            - client_count_t'(b_done && out_b_tag == MEM_TAG_W'(id));
+      end
+    end
+  end
+
+  // An eighth burst on one ID is held back
+  a_desc_id_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_ar_valid && desc_ar_ready |-> int'(desc_held) < ID_LIMIT);
+  a_csr_id_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_ar_valid && csr_ar_ready |-> int'(csr_held) < ID_LIMIT);
+  a_aw_id_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_aw_valid && out_aw_ready |-> int'(aw_held) < ID_LIMIT);
+
+  // A request with room on its ID waits only for the skid buffer or the other client
+  a_desc_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_ar_valid && int'(desc_held) < ID_LIMIT && ar_in_ready && !csr_ar_ready
+      |-> desc_ar_ready);
+  a_csr_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_ar_valid && int'(csr_held) < ID_LIMIT && ar_in_ready && !desc_ar_ready
+      |-> csr_ar_ready);
+  a_aw_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_aw_valid && int'(aw_held) < ID_LIMIT && aw_in_ready |-> out_aw_ready);
+
 endmodule
 
 bind hgm_mem_port hgm_mem_port_chk u_mem_port_chk (
@@ -110,12 +200,24 @@ bind hgm_mem_port hgm_mem_port_chk u_mem_port_chk (
     .m_mem_araddr (m_mem_araddr),
     .m_mem_arlen  (m_mem_arlen),
     .m_mem_rready (m_mem_rready),
+    .desc_ar_valid(desc_rd.ar_valid),
     .desc_ar_ready(desc_rd.ar_ready),
+    .desc_ar_tag  (desc_rd.ar_tag),
+    .csr_ar_valid (csr_rd.ar_valid),
     .csr_ar_ready (csr_rd.ar_ready),
+    .csr_ar_tag   (csr_rd.ar_tag),
+    .ar_in_ready  (ar_in_ready),
     .desc_r_valid (desc_rd.r_valid),
     .csr_r_valid  (csr_rd.r_valid),
+    .r_tag        (r_tag),
+    .r_last       (r_last),
+    .out_aw_valid (out_wr.aw_valid),
     .out_aw_ready (out_wr.aw_ready),
+    .out_aw_tag   (out_wr.aw_tag),
+    .aw_in_ready  (aw_in_ready),
     .out_w_ready  (out_wr.w_ready),
+    .out_b_valid  (out_wr.b_valid),
+    .out_b_tag    (out_wr.b_tag),
     .read_full    (read_full),
     .write_full   (write_full)
 );

@@ -9,6 +9,7 @@ module tb_mem_port;
   localparam int CLIENTS = 2;
   localparam int TAGS = 1 << MEM_TAG_W;
   localparam int PHASE_CYCLES = 6000;
+  localparam int ID_LIMIT = 7;
 
   logic clk;
   logic rst_n;
@@ -137,6 +138,8 @@ module tb_mem_port;
   int client_tag_count[CLIENTS][TAGS];
   int client_percent;
   int shared_tags;
+  int shared_depth;
+  int held_back;
   int beats_received[CLIENTS];
   int bursts_done[CLIENTS];
 
@@ -221,18 +224,18 @@ module tb_mem_port;
     return -1;
   endfunction
 
-  // Tags are unique per burst except in the shared-ID phase, where a few tags go three deep
+  // Tags are unique per burst except in the shared-ID phases, where a few tags go deeper
   function automatic int random_tag();
     return (shared_tags != 0) ? $urandom_range(0, shared_tags - 1) : $urandom_range(0, TAGS - 1);
   endfunction
 
   function automatic int tag_depth();
-    return (shared_tags != 0) ? 3 : 1;
+    return (shared_tags != 0) ? shared_depth : 1;
   endfunction
 
   function automatic void reset_models();
     for (int c = 0; c < CLIENTS; c++) begin
-      ar_pending[c] = 1'b0;
+      ar_pending[c]   = 1'b0;
       client_burst[c] = {};
       for (int t = 0; t < TAGS; t++) client_tag_count[c][t] = 0;
     end
@@ -416,28 +419,23 @@ module tb_mem_port;
   end
 
   // Monitors: mid-cycle view of what the next edge takes
+  bit room[CLIENTS];
+
   always @(negedge clk) begin
     if (rst_n) begin
-      // Client side handshakes and responses
+      // Client side responses
       for (int c = 0; c < CLIENTS; c++) begin
-        logic ready;
         logic valid;
         logic [MEM_TAG_W-1:0] tag;
         logic [MEM_DATA_W-1:0] data;
         logic [1:0] resp;
         logic last;
 
-        ready = (c == 0) ? desc_rd.ar_ready : csr_rd.ar_ready;
         valid = (c == 0) ? desc_rd.r_valid : csr_rd.r_valid;
         tag   = (c == 0) ? desc_rd.r_tag : csr_rd.r_tag;
         data  = (c == 0) ? desc_rd.r_data : csr_rd.r_data;
         resp  = (c == 0) ? desc_rd.r_resp : csr_rd.r_resp;
         last  = (c == 0) ? desc_rd.r_last : csr_rd.r_last;
-        if (ar_pending[c] && ready) begin
-          client_burst[c].push_back('{tag: ar_tag[c], addr: ar_addr[c], len: ar_len[c], beat: 0});
-          client_tag_count[c][ar_tag[c]]++;
-          ar_pending[c] = 1'b0;
-        end
         if (valid) begin
           burst_s burst;
           int id;
@@ -466,8 +464,27 @@ module tb_mem_port;
           end
         end
       end
-      if (aw_pending && out_wr.aw_ready) aw_pending = 1'b0;
-      if (w_pending && out_wr.w_ready) w_pending = 1'b0;
+
+      // Client address handshakes. A burst that ends at this edge no longer counts
+      for (int c = 0; c < CLIENTS; c++) begin
+        room[c] = client_tag_count[c][ar_tag[c]] < ID_LIMIT;
+        if (ar_pending[c] && !room[c]) held_back++;
+      end
+      for (int c = 0; c < CLIENTS; c++) begin
+        logic ready;
+
+        ready = (c == 0) ? desc_rd.ar_ready : csr_rd.ar_ready;
+        if (ar_pending[c] && ready) begin
+          if (!room[c]) begin
+            fail($sformatf("client %0d tag %0d given an eighth burst", c, ar_tag[c]));
+          end
+          client_burst[c].push_back('{tag: ar_tag[c], addr: ar_addr[c], len: ar_len[c], beat: 0
+                                    });
+          client_tag_count[c][ar_tag[c]]++;
+          ar_pending[c] = 1'b0;
+          checks++;
+        end
+      end
       if (out_wr.b_valid) begin
         int index;
 
@@ -479,6 +496,16 @@ module tb_mem_port;
         writes_done++;
         checks++;
       end
+
+      // The writer count includes the pending AW itself
+      if (aw_pending && writer_tag_count[aw_tag] > ID_LIMIT) held_back++;
+      if (aw_pending && out_wr.aw_ready) begin
+        if (writer_tag_count[aw_tag] > ID_LIMIT)
+          fail($sformatf("tag %0d given an eighth write", aw_tag));
+        aw_pending = 1'b0;
+        checks++;
+      end
+      if (w_pending && out_wr.w_ready) w_pending = 1'b0;
       if (status.mem_id_error) id_errors++;
 
       // Round robin: a client that waited through a grant to the other wins next
@@ -487,7 +514,7 @@ module tb_mem_port;
 
         grant = (desc_rd.ar_valid && desc_rd.ar_ready) ? 0 : 1;
         if (both_waiting && grant == last_grant) fail("read clients not served round robin");
-        both_waiting = desc_rd.ar_valid && csr_rd.ar_valid;
+        both_waiting = desc_rd.ar_valid && csr_rd.ar_valid && room[0] && room[1];
         last_grant   = grant;
         checks++;
       end
@@ -498,6 +525,7 @@ module tb_mem_port;
         int id;
 
         id = int'(m_mem_arid);
+        if (read_id_count[id] >= ID_LIMIT) fail($sformatf("eighth AR on ID 0x%02x", id));
         if (read_id_count[id] != 0) begin
           if (shared_tags == 0) fail($sformatf("AR with ID 0x%02x already outstanding", id));
           read_overlaps++;
@@ -515,6 +543,7 @@ module tb_mem_port;
 
         id = int'(m_mem_awid);
         if (id >= TAGS) fail("AW ID carries the read client bit");
+        if (write_id_count[id] >= ID_LIMIT) fail($sformatf("eighth AW on ID 0x%02x", id));
         if (write_id_count[id] != 0) begin
           if (shared_tags == 0) fail($sformatf("AW with ID 0x%02x already outstanding", id));
           write_overlaps++;
@@ -580,7 +609,8 @@ module tb_mem_port;
       end
     end
     step(6);
-    if (writer_pending.size() != 0) fail($sformatf("%s: %0d writes without B", phase, writer_pending.size()));
+    if (writer_pending.size() != 0)
+      fail($sformatf("%s: %0d writes without B", phase, writer_pending.size()));
     if (id_errors != injected) begin
       fail($sformatf(
            "%s: %0d stray responses injected, %0d ID errors reported", phase, injected, id_errors));
@@ -590,7 +620,8 @@ module tb_mem_port;
   endtask
 
   // Offer one read or write directly and wait for its address handshake
-  task automatic offer_read(input int client, input int tag, input logic [63:0] addr, input int len);
+  task automatic offer_read(input int client, input int tag, input logic [63:0] addr,
+                            input int len);
     ar_pending[client] = 1'b1;
     ar_tag[client] = tag;
     ar_addr[client] = addr;
@@ -643,6 +674,8 @@ module tb_mem_port;
     w_beat = '0;
     client_percent = 0;
     shared_tags = 0;
+    shared_depth = 3;
+    held_back = 0;
     read_overlaps = 0;
     write_overlaps = 0;
     ready_percent = 100;
@@ -717,7 +750,8 @@ module tb_mem_port;
     offer_write(4, 64'h0000_0050_0000_00A0, 1);
     offer_write(4, 64'h0000_0050_0000_1000, 0);
     while (slave_reads.size() != 2 || slave_writes.size() != 2 || w_received != w_needed) step(1);
-    if (read_overlaps != 1 || write_overlaps != 1) fail("second burst did not reach the memory on the same ID");
+    if (read_overlaps != 1 || write_overlaps != 1)
+      fail("second burst did not reach the memory on the same ID");
     drain("two bursts on one ID");
     if (bursts_done[1] != previous_reads + 2 || writes_done != previous_writes + 2) begin
       fail("two bursts on one ID not completed exactly once each");
@@ -728,9 +762,64 @@ module tb_mem_port;
     read_overlaps = 0;
     write_overlaps = 0;
     run_phase("shared IDs", 90, 60, 40, 3);
-    $display("mem_port: %0d reads and %0d writes issued on an ID already outstanding", read_overlaps,
-             write_overlaps);
+    $display("mem_port: %0d reads and %0d writes issued on an ID already outstanding",
+             read_overlaps, write_overlaps);
     if (read_overlaps < 100 || write_overlaps < 100) fail("too few bursts on shared IDs");
+
+    // Eighth burst on one ID held at the port while the other client keeps full rate
+    $display("mem_port: eighth burst on one ID");
+    shared_tags = 1;
+    shared_depth = ID_LIMIT + 1;
+    client_percent = 0;
+    ready_percent = 100;
+    r_percent = 0;
+    previous_reads = bursts_done[0] + bursts_done[1];
+    previous_writes = writes_done;
+    for (int i = 0; i < ID_LIMIT; i++) begin
+      offer_read(1, 3, 64'h0000_0060_0000_0000 + 64'(i) * 64'h100, i % 2);
+      offer_write(4, 64'h0000_0070_0000_0000 + 64'(i) * 64'h100, i % 3);
+    end
+    ar_pending[1] = 1'b1;
+    ar_tag[1] = 3;
+    ar_addr[1] = 64'h0000_0060_0000_8000;
+    ar_len[1] = 1;
+    aw_pending = 1'b1;
+    aw_tag = 4;
+    aw_addr = 64'h0000_0070_0000_8000;
+    aw_len = 0;
+    writer_tag_count[4]++;
+    writer_pending.push_back('{tag: 4, resp: write_resp(aw_addr)});
+    w_queue.push_back({{8{32'h5A5A_0F0F}}, 32'hFFFF_FFFF, 1'b1});
+    expected_w.push_back({{8{32'h5A5A_0F0F}}, 32'hFFFF_FFFF, 1'b1});
+    drive();
+    for (int i = 0; i < ID_LIMIT - 1; i++) begin
+      longint offered;
+
+      offered = cycle;
+      offer_read(0, 3, 64'h0000_0080_0000_0000 + 64'(i) * 64'h40, 0);
+      if (cycle != offered + 1) fail("client with room slowed by a held client");
+    end
+    step(20);
+    if (!ar_pending[1] || !aw_pending) fail("eighth burst on one ID not held back");
+    if (read_id_count[(1<<MEM_TAG_W)|3] != ID_LIMIT || write_id_count[4] != ID_LIMIT) begin
+      fail("held ID does not have seven bursts at the memory");
+    end
+    checks += 2;
+    r_percent = 100;
+    while (ar_pending[1] || aw_pending) step(1);
+    drain("eighth burst on one ID");
+    if (bursts_done[0] + bursts_done[1] != previous_reads + 2 * ID_LIMIT
+        || writes_done != previous_writes + ID_LIMIT + 1) begin
+      fail("bursts on a full ID not completed exactly once each");
+    end
+
+    // Random traffic on two tags per client, past the limit
+    shared_tags = 2;
+    shared_depth = ID_LIMIT + 3;
+    held_back = 0;
+    run_phase("deep IDs", 90, 70, 30, 0);
+    $display("mem_port: %0d cycles of a request held back on a full ID", held_back);
+    if (held_back < 100) fail("too few requests held back on a full ID");
 
     $display("mem_port: %0d checks in %0d cycles", checks, cycle);
     $display("PASS: mem_port");
