@@ -10,6 +10,10 @@ module hgm_return_buf
     input logic clk,
     input logic rst_n,
 
+    input logic                   m_gather_arvalid,
+    input logic                   m_gather_arready,
+    input logic [GATHER_ID_W-1:0] m_gather_arid,
+
     input  logic                     m_gather_rvalid,
     output logic                     m_gather_rready,
     input  logic [  GATHER_ID_W-1:0] m_gather_rid,
@@ -43,6 +47,7 @@ module hgm_return_buf
 
   // Tag table, written by the issuer before each AR
   logic [NUM_TAGS-1:0] tag_live;
+  logic [NUM_TAGS-1:0] tag_sent;
   logic [NUM_TAGS-1:0] tag_dead;
   logic [NUM_TAGS-1:0] tag_first;
   slot_index_t tag_slot[NUM_TAGS];
@@ -93,14 +98,14 @@ module hgm_return_buf
     end
   end
 
-  // Sample the tag as the beat arrives. A burst written in this cycle has not
-  // issued its AR yet, so a beat on its ID is a stray and must not land later.
+  // Sample the tag as the beat arrives. A beat on a tag whose AR has not been
+  // accepted before this cycle is a stray and must not land later.
   always_ff @(posedge clk) begin
     in_known <= {1'b0, m_gather_rid} < (GATHER_ID_W + 1)'(NUM_TAGS)
-        && tag_live[tag_index_t'(m_gather_rid)];
-    in_tag   <= tag_index_t'(m_gather_rid);
-    in_resp  <= m_gather_rresp;
-    in_data  <= m_gather_rdata;
+        && tag_live[tag_index_t'(m_gather_rid)] && tag_sent[tag_index_t'(m_gather_rid)];
+    in_tag <= tag_index_t'(m_gather_rid);
+    in_resp <= m_gather_rresp;
+    in_data <= m_gather_rdata;
   end
 
   // Landing slot of the beat
@@ -173,10 +178,15 @@ module hgm_return_buf
   );
 
   // Tag flags and received counts
+  logic ar_fire;
+
+  assign ar_fire = m_gather_arvalid && m_gather_arready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_live <= '0;
       tag_dead <= '0;
+      tag_sent <= '0;
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (tag_live[t] && abort_mask[tag_owner[t]]) begin
@@ -186,9 +196,13 @@ module hgm_return_buf
       if (release_go && burst_end) begin
         tag_live[head_tag] <= 1'b0;
       end
+      if (ar_fire) begin
+        tag_sent[tag_index_t'(m_gather_arid)] <= 1'b1;
+      end
       if (burst.valid) begin
         tag_live[write_tag] <= 1'b1;
         tag_dead[write_tag] <= write_dead;
+        tag_sent[write_tag] <= 1'b0;
       end
     end
   end

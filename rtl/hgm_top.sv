@@ -227,20 +227,23 @@ module hgm_top
       .RB_SLOTS  (RB_SLOTS),
       .NUM_TAGS  (NUM_TAGS)
   ) u_return_buf (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .m_gather_rvalid(m_gather_rvalid),
-      .m_gather_rready(m_gather_rready),
-      .m_gather_rid   (m_gather_rid),
-      .m_gather_rdata (m_gather_rdata),
-      .m_gather_rresp (m_gather_rresp),
-      .m_gather_rlast (m_gather_rlast),
-      .burst          (burst.ret),
-      .beat           (beat.src),
-      .free           (free.ret),
-      .fault          (fault.src),
-      .abort          (abort.unit),
-      .status         (status.return_src)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_gather_arvalid(m_gather_arvalid),
+      .m_gather_arready(m_gather_arready),
+      .m_gather_arid   (m_gather_arid),
+      .m_gather_rvalid (m_gather_rvalid),
+      .m_gather_rready (m_gather_rready),
+      .m_gather_rid    (m_gather_rid),
+      .m_gather_rdata  (m_gather_rdata),
+      .m_gather_rresp  (m_gather_rresp),
+      .m_gather_rlast  (m_gather_rlast),
+      .burst           (burst.ret),
+      .beat            (beat.src),
+      .free            (free.ret),
+      .fault           (fault.src),
+      .abort           (abort.unit),
+      .status          (status.return_src)
   );
 
   // Aligner and converter

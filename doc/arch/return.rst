@@ -125,7 +125,7 @@ belongs to the burst of the head tag, so release needs no slot-to-tag table.
      - Row of each burst, read when an error beat lands
    * - Tag table (flops)
      - per tag
-     - Live and dead flags, first-burst flag, slot base, beat count,
+     - Live, dead and sent flags, first-burst flag, slot base, beat count,
        received count, queue and job slot
    * - Slot flags (flops)
      - per slot
@@ -143,12 +143,23 @@ registered, and in the next cycle it lands at ``slot + received`` of its tag,
 sets the slot's filled flag (and its error flag for SLVERR or DECERR) and
 increments the received count. ``free.beat_valid`` and ``status.beat_event``
 follow with the queue one cycle later, for every landed beat including dead
-and error beats. A beat whose ID is not below ``NUM_TAGS``, whose tag is not
-live in the cycle the beat arrives, or whose burst has already received all its
-beats is dropped and pulses ``status.gather_id_error``. A tag written to the
-burst table in the arrival cycle counts as not live, because its AR has not
-been issued. ``m_gather_rlast`` is not used, because the
-received count already marks the last beat.
+and error beats. ``m_gather_rlast`` is not used, because the received count
+already marks the last beat.
+
+The return buffer also watches the AR handshake of the gather port
+(``m_gather_arvalid``, ``m_gather_arready`` and ``m_gather_arid``). Each tag
+has a sent flag, which is cleared by the burst-table write and set by the AR
+handshake of the tag. A beat is dropped and pulses ``status.gather_id_error``
+when any of these holds in the cycle it arrives:
+
+- its ID is not below ``NUM_TAGS``,
+- its tag is not live, which includes a tag written in that same cycle,
+- the AR of its tag has not been accepted in an earlier cycle,
+- its burst has already received all its beats.
+
+Only a slave that breaks AXI can send the third kind, for example a beat on a
+tag whose AR still waits for ``m_gather_arready``. Such a beat leaves every
+count, flag and slot of the buffer unchanged.
 
 An error beat that is not dead raises ``FAULT_GATHER_SLVERR`` or
 ``FAULT_GATHER_DECERR`` on ``FSRC_RETURN`` two cycles after it arrives, with
@@ -298,10 +309,11 @@ Verification
      - Result
    * - ``make unit-return_buf``
      - 4 queues, 64 slots, 16 tags. Directed cases above, error beats on
-       first, middle and last beats, unknown IDs, an access in the first cycle
-       after reset, then 60,000 cycles of random returns across IDs with
-       throttled release, random aborts and queue resets, and two resets in
-       mid-traffic. A reference model checks every released beat's data,
+       first, middle and last beats, unknown IDs, beats on tags whose AR
+       waits for ``m_gather_arready``, an access in the first cycle after
+       reset, then 60,000 cycles of random returns across IDs with random AR
+       delays, throttled release, random aborts and queue resets, and two
+       resets in mid-traffic. A reference model checks every released beat's data,
        metadata and index, the free and beat events, faults and the drain
        report
      - Pass
@@ -333,4 +345,6 @@ moves within 6 cycles while the consumer and the memory stay within stated
 limits. A cover run reaches a full ring, a tag reuse and both waiting bounds, so
 the constraints are not vacuous. The proofs do not check beat data, metadata,
 faults or the drained report. The unknown-ID proof includes an R that arrives
-in the same cycle as the burst table write for its tag.
+in the same cycle as the burst table write for its tag, and an R on a tag
+whose AR has not been accepted. The AR of each burst is a free input, issued
+in tag order at least one cycle after the table write.

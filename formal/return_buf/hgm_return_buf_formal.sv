@@ -26,6 +26,8 @@ module hgm_return_buf_formal
     input logic                      write_last,
     input meta_t                     write_meta,
 
+    input logic ar_fire,
+
     input logic                   r_valid,
     input logic [GATHER_ID_W-1:0] r_id,
     input logic [            1:0] r_resp,
@@ -48,26 +50,30 @@ module hgm_return_buf_formal
   hgm_status_if #(.NUM_QUEUES(NUM_QUEUES)) status ();
 
   logic r_ready;
+  logic [GATHER_ID_W-1:0] ar_id;
 
   hgm_return_buf #(
       .NUM_QUEUES(NUM_QUEUES),
       .RB_SLOTS  (RB_SLOTS),
       .NUM_TAGS  (NUM_TAGS)
   ) u_return_buf (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .m_gather_rvalid(r_valid),
-      .m_gather_rready(r_ready),
-      .m_gather_rid   (r_id),
-      .m_gather_rdata ('0),
-      .m_gather_rresp (r_resp),
-      .m_gather_rlast (r_last),
-      .burst          (burst.ret),
-      .beat           (beat.src),
-      .free           (free.ret),
-      .fault          (fault.src),
-      .abort          (abort.unit),
-      .status         (status.return_src)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_gather_arvalid(ar_fire),
+      .m_gather_arready(1'b1),
+      .m_gather_arid   (ar_id),
+      .m_gather_rvalid (r_valid),
+      .m_gather_rready (r_ready),
+      .m_gather_rid    (r_id),
+      .m_gather_rdata  ('0),
+      .m_gather_rresp  (r_resp),
+      .m_gather_rlast  (r_last),
+      .burst           (burst.ret),
+      .beat            (beat.src),
+      .free            (free.ret),
+      .fault           (fault.src),
+      .abort           (abort.unit),
+      .status          (status.return_src)
   );
 
   // Drive the aborts
@@ -143,6 +149,37 @@ module hgm_return_buf_formal
     end
   end
 
+  // Send the AR of the oldest written burst in tag order, at least a cycle
+  // after its write
+  logic [TAG_BITS:0] unsent;
+  tag_index_t ar_tag;
+  logic [NUM_TAGS-1:0] shadow_sent;
+
+  assign ar_tag = tag_tail - tag_index_t'(unsent);
+  assign ar_id  = GATHER_ID_W'(ar_tag);
+
+  always_comb begin
+    if (ar_fire) begin
+      assume (rst_n);
+      assume (unsent != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unsent <= '0;
+      shadow_sent <= '0;
+    end else begin
+      unsent <= unsent + (TAG_BITS + 1)'(write_valid) - (TAG_BITS + 1)'(ar_fire);
+      if (ar_fire) begin
+        shadow_sent[ar_tag] <= 1'b1;
+      end
+      if (write_valid) begin
+        shadow_sent[tag_tail] <= 1'b0;
+      end
+    end
+  end
+
   // Mirror the slots with their tag, beat index and burst end
   logic [RB_SLOTS-1:0] shadow_owned;
   logic [RB_SLOTS-1:0] shadow_filled;
@@ -197,7 +234,7 @@ module hgm_return_buf_formal
     for (int k = 0; k < RB_SLOTS; k++) begin
       s = shadow_head + slot_index_t'(k);
       if (!r_found && shadow_owned[s] && !shadow_filled[s] && shadow_owner[s] == r_tag
-          && !(pend_valid && pend_slot == s)) begin
+          && shadow_sent[r_tag] && !(pend_valid && pend_slot == s)) begin
         r_found = 1'b1;
         r_slot  = s;
       end
@@ -452,9 +489,20 @@ module hgm_return_buf_formal
     end
 
     for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag
+      logic unsent_tag;
+
+      // The unsent tags are the newest ones, and each of them is live
+      assign unsent_tag = (TAG_BITS + 1)'(tag_index_t'(tag_tail - tag_index_t'(t) - 1'b1)) < unsent;
+
       always_comb begin
         if (rst_n && design_live[t]) begin
           a_live_count : assert (tag_beats[t] != '0 && tag_count[t] <= tag_beats[t]);
+          a_tag_sent_match : assert (u_return_buf.tag_sent[t] == shadow_sent[t]);
+          a_tag_sent_order : assert (shadow_sent[t] == !unsent_tag);
+          a_unsent_empty : assert (shadow_sent[t] || tag_count[t] == '0);
+        end
+        if (rst_n && unsent_tag) begin
+          a_unsent_live : assert (shadow_live[t]);
         end
       end
     end
@@ -469,6 +517,7 @@ module hgm_return_buf_formal
         assert (u_return_buf.in_valid == (pend_valid || pend_unknown)
             && (!pend_valid || pend_in_design));
         a_out_credit : assert (out_credit <= 3'd3);
+        a_unsent_count : assert (unsent <= live_count);
       end
     end
   end
@@ -523,6 +572,8 @@ module hgm_return_buf_formal
       c_release_sent : cover (u_return_buf.release_read);
       c_release_dropped : cover (u_return_buf.release_go && u_return_buf.head_drop);
       c_unknown_id : cover (pend_unknown);
+      c_unknown_unsent :
+      cover (r_valid && shadow_live[r_tag] && !shadow_sent[r_tag] && u_return_buf.tag_live[r_tag]);
       c_head_bound : cover (int'(head_wait) == HEAD_BOUND - 1);
       c_ring_bound : cover (int'(ring_wait) == RING_BOUND - 1);
     end

@@ -40,6 +40,9 @@ module hgm_return_buf_chk
     input logic                           beat_ready,
     input beat_info_t                     beat_info,
     input logic       [GATHER_DATA_W-1:0] beat_data,
+    input logic                           ar_valid,
+    input logic                           ar_ready,
+    input logic       [  GATHER_ID_W-1:0] ar_id,
     input logic                           r_valid,
     input logic       [  GATHER_ID_W-1:0] r_id,
     input logic                           burst_end,
@@ -159,6 +162,7 @@ module hgm_return_buf_chk
 
   // Mirror the burst table and the slots
   logic [NUM_TAGS-1:0] shadow_live;
+  logic [NUM_TAGS-1:0] shadow_sent;
   slot_index_t shadow_base[NUM_TAGS];
   logic [BURST_BEATS_W-1:0] shadow_size[NUM_TAGS];
   logic [BURST_BEATS_W-1:0] shadow_arrived[NUM_TAGS];
@@ -181,12 +185,14 @@ module hgm_return_buf_chk
 
   // Classify each R beat by its tag
   tag_index_t r_tag;
+  tag_index_t ar_tag;
   logic r_known;
   slot_index_t r_slot;
 
   assign r_tag = tag_index_t'(r_id);
+  assign ar_tag = tag_index_t'(ar_id);
   assign r_known = {1'b0, r_id} < (GATHER_ID_W + 1)'(NUM_TAGS) && shadow_live[r_tag]
-      && shadow_arrived[r_tag] != shadow_size[r_tag];
+      && shadow_sent[r_tag] && shadow_arrived[r_tag] != shadow_size[r_tag];
   assign r_slot = shadow_base[r_tag] + slot_index_t'(shadow_arrived[r_tag]);
 
   // Hold beats on their way to land
@@ -231,6 +237,7 @@ module hgm_return_buf_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_live   <= '0;
+      shadow_sent   <= '0;
       shadow_owned  <= '0;
       shadow_filled <= '0;
       owned_count   <= '0;
@@ -250,8 +257,13 @@ module hgm_return_buf_chk
         shadow_arrived[r_tag] <= shadow_arrived[r_tag] + 1'b1;
       end
 
+      if (ar_valid && ar_ready) begin
+        shadow_sent[ar_tag] <= 1'b1;
+      end
+
       if (burst_valid) begin
         shadow_live[write_tag] <= 1'b1;
+        shadow_sent[write_tag] <= 1'b0;
         shadow_base[write_tag] <= write_slot;
         shadow_size[write_tag] <= burst_entry.beats;
         shadow_arrived[write_tag] <= '0;
@@ -314,6 +326,12 @@ module hgm_return_buf_chk
       end
     end
   end
+
+  // Check that each AR follows the table write of its live tag, once
+  a_ar_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && ar_ready |-> {1'b0, ar_id} < (GATHER_ID_W + 1)'(NUM_TAGS)
+      && shadow_live[ar_tag] && !shadow_sent[ar_tag]);
 
   // Check the ring order of burst writes
   a_write_ring :
@@ -424,6 +442,9 @@ bind hgm_return_buf hgm_return_buf_chk #(
     .beat_ready     (beat.ready),
     .beat_info      (beat.info),
     .beat_data      (beat.data),
+    .ar_valid       (m_gather_arvalid),
+    .ar_ready       (m_gather_arready),
+    .ar_id          (m_gather_arid),
     .r_valid        (m_gather_rvalid),
     .r_id           (m_gather_rid),
     .burst_end      (burst_end),

@@ -17,6 +17,9 @@ module tb_return_buf;
   always #1 clk = ~clk;
 
   // DUT connections
+  logic arvalid;
+  logic arready;
+  logic [GATHER_ID_W-1:0] arid;
   logic rvalid;
   logic rready;
   logic [GATHER_ID_W-1:0] rid;
@@ -36,20 +39,23 @@ module tb_return_buf;
       .RB_SLOTS  (SLOTS),
       .NUM_TAGS  (TAGS)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .m_gather_rvalid(rvalid),
-      .m_gather_rready(rready),
-      .m_gather_rid   (rid),
-      .m_gather_rdata (rdata),
-      .m_gather_rresp (rresp),
-      .m_gather_rlast (rlast),
-      .burst          (burst.ret),
-      .beat           (beat.src),
-      .free           (free.ret),
-      .fault          (fault.src),
-      .abort          (abort.unit),
-      .status         (status.return_src)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_gather_arvalid(arvalid),
+      .m_gather_arready(arready),
+      .m_gather_arid   (arid),
+      .m_gather_rvalid (rvalid),
+      .m_gather_rready (rready),
+      .m_gather_rid    (rid),
+      .m_gather_rdata  (rdata),
+      .m_gather_rresp  (rresp),
+      .m_gather_rlast  (rlast),
+      .burst           (burst.ret),
+      .beat            (beat.src),
+      .free            (free.ret),
+      .fault           (fault.src),
+      .abort           (abort.unit),
+      .status          (status.return_src)
   );
 
   // Reference state per beat serial, in grant order
@@ -73,6 +79,8 @@ module tb_return_buf;
   int tag_job[TAGS];
   bit tag_written[TAGS];
   int tag_write_cycle[TAGS];
+  bit tag_ar_done[TAGS];
+  int tag_ar_cycle[TAGS];
   int tag_ready_cycle[TAGS];
   bit tag_first[TAGS];
   bit tag_last[TAGS];
@@ -88,6 +96,7 @@ module tb_return_buf;
   int free_serial;
   int match_serial;
   int write_queue[$];
+  int ar_queue[$];
 
   // Expected events
   int exp_beat_queue[$];
@@ -112,6 +121,9 @@ module tb_return_buf;
   int cmd_r_resp[$];
   int cmd_unknown;
   int cmd_unknown_on_write;
+  int cmd_unknown_before_ar;
+  bit ar_hold;
+  int ar_percent;
   int written_now;
 
   // Counters
@@ -123,6 +135,7 @@ module tb_return_buf;
   int dropped_dead;
   int faults_seen;
   int id_errors_seen;
+  int strays_before_ar;
   int aborts;
   int resets;
   int errors;
@@ -168,6 +181,7 @@ module tb_return_buf;
     free_serial = next_serial;
     match_serial = next_serial;
     write_queue.delete();
+    ar_queue.delete();
     exp_beat_queue.delete();
     exp_faults.delete();
     error_checks.delete();
@@ -176,6 +190,7 @@ module tb_return_buf;
     cmd_r_resp.delete();
     for (int t = 0; t < TAGS; t++) begin
       tag_written[t] = 0;
+      tag_ar_done[t] = 0;
     end
     for (int q = 0; q < NQ; q++) begin
       flush_held[q] = 0;
@@ -211,6 +226,7 @@ module tb_return_buf;
       tag_queue[t] = q;
       tag_job[t] = j;
       tag_written[t] = 0;
+      tag_ar_done[t] = 0;
       tag_first[t] = (b == 0);
       tag_last[t] = (b == bursts - 1);
       tag_slot[t] = slot_tail;
@@ -326,6 +342,7 @@ module tb_return_buf;
         fail($sformatf("tag %0d freed before or after its last slot", tag_head));
       end
       tag_written[tag_head] = 0;
+      tag_ar_done[tag_head] = 0;
       tag_head = (tag_head + 1) % TAGS;
       tags_used--;
     end
@@ -415,7 +432,10 @@ module tb_return_buf;
       for (int i = 0; i < tags_used; i++) begin
         int t;
         t = (tag_head + i) % TAGS;
-        if (tag_queue[t] == q && tag_written[t] && cycle - tag_write_cycle[t] <= 2) issuing = 1;
+        if (tag_queue[t] == q && tag_written[t] && (cycle - tag_write_cycle[t] <= 2
+            || !tag_ar_done[t])) begin
+          issuing = 1;
+        end
       end
       if (auto_release && abort.drained[DRAIN_RETURN][q] && !issuing
           && (late_grants[q][0] == 0 && late_grants[q][1] == 0 || abort_hold_cycles[q] > 40)
@@ -446,6 +466,23 @@ module tb_return_buf;
       exp_id_errors++;
       return;
     end
+    if (cmd_unknown_before_ar > 0) begin
+      int waiting[$];
+      foreach (ar_queue[i]) begin
+        if (tag_write_cycle[ar_queue[i]] < cycle) waiting.push_back(ar_queue[i]);
+      end
+      if (waiting.size() != 0) begin
+        cmd_unknown_before_ar--;
+        strays_before_ar++;
+        rvalid <= 1'b1;
+        rid <= GATHER_ID_W'(waiting[$urandom_range(0, waiting.size()-1)]);
+        rdata <= '1;
+        rresp <= RESP_OKAY;
+        rlast <= 1'b0;
+        exp_id_errors++;
+        return;
+      end
+    end
     if (cmd_unknown > 0) begin
       int id;
       cmd_unknown--;
@@ -461,7 +498,7 @@ module tb_return_buf;
     end
     if (cmd_r_tag.size() != 0) begin
       t = cmd_r_tag[0];
-      if (!tag_written[t] || tag_write_cycle[t] >= cycle || tag_sent[t] == tag_beats[t]) return;
+      if (!tag_ar_done[t] || tag_ar_cycle[t] >= cycle || tag_sent[t] == tag_beats[t]) return;
       void'(cmd_r_tag.pop_front());
       resp = cmd_r_resp.pop_front();
     end else if (random_returns && $urandom_range(0, 99) < 75 && tags_used != 0) begin
@@ -470,7 +507,8 @@ module tb_return_buf;
       for (int i = 0; i < tags_used; i++) begin
         int c;
         c = (tag_head + (start + i) % tags_used) % TAGS;
-        if (tag_written[c] && tag_ready_cycle[c] <= cycle && tag_sent[c] != tag_beats[c]) begin
+        if (tag_ar_done[c] && tag_ar_cycle[c] < cycle && tag_ready_cycle[c] <= cycle
+            && tag_sent[c] != tag_beats[c]) begin
           t = c;
           break;
         end
@@ -538,9 +576,30 @@ module tb_return_buf;
       burst.entry <= entry;
       tag_written[t] = 1;
       tag_write_cycle[t] = cycle;
+      tag_ar_done[t] = 0;
+      ar_queue.push_back(t);
       written_now = t;
       tag_ready_cycle[t] = cycle + 2 +
           (($urandom_range(0, 9) == 0) ? $urandom_range(50, 400) : $urandom_range(0, 40));
+    end
+  endtask
+
+  // Drive the AR handshake of the oldest written burst, at least a cycle after its write
+  task automatic drive_ar();
+    bit ready;
+    ready = !ar_hold && $urandom_range(0, 99) < ar_percent;
+    arready <= ready;
+    arvalid <= 1'b0;
+    if (ar_queue.size() != 0 && tag_write_cycle[ar_queue[0]] < cycle) begin
+      int t;
+      t = ar_queue[0];
+      arvalid <= 1'b1;
+      arid <= GATHER_ID_W'(t);
+      if (ready) begin
+        void'(ar_queue.pop_front());
+        tag_ar_done[t]  = 1;
+        tag_ar_cycle[t] = cycle;
+      end
     end
   endtask
 
@@ -602,6 +661,7 @@ module tb_return_buf;
       drive_aborts();
       settle_landing();
       drive_grant();
+      drive_ar();
       drive_write();
       drive_return();
       drive_ready();
@@ -610,6 +670,7 @@ module tb_return_buf;
       if (beat.valid) fail("beat valid in reset");
       if (rready) fail("rready high in reset");
       burst.valid <= 1'b0;
+      arvalid <= 1'b0;
       rvalid <= 1'b0;
       last_progress = cycle;
     end
@@ -768,6 +829,25 @@ module tb_return_buf;
     end
   endtask
 
+  // Stray beats on a tag whose AR waits for ARREADY, then the real beats
+  task automatic case_stray_before_ar();
+    int t0;
+    $display("return_buf: directed case, stray beats while the AR waits");
+    ready_mode = 1;
+    for (int k = 0; k < 4; k++) begin
+      t0 = tag_tail;
+      ar_hold = 1;
+      expect_grant((k + 1) % NQ, k % JOB_SLOTS, 3, 1);
+      while (ar_queue.size() == 0 || !arvalid) @(negedge clk);
+      cmd_unknown_before_ar = 1 + k;
+      while (cmd_unknown_before_ar != 0) @(negedge clk);
+      wait_cycles(k);
+      ar_hold = 0;
+      for (int b = 0; b < 3; b++) send(t0, RESP_OKAY);
+      wait_idle();
+    end
+  endtask
+
   initial begin
     void'($urandom(32'd20_240_611));
     rvalid = 1'b0;
@@ -775,6 +855,9 @@ module tb_return_buf;
     rdata = '0;
     rresp = '0;
     rlast = 1'b0;
+    arvalid = 1'b0;
+    arready = 1'b0;
+    arid = '0;
     burst.valid = 1'b0;
     burst.tag = '0;
     burst.entry = '0;
@@ -785,6 +868,9 @@ module tb_return_buf;
     end
     next_serial = 0;
     cmd_unknown_on_write = 0;
+    cmd_unknown_before_ar = 0;
+    ar_hold = 0;
+    ar_percent = 100;
     written_now = -1;
     random_grants = 0;
     random_returns = 0;
@@ -810,6 +896,7 @@ module tb_return_buf;
     case_abort_in_fifo();
     case_error_positions();
     case_stray_on_write();
+    case_stray_before_ar();
     $display("return_buf: directed cases done, %0d beats released", delivered);
 
     // Random traffic with throttled release, aborts and resets
@@ -821,6 +908,8 @@ module tb_return_buf;
       fault_abort   = phase % 2 == 1;
       if (phase % 8 == 7) cmd_unknown = $urandom_range(1, 3);
       if (phase % 8 == 3) cmd_unknown_on_write = $urandom_range(1, 3);
+      if (phase % 4 == 1) cmd_unknown_before_ar = $urandom_range(1, 3);
+      ar_percent = (phase % 4 == 2) ? 30 : 80;
       if (phase == 10 || phase == 20) begin
         $display("return_buf: reset in mid-traffic at cycle %0d", cycle);
         wait_cycles($urandom_range(0, 500));
@@ -834,13 +923,17 @@ module tb_return_buf;
 
     // Drain
     random_grants = 0;
+    cmd_unknown_before_ar = 0;
+    ar_percent = 100;
     ready_mode = 1;
     wait_idle();
     if (slots_used != 0) fail("slots still in use");
     $display("return_buf: released %0d, dropped %0d error and %0d dead, %0d faults,", delivered,
              dropped_err, dropped_dead, faults_seen);
-    $display("return_buf: %0d unknown IDs, %0d aborts, %0d resets", id_errors_seen, aborts, resets);
-    if (dropped_err == 0 || dropped_dead == 0 || faults_seen == 0 || id_errors_seen == 0) begin
+    $display("return_buf: %0d unknown IDs, %0d of them before their AR, %0d aborts, %0d resets",
+             id_errors_seen, strays_before_ar, aborts, resets);
+    if (dropped_err == 0 || dropped_dead == 0 || faults_seen == 0 || id_errors_seen == 0
+        || strays_before_ar < 20) begin
       fail("a stimulus class never happened");
     end
     $display("PASS: return_buf");

@@ -23,8 +23,9 @@ metadata and the abort and flush inputs of both queues are free inputs.
 |-------|------------|
 | Burst table write | Next tag and next slot of the rings, at least one beat, never more slots or tags than the arbiter holds free |
 | Arbiter free count | Written minus `free.slot_valid` and `free.tag_valid`, with a free pulse usable in its own cycle |
-| R beat | Only for a tag with a beat still to arrive, in order within the tag (except in `unknown_id`) |
-| R with an unknown ID (`unknown_id` only) | Any ID, including the tag being written in the same cycle |
+| AR handshake | Free, for the oldest written tag whose AR has not been accepted, at least one cycle after its write |
+| R beat | Only for a tag whose AR was accepted in an earlier cycle and that has a beat still to arrive, in order within the tag (except in `unknown_id`) |
+| R with an unknown ID (`unknown_id` only) | Any ID, including the tag being written in the same cycle and a written tag whose AR has not been accepted |
 
 The free pulse is taken one cycle earlier than the arbiter takes it, so the
 rings are reused as early as the interface allows.
@@ -50,6 +51,7 @@ rings are reused as early as the interface allows.
 | `a_tag_live_match` | The live tags equal the tags with reserved slots |
 | `a_tag_free_released` | `free.tag_valid` frees a tag whose last beat has left |
 | `a_write_tag_idle` | A write never reuses a live tag |
+| `a_tag_sent_match` | The design's sent flag of every live tag equals the shadow |
 | `a_head_progress` | A filled head slot stalls at most one cycle with `beat.ready` high |
 | `a_ring_progress` | While slots are reserved, the head moves within 6 cycles |
 
@@ -60,7 +62,7 @@ slot becoming the head. The property is therefore a bounded response under
 those gaps and needs no assumption. The cover run reaches a wait of 5 cycles,
 so the bound of 6 is tight, and it reaches the wait of one ready cycle of
 `a_head_progress`. The `a_owned_*`, `a_head_match`, `a_*_held`,
-`a_pend_match`, `a_out_credit` and `a_ring_*` assertions are invariants that
+`a_pend_match`, `a_out_credit`, `a_tag_sent_order`, `a_unsent_*` and `a_ring_*` assertions are invariants that
 make the induction succeed. They are proved as well.
 
 Each property is also written as concurrent SVA in `hgm_return_buf_chk`,
@@ -70,10 +72,10 @@ which runs in `make unit-return_buf` at 64 slots and 16 tags.
 
 | Proof | Engine | Result | Time |
 |-------|--------|--------|------|
-| `slots.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 24 s |
-| `unknown_id.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 18 s |
-| `progress.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 23 s |
-| `cover.sby` | smtbmc bitwuzla, cover to depth 16 | All 9 covers reached | 17 s |
+| `slots.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 21 s |
+| `unknown_id.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 20 s |
+| `progress.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 16 s |
+| `cover.sby` | smtbmc bitwuzla, cover to depth 16 | All 10 covers reached | 9 s |
 
 Each prove run uses two solver processes (base case and induction). `abc pdr`
 did not converge within 7 minutes on the slot properties, so the proofs use
