@@ -489,6 +489,12 @@ module hgm_gather_issue
     end
   end
 
+  // Select the burst's page. A burst touches at most three pages, so code 3
+  // never occurs, and it reads page 2 rather than a missing entry.
+  logic [PAGE_W-1:0] burst_page;
+
+  assign burst_page = current.page[1] ? page_8[2] : current.page[0] ? page_8[1] : page_8[0];
+
   // Table entry goes out with the burst, a cycle ahead of its AR
   assign burst.valid = emit;
   assign burst.tag = TAG_W'(current_tag);
@@ -502,7 +508,7 @@ module hgm_gather_issue
 
   assign ar_in = '{
           tag: current_tag,
-          addr: {page_8[current.page], current.start},
+          addr: {burst_page, current.start},
           beats: current.beats,
           last: last_burst,
           owner: {meta_8.qid[QUEUE_BITS-1:0], meta_8.job}
