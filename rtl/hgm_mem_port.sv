@@ -112,9 +112,10 @@ module hgm_mem_port
   logic aw_in_ready;
   logic w_in_ready;
 
+  logic aw_room;
   logic aw_request;
 
-  assign out_wr.aw_ready = rst_n && aw_in_ready && aw_request;
+  assign out_wr.aw_ready = rst_n && aw_in_ready && aw_room;
   assign out_wr.w_ready  = rst_n && w_in_ready;
 
   hgm_skid #(
@@ -239,7 +240,8 @@ module hgm_mem_port
       + (PER_ID_W + 1)'(m_mem_awvalid && m_mem_awid[MEM_TAG_W-1:0] == out_wr.aw_tag);
   assign desc_request = desc_rd.ar_valid && desc_taken < (PER_ID_W + 1)'(PER_ID_MAX);
   assign csr_request = csr_rd.ar_valid && csr_taken < (PER_ID_W + 1)'(PER_ID_MAX);
-  assign aw_request = out_wr.aw_valid && aw_taken < (PER_ID_W + 1)'(PER_ID_MAX);
+  assign aw_room = aw_taken < (PER_ID_W + 1)'(PER_ID_MAX);
+  assign aw_request = out_wr.aw_valid && aw_room;
 
   // Count bursts in at AR or AW and out at the last R beat or the B
   always_ff @(posedge clk) begin
