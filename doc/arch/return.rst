@@ -50,7 +50,8 @@ arbiter reserved. For 32-bit and 16-bit tables the first range starts past the
 slice offset, and it lies in the page after the row start when ``addr_low`` is
 below that offset. Each burst address is one of the three pages from stage 8
 joined with its 12-bit start. The full row address is only used for its page
-and for the check.
+and for the check. The page select is two bits wide and code 3 never occurs.
+It selects the third page, so that no code reads a missing entry.
 
 When the low 12 bits of ``base + column x stride`` (plus the slice offset for
 32-bit and 16-bit tables) differ from ``addr_low``, the issuer raises
@@ -322,8 +323,9 @@ Verification
        and dimensions, all formats and slices, empty slices, wrong
        ``addr_low``, AR and empty backpressure, aborts, a reset in mid-traffic
        and a grant in the first cycle after reset. Every burst-table entry,
-       AR and empty slice is compared with an independent split. One burst per
-       cycle is checked with ready AR
+       AR and empty slice is compared with an independent split, and bursts
+       are counted by their page from the row start. One burst per cycle is
+       checked with ready AR
      - Pass
    * - ``make model``
      - Both protocol models
@@ -334,7 +336,8 @@ both tests. They assert that every slot is filled once and consumed once in
 ring order, that no tag is rewritten before its last beat is released, that
 dead beats and beats of jobs under abort never enter the output path, that
 every AR follows its table write, that the split matches the reserved beats
-and bursts, and the handshake rules.
+and bursts, that every burst selects one of the three pages, that the output
+FIFO indices stay below its depth, and the handshake rules.
 
 SymbiYosys proofs (``make formal``) check the return buffer at 8 slots, 4 tags
 and 2 queues by k-induction, without a depth bound. They show that every

@@ -14,6 +14,7 @@ module hgm_gather_issue_chk
     input logic                       burst_valid,
     input logic   [        TAG_W-1:0] burst_tag,
     input logic   [BURST_BEATS_W-1:0] burst_beats,
+    input logic   [              1:0] burst_page,
     input logic                       arvalid,
     input logic                       arready,
     input logic   [  GATHER_ID_W-1:0] arid,
@@ -74,6 +75,10 @@ module hgm_gather_issue_chk
       burst_valid |->
       {1'b0, burst_tag} < (TAG_W + 1)'(NUM_TAGS) && !written[TAG_BITS'(burst_tag)] && burst_beats != '0);
 
+  // A burst reads one of the three pages held for its request
+  a_page_code :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> burst_page != 2'd3);
+
   // AR handshake and burst shape
   a_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
@@ -111,6 +116,7 @@ bind hgm_gather_issue hgm_gather_issue_chk #(
     .burst_valid(burst.valid),
     .burst_tag(burst.tag),
     .burst_beats(burst.entry.beats),
+    .burst_page(current.page),
     .arvalid(m_gather_arvalid),
     .arready(m_gather_arready),
     .arid(m_gather_arid),

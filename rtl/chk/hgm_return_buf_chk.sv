@@ -36,6 +36,8 @@ module hgm_return_buf_chk
     input logic       [     JOB_BITS-1:0] head_owner,
     input logic                           read_valid,
     input logic       [              1:0] out_count,
+    input logic       [              1:0] out_read,
+    input logic       [              1:0] out_write,
     input logic                           beat_valid,
     input logic                           beat_ready,
     input beat_info_t                     beat_info,
@@ -110,6 +112,10 @@ module hgm_return_buf_chk
   // Output FIFO never overflows
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> out_count < 2'd3);
+
+  // Output FIFO indices stay below its depth
+  a_out_index :
+  assert property (@(posedge clk) disable iff (!rst_n) out_read < 2'd3 && out_write < 2'd3);
 
   // Beat handshake
   a_beat_held :
@@ -438,6 +444,8 @@ bind hgm_return_buf hgm_return_buf_chk #(
     .head_owner     (head_owner),
     .read_valid     (read_valid),
     .out_count      (out_count),
+    .out_read       (out_read),
+    .out_write      (out_write),
     .beat_valid     (beat.valid),
     .beat_ready     (beat.ready),
     .beat_info      (beat.info),

@@ -91,6 +91,7 @@ module tb_gather_issue;
   int empties_seen;
   int faults_seen;
   int crossings;
+  int page_bursts[3];
   int ar_cycles;
   int resets;
 
@@ -268,6 +269,7 @@ module tb_gather_issue;
         b.last = (i == bursts - 1);
         b.meta = meta;
         b.owner = q * JOB_SLOTS + j;
+        page_bursts[int'(b.addr[ADDR_W-1:12] - row[ADDR_W-1:12])]++;
         exp_writes.push_back(b);
         exp_ars.push_back(b);
       end
@@ -533,7 +535,10 @@ module tb_gather_issue;
     wait_idle();
     $display("gather_issue: %0d bursts, %0d requests crossing 4 KB or split, %0d resets",
              bursts_seen, crossings, resets);
+    $display("gather_issue: bursts on the row's first, second and third page: %0d, %0d, %0d",
+             page_bursts[0], page_bursts[1], page_bursts[2]);
     if (faults_seen == 0 || empties_seen == 0 || crossings == 0) fail("a stimulus class never ran");
+    if (page_bursts[1] == 0) fail("no burst on the page after the row start");
     $display("PASS: gather_issue");
     $finish;
   end
