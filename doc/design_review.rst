@@ -176,6 +176,7 @@ Closure review
 
 The cases below were found while closing the targets, by a code read of the
 arbiter, by the target and random top-level tests and by the corner tests.
+Cases C12 to C14 were first listed as known issues and fixed later.
 
 .. list-table::
    :header-rows: 1
@@ -277,6 +278,36 @@ arbiter, by the target and random top-level tests and by the corner tests.
      - The checker keeps its own arrival order of the waiters, and a directed
        test serves an older waiter ahead of a younger one whose block fits first.
      - Unit ``fair_arb`` (``waiter_order``), mutant M28
+   * - C12
+     - A client keeps an eighth burst on one memory-port ID. The three-bit
+       count of that ID wraps to zero, the next response on the ID is dropped
+       as a stray, and the client waits for it forever. The clients stay
+       within seven today, so the fault was latent.
+     - Hang
+     - The port takes a request only while its ID has fewer than seven bursts,
+       counting the one in the skid buffer. A held read client does not block
+       the other one.
+     - Unit ``mem_port`` (eighth burst on one ID, deep IDs)
+   * - C13
+     - A slave returns an R beat on a gather ID whose AR still waits for
+       ``m_gather_arready``. The tag is live, so the beat lands as the first
+       beat of the burst and the burst's own last beat is dropped. Only a
+       slave that breaks AXI can do this.
+     - Silent corruption
+     - Every tag has a sent flag, cleared by its table write and set by its AR
+       handshake. A beat on a tag that is not yet sent is dropped as an
+       unknown ID.
+     - Unit ``return_buf`` (stray beats while the AR waits), proof ``formal_return_buf_unknown_id``
+   * - C14
+     - The gather issuer's page array and the return buffer's output FIFO have
+       three entries behind a two-bit index. The flat synthesis read leaves the
+       fourth code of each undriven (718 bits), so the netlist may read
+       anything there.
+     - Undriven nets
+     - Code 3 selects the last entry in both. The checkers assert that neither
+       index reaches 3.
+     - A Yosys read of each unit with its memories mapped to flops and
+       ``check`` (outside CI), units ``gather_issue`` and ``return_buf``
 
 Other changes to the plan
 -------------------------
@@ -289,5 +320,6 @@ class of hazard that case R8 shows.
 
 The plan left the reuse of memory-port IDs open. The memory port keeps a count of
 outstanding bursts per ID, so a client may issue several bursts on one ID and
-relies on AXI's in-order rule for them. The gather port still gives every
-outstanding burst its own ID.
+relies on AXI's in-order rule for them. A request that would be the eighth on
+its ID is held back. The gather port still gives every outstanding burst its
+own ID.
