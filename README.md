@@ -161,11 +161,13 @@ fail `make test`.
   `syn/report_timing.sh` fails on any driver conflict. A full-size run of the flat
   read had not finished when this list was written, so the clock is shown only
   unit by unit, in the results table.
-- Synthesis of the flat read warns of 718 undriven bits, from arrays whose index
-  has more codes than entries (`page_8` of the gather issuer, the output FIFO of
-  the return buffer). The FIFO index wraps at its depth, and the page index comes
-  from at most three pages, so neither reads past the end, but no assertion
-  checks the page index.
+- `make elab` maps no memories, so it does not see an array read whose index has
+  more codes than entries. The 718 undriven bits that the flat synthesis read
+  reported came from two of them, `page_8` of the gather issuer and the output
+  FIFO of the return buffer. Both now select their last entry for the unused
+  code, and a Yosys read of each of the two units with memories mapped to flops
+  finds no undriven bit. The full flat read has not been repeated, and no CI
+  target checks for such reads.
 - `make gls` has not run on a netlist. Icarus needs more than 18 GB to compile the
   full-size netlist, and the reduced netlist, which keeps the 32 FMA lanes, was not
   tried. The Verilator gate-level run of one top-level test (`dv/gls/run_top.sh`)
