@@ -72,11 +72,12 @@ which runs in `make unit-return_buf` at 64 slots and 16 tags.
 
 | Proof | Engine | Result | Time |
 |-------|--------|--------|------|
-| `slots.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 21 s |
-| `unknown_id.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 20 s |
-| `progress.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 16 s |
-| `cover.sby` | smtbmc bitwuzla, cover to depth 16 | All 10 covers reached | 9 s |
+| `slots.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 73 s |
+| `unknown_id.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 83 s |
+| `progress.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 78 s |
+| `cover.sby` | smtbmc bitwuzla, cover to depth 16 | All 10 covers reached | 38 s |
 
-Each prove run uses two solver processes (base case and induction). `abc pdr`
-did not converge within 7 minutes on the slot properties, so the proofs use
-k-induction with the invariants above.
+The times are from one run on a machine busy with other jobs. Each prove run
+uses two solver processes (base case and induction). `abc pdr` did not converge
+within 7 minutes on the slot properties, so the proofs use k-induction with the
+invariants above.
