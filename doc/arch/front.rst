@@ -291,7 +291,7 @@ against each other. You run them with ``make unit-regs``,
        requests in the first cycle after it, up to three bursts on one ID,
        an eighth read and write held on a full ID while the other read client
        is taken every cycle, random traffic up to ten bursts deep per ID
-     - Passes, 85,634 checks
+     - Passes, 85,689 checks
 
 The tests were also run with at least ten other seeds each and passed. Several one-line
 faults were put into each unit by hand, and each was caught by its test. The

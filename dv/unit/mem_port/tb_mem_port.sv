@@ -619,18 +619,23 @@ module tb_mem_port;
              bursts_done[0], bursts_done[1], writes_done, injected, checks);
   endtask
 
-  // Offer one read or write directly and wait for its address handshake
-  task automatic offer_read(input int client, input int tag, input logic [63:0] addr,
-                            input int len);
+  // Post one read or write directly, or offer it and wait for its address handshake
+  task automatic post_read(input int client, input int tag, input logic [63:0] addr,
+                           input int len);
     ar_pending[client] = 1'b1;
     ar_tag[client] = tag;
     ar_addr[client] = addr;
     ar_len[client] = len;
+  endtask
+
+  task automatic offer_read(input int client, input int tag, input logic [63:0] addr,
+                            input int len);
+    post_read(client, tag, addr, len);
     drive();
     while (ar_pending[client]) step(1);
   endtask
 
-  task automatic offer_write(input int tag, input logic [63:0] addr, input int len);
+  task automatic post_write(input int tag, input logic [63:0] addr, input int len);
     aw_pending = 1'b1;
     aw_tag = tag;
     aw_addr = addr;
@@ -644,6 +649,10 @@ module tb_mem_port;
       w_queue.push_back(entry);
       expected_w.push_back(entry);
     end
+  endtask
+
+  task automatic offer_write(input int tag, input logic [63:0] addr, input int len);
+    post_write(tag, addr, len);
     drive();
     while (aw_pending) step(1);
   endtask
@@ -779,18 +788,8 @@ module tb_mem_port;
       offer_read(1, 3, 64'h0000_0060_0000_0000 + 64'(i) * 64'h100, i % 2);
       offer_write(4, 64'h0000_0070_0000_0000 + 64'(i) * 64'h100, i % 3);
     end
-    ar_pending[1] = 1'b1;
-    ar_tag[1] = 3;
-    ar_addr[1] = 64'h0000_0060_0000_8000;
-    ar_len[1] = 1;
-    aw_pending = 1'b1;
-    aw_tag = 4;
-    aw_addr = 64'h0000_0070_0000_8000;
-    aw_len = 0;
-    writer_tag_count[4]++;
-    writer_pending.push_back('{tag: 4, resp: write_resp(aw_addr)});
-    w_queue.push_back({{8{32'h5A5A_0F0F}}, 32'hFFFF_FFFF, 1'b1});
-    expected_w.push_back({{8{32'h5A5A_0F0F}}, 32'hFFFF_FFFF, 1'b1});
+    post_read(1, 3, 64'h0000_0060_0000_8000, 1);
+    post_write(4, 64'h0000_0070_0000_8000, 0);
     drive();
     for (int i = 0; i < ID_LIMIT - 1; i++) begin
       longint offered;
