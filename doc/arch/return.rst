@@ -50,7 +50,8 @@ arbiter reserved. For 32-bit and 16-bit tables the first range starts past the
 slice offset, and it lies in the page after the row start when ``addr_low`` is
 below that offset. Each burst address is one of the three pages from stage 8
 joined with its 12-bit start. The full row address is only used for its page
-and for the check.
+and for the check. The page select is two bits wide and code 3 never occurs.
+It selects the third page, so that no code reads a missing entry.
 
 When the low 12 bits of ``base + column x stride`` (plus the slice offset for
 32-bit and 16-bit tables) differ from ``addr_low``, the issuer raises
@@ -125,7 +126,7 @@ belongs to the burst of the head tag, so release needs no slot-to-tag table.
      - Row of each burst, read when an error beat lands
    * - Tag table (flops)
      - per tag
-     - Live and dead flags, first-burst flag, slot base, beat count,
+     - Live, dead and sent flags, first-burst flag, slot base, beat count,
        received count, queue and job slot
    * - Slot flags (flops)
      - per slot
@@ -143,12 +144,23 @@ registered, and in the next cycle it lands at ``slot + received`` of its tag,
 sets the slot's filled flag (and its error flag for SLVERR or DECERR) and
 increments the received count. ``free.beat_valid`` and ``status.beat_event``
 follow with the queue one cycle later, for every landed beat including dead
-and error beats. A beat whose ID is not below ``NUM_TAGS``, whose tag is not
-live in the cycle the beat arrives, or whose burst has already received all its
-beats is dropped and pulses ``status.gather_id_error``. A tag written to the
-burst table in the arrival cycle counts as not live, because its AR has not
-been issued. ``m_gather_rlast`` is not used, because the
-received count already marks the last beat.
+and error beats. ``m_gather_rlast`` is not used, because the received count
+already marks the last beat.
+
+The return buffer also watches the AR handshake of the gather port
+(``m_gather_arvalid``, ``m_gather_arready`` and ``m_gather_arid``). Each tag
+has a sent flag, which is cleared by the burst-table write and set by the AR
+handshake of the tag. A beat is dropped and pulses ``status.gather_id_error``
+when any of these holds in the cycle it arrives:
+
+- its ID is not below ``NUM_TAGS``,
+- its tag is not live, which includes a tag written in that same cycle,
+- the AR of its tag has not been accepted in an earlier cycle,
+- its burst has already received all its beats.
+
+Only a slave that breaks AXI can send the third kind, for example a beat on a
+tag whose AR still waits for ``m_gather_arready``. Such a beat leaves every
+count, flag and slot of the buffer unchanged.
 
 An error beat that is not dead raises ``FAULT_GATHER_SLVERR`` or
 ``FAULT_GATHER_DECERR`` on ``FSRC_RETURN`` two cycles after it arrives, with
@@ -298,10 +310,11 @@ Verification
      - Result
    * - ``make unit-return_buf``
      - 4 queues, 64 slots, 16 tags. Directed cases above, error beats on
-       first, middle and last beats, unknown IDs, an access in the first cycle
-       after reset, then 60,000 cycles of random returns across IDs with
-       throttled release, random aborts and queue resets, and two resets in
-       mid-traffic. A reference model checks every released beat's data,
+       first, middle and last beats, unknown IDs, beats on tags whose AR
+       waits for ``m_gather_arready``, an access in the first cycle after
+       reset, then 60,000 cycles of random returns across IDs with random AR
+       delays, throttled release, random aborts and queue resets, and two
+       resets in mid-traffic. A reference model checks every released beat's data,
        metadata and index, the free and beat events, faults and the drain
        report
      - Pass
@@ -310,8 +323,9 @@ Verification
        and dimensions, all formats and slices, empty slices, wrong
        ``addr_low``, AR and empty backpressure, aborts, a reset in mid-traffic
        and a grant in the first cycle after reset. Every burst-table entry,
-       AR and empty slice is compared with an independent split. One burst per
-       cycle is checked with ready AR
+       AR and empty slice is compared with an independent split, and bursts
+       are counted by their page from the row start. One burst per cycle is
+       checked with ready AR
      - Pass
    * - ``make model``
      - Both protocol models
@@ -322,7 +336,8 @@ both tests. They assert that every slot is filled once and consumed once in
 ring order, that no tag is rewritten before its last beat is released, that
 dead beats and beats of jobs under abort never enter the output path, that
 every AR follows its table write, that the split matches the reserved beats
-and bursts, and the handshake rules.
+and bursts, that every burst selects one of the three pages, that the output
+FIFO indices stay below its depth, and the handshake rules.
 
 SymbiYosys proofs (``make formal``) check the return buffer at 8 slots, 4 tags
 and 2 queues by k-induction, without a depth bound. They show that every
@@ -333,4 +348,6 @@ moves within 6 cycles while the consumer and the memory stay within stated
 limits. A cover run reaches a full ring, a tag reuse and both waiting bounds, so
 the constraints are not vacuous. The proofs do not check beat data, metadata,
 faults or the drained report. The unknown-ID proof includes an R that arrives
-in the same cycle as the burst table write for its tag.
+in the same cycle as the burst table write for its tag, and an R on a tag
+whose AR has not been accepted. The AR of each burst is a free input, issued
+in tag order at least one cycle after the table write.
