@@ -201,10 +201,13 @@ fail `make test`.
   streams. Caps, the allocator and the offer registers are covered by the checker
   and simulation only. The arbiter checker takes waiter membership from the
   design and only the waiter order from its own record.
-- The memory port counts up to seven bursts per ID and does not hold back an
-  eighth. The clients stay within seven and the checker asserts it.
-- The return buffer would land an R beat on a tag whose AR is waiting on ARVALID
-  but not yet accepted. Only a slave that breaks AXI can send one.
+- The gather issuer never selects its third address page for rows of up to 1,024
+  elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
+  page's register and adder are unused logic that synthesis keeps.
+- Each read client's ready in the memory port goes through a per-tag lookup of its
+  burst count. The path has not been timed since the hold-back of an eighth burst.
+- The Murphi release-pipeline model has no flag for an R beat that arrives before
+  its AR is accepted, and its memory never sends one.
 - The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
   was stopped after 15 minutes and 6 million states with no error.
 - The stall bursts and stray responses of the testbench memory are used by the
