@@ -10,6 +10,10 @@ module hgm_return_buf
     input logic clk,
     input logic rst_n,
 
+    input logic                   m_gather_arvalid,
+    input logic                   m_gather_arready,
+    input logic [GATHER_ID_W-1:0] m_gather_arid,
+
     input  logic                     m_gather_rvalid,
     output logic                     m_gather_rready,
     input  logic [  GATHER_ID_W-1:0] m_gather_rid,
@@ -32,6 +36,7 @@ module hgm_return_buf
   localparam int JOBS = 1 << JOB_BITS;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_BITS = $clog2(OUT_DEPTH + 1);
+  localparam int OUT_INDEX_BITS = $clog2(OUT_DEPTH);
   localparam int PATH_BITS = $clog2(OUT_DEPTH + 2);
   localparam int PENDING_BITS = SLOT_BITS + 1;
   localparam int META_BITS = $bits(meta_t);
@@ -43,6 +48,7 @@ module hgm_return_buf
 
   // Tag table, written by the issuer before each AR
   logic [NUM_TAGS-1:0] tag_live;
+  logic [NUM_TAGS-1:0] tag_sent;
   logic [NUM_TAGS-1:0] tag_dead;
   logic [NUM_TAGS-1:0] tag_first;
   slot_index_t tag_slot[NUM_TAGS];
@@ -93,14 +99,14 @@ module hgm_return_buf
     end
   end
 
-  // Sample the tag as the beat arrives. A burst written in this cycle has not
-  // issued its AR yet, so a beat on its ID is a stray and must not land later.
+  // Sample the tag as the beat arrives. A beat on a tag whose AR has not been
+  // accepted before this cycle is a stray and must not land later.
   always_ff @(posedge clk) begin
     in_known <= {1'b0, m_gather_rid} < (GATHER_ID_W + 1)'(NUM_TAGS)
-        && tag_live[tag_index_t'(m_gather_rid)];
-    in_tag   <= tag_index_t'(m_gather_rid);
-    in_resp  <= m_gather_rresp;
-    in_data  <= m_gather_rdata;
+        && tag_live[tag_index_t'(m_gather_rid)] && tag_sent[tag_index_t'(m_gather_rid)];
+    in_tag <= tag_index_t'(m_gather_rid);
+    in_resp <= m_gather_rresp;
+    in_data <= m_gather_rdata;
   end
 
   // Landing slot of the beat
@@ -173,10 +179,15 @@ module hgm_return_buf
   );
 
   // Tag flags and received counts
+  logic ar_fire;
+
+  assign ar_fire = m_gather_arvalid && m_gather_arready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_live <= '0;
       tag_dead <= '0;
+      tag_sent <= '0;
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (tag_live[t] && abort_mask[tag_owner[t]]) begin
@@ -186,9 +197,13 @@ module hgm_return_buf
       if (release_go && burst_end) begin
         tag_live[head_tag] <= 1'b0;
       end
+      if (ar_fire) begin
+        tag_sent[tag_index_t'(m_gather_arid)] <= 1'b1;
+      end
       if (burst.valid) begin
         tag_live[write_tag] <= 1'b1;
         tag_dead[write_tag] <= write_dead;
+        tag_sent[write_tag] <= 1'b0;
       end
     end
   end
@@ -280,6 +295,12 @@ module hgm_return_buf
   end
 
   // Output FIFO
+  // The FIFO is built here rather than from hgm_fifo so that no read index
+  // selects a missing entry. The release credit keeps a free entry for every
+  // beat in flight, so a beat from the read stage is always taken.
+  logic [OUT_DEPTH-1:0][OUT_BITS-1:0] out_entries;
+  logic [OUT_INDEX_BITS-1:0] out_write;
+  logic [OUT_INDEX_BITS-1:0] out_read;
   beat_info_t read_info;
   beat_info_t out_info;
   logic out_valid;
@@ -287,29 +308,46 @@ module hgm_return_buf
   logic [OUT_BITS-1:0] out_data;
 
   assign read_info = '{meta: read_meta, index: read_index, err: 1'b0};
+  assign out_valid = out_count != '0;
+  assign out_take  = out_valid && beat.ready;
 
-  // The release credit keeps a free entry for every beat in flight to the FIFO
-  /* verilator lint_off PINCONNECTEMPTY */
-  hgm_fifo #(
-      .WIDTH(OUT_BITS),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_valid),
-      .in_ready (),
-      .in_data  ({read_info, read_data}),
-      .out_valid(out_valid),
-      .out_ready(beat.ready),
-      .out_data (out_data),
-      .count    (out_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < OUT_DEPTH; e++) begin
+      if (read_valid && out_write == OUT_INDEX_BITS'(e)) begin
+        out_entries[e] <= {read_info, read_data};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_write <= '0;
+      out_read  <= '0;
+      out_count <= '0;
+    end else begin
+      if (read_valid) begin
+        out_write <= (out_write == OUT_INDEX_BITS'(OUT_DEPTH - 1)) ? '0 : out_write + 1'b1;
+      end
+      if (out_take) begin
+        out_read <= (out_read == OUT_INDEX_BITS'(OUT_DEPTH - 1)) ? '0 : out_read + 1'b1;
+      end
+      out_count <= out_count + OUT_COUNT_BITS'(read_valid) - OUT_COUNT_BITS'(out_take);
+    end
+  end
+
+  // Read the head entry, the last entry also for the unused index codes
+  always_comb begin
+    out_data = out_entries[OUT_DEPTH-1];
+    for (int e = 0; e < OUT_DEPTH - 1; e++) begin
+      if (out_read == OUT_INDEX_BITS'(e)) begin
+        out_data = out_entries[e];
+      end
+    end
+  end
 
   assign beat.valid = out_valid && rst_n;
   assign {out_info, beat.data} = out_data;
   assign beat.info = out_info;
-  assign out_take = out_valid && beat.ready;
 
   // Drain accounting per job
   job_index_t out_owner;

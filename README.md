@@ -163,11 +163,13 @@ fail `make test`.
   `syn/report_timing.sh` fails on any driver conflict. A full-size run of the flat
   read had not finished when this list was written, so the clock is shown only
   unit by unit, in the results table.
-- Synthesis of the flat read warns of 718 undriven bits, from arrays whose index
-  has more codes than entries (`page_8` of the gather issuer, the output FIFO of
-  the return buffer). The FIFO index wraps at its depth, and the page index comes
-  from at most three pages, so neither reads past the end, but no assertion
-  checks the page index.
+- `make elab` maps no memories, so it does not see an array read whose index has
+  more codes than entries. The 718 undriven bits that the flat synthesis read
+  reported came from two of them, `page_8` of the gather issuer and the output
+  FIFO of the return buffer. Both now select their last entry for the unused
+  code, and a Yosys read of each of the two units with memories mapped to flops
+  finds no undriven bit. The full flat read has not been repeated, and no CI
+  target checks for such reads.
 - `make gls` has not run on a netlist. Icarus needs more than 18 GB to compile the
   full-size netlist, and the reduced netlist, which keeps the 32 FMA lanes, was not
   tried. The Verilator gate-level run of one top-level test (`dv/gls/run_top.sh`)
@@ -200,10 +202,13 @@ fail `make test`.
   streams. Caps, the allocator and the offer registers are covered by the checker
   and simulation only. The arbiter checker takes waiter membership from the
   design and only the waiter order from its own record.
-- The memory port counts up to seven bursts per ID and does not hold back an
-  eighth. The clients stay within seven and the checker asserts it.
-- The return buffer would land an R beat on a tag whose AR is waiting on ARVALID
-  but not yet accepted. Only a slave that breaks AXI can send one.
+- The gather issuer never selects its third address page for rows of up to 1,024
+  elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
+  page's register and adder are unused logic that synthesis keeps.
+- Each read client's ready in the memory port goes through a per-tag lookup of its
+  burst count. The path has not been timed since the hold-back of an eighth burst.
+- The Murphi release-pipeline model has no flag for an R beat that arrives before
+  its AR is accepted, and its memory never sends one.
 - The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
   was stopped after 15 minutes and 6 million states with no error.
 - The stall bursts and stray responses of the testbench memory are used by the
