@@ -179,9 +179,11 @@ module hgm_fair_arb
   logic [ACC_BITS-1:0] join_base;
   payload_t join_payload;
   grant_t joined;
-  logic grant_valid;
+  logic queue_valid;
+  grant_t queue_info;
   logic [GRANT_COUNT_W-1:0] grant_count;
   logic grant_room;
+  logic grant_bypass;
 
   // Largest write of an empty slice, for any output alignment
   function automatic logic [COST_W-1:0] write_bound(input logic [DIM_W-1:0] dim,
@@ -481,7 +483,7 @@ module hgm_fair_arb
     joined.acc_base = ACC_W'(join_base);
   end
 
-  // Grant queue towards the gather issuer. A grant enters it one cycle after its commit, so
+  // Grant queue towards the gather issuer. A grant is joined one cycle after its commit, so
   // the arbiter commits only while two entries are free.
   hgm_fifo #(
       .WIDTH($bits(grant_t)),
@@ -489,22 +491,27 @@ module hgm_fair_arb
   ) u_grant_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (join_valid),
+      .in_valid (join_valid && !(grant_bypass && grant.ready)),
       /* verilator lint_off PINCONNECTEMPTY */
       // Room is kept by grant_room, the checker asserts it
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (joined),
-      .out_valid(grant_valid),
+      .out_valid(queue_valid),
       .out_ready(grant.ready),
-      .out_data (grant.info),
+      .out_data (queue_info),
       .count    (grant_count)
   );
 
-  assign grant_room  = grant_count <= GRANT_COUNT_W'(GRANT_DEPTH - 2);
+  assign grant_room = grant_count <= GRANT_COUNT_W'(GRANT_DEPTH - 2);
+
+  // Pass the joined grant straight to the port while the queue is empty, so a grant leaves
+  // in the cycle after its take. The RAM output reaches the port through one mux.
+  assign grant_bypass = grant_count == '0;
+  assign grant.info = grant_bypass ? joined : queue_info;
 
   // Keep the grant port quiet while rst_n is low, the queue clears only at the first reset edge
-  assign grant.valid = grant_valid && rst_n;
+  assign grant.valid = (join_valid || queue_valid) && rst_n;
 
   // Block bases of the open row slices
   always_ff @(posedge clk) begin

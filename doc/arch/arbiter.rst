@@ -123,14 +123,16 @@ stream, a rotation over four streams, and one find-first over the queues.
 
 The payload RAM is read in every cycle that a head is chosen, at the chosen
 head's address, which is known before the grant. In the cycle after a grant
-the registered grant meets the RAM data, and the joined ``grant_t`` enters a
-three-entry grant queue towards the gather issuer. Because a grant enters the
-queue a cycle after it is decided, the arbiter grants only while the queue
-holds at most one entry. That is a single bit of the queue's count, so the
-queue adds no logic to the grant path and still takes one grant per cycle
-while the gather issuer keeps up. A grant reaches ``grant_if`` two cycles after
-its ``take``. Its tag and slot are the heads of the tag and slot rings. An empty
-row slice takes neither and is granted with tag and slot 0.
+the registered grant meets the RAM data. While the three-entry grant queue
+towards the gather issuer is empty, the joined ``grant_t`` goes straight to
+``grant_if``, so a grant is offered in the cycle after its ``take``. It enters
+the queue only when the gather issuer does not accept it, and later grants
+wait behind it. Because a grant is joined a cycle after it is decided, the
+arbiter grants only while the queue holds at most one entry. That is a single
+bit of the queue's count, so the queue adds no logic to the grant path and
+still takes one grant per cycle. The tag and slot of a grant are the heads of
+the tag and slot rings. An empty row slice takes neither and is granted with
+tag and slot 0.
 
 The RAM is written at least one cycle before it is read for a new offer, and a
 slot freed by a take is written again no earlier than the cycle after the
