@@ -85,6 +85,11 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
        quiesce and one chip reset followed by a register read in the first
        cycle after it. The seed is the number in the name
      - Every job, record, fault register, DOORBELL and counter
+   * - ``random_stall_s4`` to ``random_stall_s6``, ``random_stall_s10``
+     - full, reduced (s10)
+     - The random tests with stall bursts on every channel of the three ports
+       (see `Stall plans`_)
+     - As the random tests, and the stall checks of `Stall plans`_
    * - ``index_fault``, ``err_gather``, ``err_desc``, ``err_csr``, ``err_write``, ``desc_checks``, ``desc_limits``
      - full
      - Bad indices, SLVERR and DECERR on every port, every descriptor check
@@ -135,9 +140,55 @@ array. Each burst gets a latency drawn from the run's distribution, and
 responses of different IDs leave in order of their due time, so they reorder
 across IDs. Beats of one ID stay in order. The memory drives random ready and
 valid gaps on every channel and can answer any burst with SLVERR or DECERR on
-a chosen beat. Some tests also switch on stall bursts of 16 to 64 cycles on
-every channel and stray R beats and B responses on IDs that are not
-outstanding. Both are off in the target runs.
+a chosen beat. Some tests also switch on stall bursts, in which a channel
+takes no handshake for 16 to 400 cycles, and stray R beats and B responses on
+IDs that are not outstanding. Both are off in the target runs.
+
+Stall plans
+~~~~~~~~~~~
+
+The ``random_stall`` tests run the random test with stall bursts that change
+every 20,000 cycles, together with the memory profile. The seed sets the order
+of 18 plans: each of the twelve channels alone, every channel together twice,
+two random mixes, long R stalls on both ports while AR is accepted at every
+cycle, and B held on the memory port while AW and W are accepted at every
+cycle. A single channel is stalled for 64 to 400 cycles at a time, the two
+flow plans for 200 to 400 cycles, and the other plans for 16 to 400 cycles.
+The memory starts bursts at a rate that keeps a channel stalled for 20% to
+50% of the time. On the register port each transfer of a stalled channel is
+delayed by up to 300 cycles with a chance of 10% to 40%. The master then
+holds AWVALID, WVALID or ARVALID back, or holds BREADY or RREADY low after
+the request has been sent.
+
+Besides every check of the random tests, these tests check the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Check
+     - Rule
+   * - Interrupts
+     - With a fault record pending, ``irq`` is high and the queue's bit of
+       ``IRQ_SUMMARY`` is set. After the drain no enabled cause is pending,
+       ``irq`` is low and ``ERR_STATUS`` is 0
+   * - Nothing left open
+     - When ``QUIESCED`` is read and after the drain, no burst is outstanding
+       on either port and the W beats match the accepted AW bursts
+   * - Abort bound
+     - The time from the queue's last gather beat to the fault record's B,
+       less the cycles in which the queue waited on the memory port, is at
+       most 2,000 cycles. The queue waits when one of its reads or writes is
+       open at the memory or when any request is held on ``m_mem`` AR, AW or W
+   * - Stimulus
+     - Every channel held the block waiting for at least 64 cycles in one
+       stall, and each flow pattern was seen at least once (an R or B stall
+       felt for 128 cycles with at least 4 AR or W handshakes in it)
+
+The AXI rules hold under stalls as in every test. Requests stay valid and
+stable until ready, no burst crosses 4 KB, WLAST falls on the beat that AWLEN
+gives, and ``CNT_BEATS`` counts exactly the R beats that the memory handed
+over.
 
 The target runs use a latency uniform between 400 and 800 ns, that is 192 to
 384 cycles at 480 MHz. Correctness runs also use wider spreads, for which no
@@ -278,6 +329,15 @@ and ``make coverage`` fails on a point that is never hit.
        ``reg_w``, ``reg_b``, ``reg_ar`` and ``reg_r``, valid is held without
        ready. On ``gather_r`` and ``mem_r``, valid is low inside a burst. On
        ``mem_b``, a write with its last W beat sent has no response
+   * - ``long_stall_<channel>``
+     - The same wait lasts 256 cycles on ``gather_ar``, ``gather_r``,
+       ``mem_ar``, ``mem_r``, ``mem_aw``, ``mem_w``, ``mem_b``, ``reg_b`` and
+       ``reg_r``
+   * - ``r_held_ar_flows``
+     - No gather R beat for 128 cycles with bursts outstanding, while at least
+       4 AR handshakes go through
+   * - ``b_held_w_flows``
+     - A ``mem_b`` wait of 128 cycles with at least 4 W handshakes in it
    * - ``unknown_id_gather``, ``unknown_id_mem``
      - A response with an ID that is not outstanding
    * - ``reset_mid_traffic``, ``access_first_cycle``

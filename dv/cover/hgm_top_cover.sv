@@ -113,7 +113,10 @@ module hgm_top_cover
     input qstate_e abort_state[NUM_QUEUES]
 );
 
-  localparam logic [7:0] STALL_LIMIT = 8'd16;
+  localparam logic [8:0] STALL_LIMIT = 9'd16;
+  localparam logic [8:0] STALL_LONG = 9'd256;
+  localparam logic [8:0] FLOW_STALL = 9'd128;
+  localparam logic [3:0] FLOW_BEATS = 4'd4;
   localparam int CSR_WORDS = MEM_DATA_W / 32;
 
   typedef enum int {
@@ -570,9 +573,9 @@ module hgm_top_cover
         && equal_addr[bad.qid][bad.job] == jobs[bad.qid][bad.job].col_addr + ADDR_W'({bad.nnz, 2'b00});
   end
 
-  // Stalls of sixteen cycles on every channel
+  // Stalls of sixteen and 256 cycles on every channel
   logic [CHANNELS-1:0] waiting;
-  logic [7:0] stall[CHANNELS];
+  logic [8:0] stall[CHANNELS];
   logic gather_mid_burst;
   logic mem_mid_burst;
   logic [COUNT_W-1:0] writes_unanswered;
@@ -614,9 +617,36 @@ module hgm_top_cover
     for (int c = 0; c < CHANNELS; c++) begin
       if (!rst_n || !waiting[c]) begin
         stall[c] <= '0;
-      end else if (stall[c] != 8'hff) begin
+      end else if (stall[c] != 9'h1ff) begin
         stall[c] <= stall[c] + 1'b1;
       end
+    end
+  end
+
+  // Gather R silent with bursts outstanding while AR is accepted, and B silent while W is accepted
+  logic [8:0] r_silent;
+  logic [3:0] ar_in_silence;
+  logic [3:0] w_in_b_stall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || gather_r_fire || gather_bursts_out == '0) begin
+      r_silent <= '0;
+      ar_in_silence <= '0;
+    end else begin
+      if (r_silent != 9'h1ff) begin
+        r_silent <= r_silent + 1'b1;
+      end
+      if (gather_ar_fire && ar_in_silence != 4'hf) begin
+        ar_in_silence <= ar_in_silence + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !waiting[CH_MEM_B]) begin
+      w_in_b_stall <= '0;
+    end else if (mem_w_fire && w_in_b_stall != 4'hf) begin
+      w_in_b_stall <= w_in_b_stall + 1'b1;
     end
   end
 
@@ -773,6 +803,19 @@ module hgm_top_cover
   backpressure_reg_b: cover property (@(posedge clk) stall[CH_REG_B] == STALL_LIMIT);
   backpressure_reg_ar: cover property (@(posedge clk) stall[CH_REG_AR] == STALL_LIMIT);
   backpressure_reg_r: cover property (@(posedge clk) stall[CH_REG_R] == STALL_LIMIT);
+  long_stall_gather_ar: cover property (@(posedge clk) stall[CH_GATHER_AR] == STALL_LONG);
+  long_stall_gather_r: cover property (@(posedge clk) stall[CH_GATHER_R] == STALL_LONG);
+  long_stall_mem_ar: cover property (@(posedge clk) stall[CH_MEM_AR] == STALL_LONG);
+  long_stall_mem_r: cover property (@(posedge clk) stall[CH_MEM_R] == STALL_LONG);
+  long_stall_mem_aw: cover property (@(posedge clk) stall[CH_MEM_AW] == STALL_LONG);
+  long_stall_mem_w: cover property (@(posedge clk) stall[CH_MEM_W] == STALL_LONG);
+  long_stall_mem_b: cover property (@(posedge clk) stall[CH_MEM_B] == STALL_LONG);
+  long_stall_reg_b: cover property (@(posedge clk) stall[CH_REG_B] == STALL_LONG);
+  long_stall_reg_r: cover property (@(posedge clk) stall[CH_REG_R] == STALL_LONG);
+  r_held_ar_flows: cover property (@(posedge clk)
+      rst_n && r_silent == FLOW_STALL && ar_in_silence >= FLOW_BEATS);
+  b_held_w_flows: cover property (@(posedge clk)
+      stall[CH_MEM_B] == FLOW_STALL && w_in_b_stall >= FLOW_BEATS);
 
   // Unknown IDs and resets
   unknown_id_gather: cover property (@(posedge clk) rst_n && gather_id_error);

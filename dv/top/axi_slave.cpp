@@ -2,6 +2,7 @@
 
 #include "axi_slave.h"
 
+#include <algorithm>
 #include <cstdio>
 
 AxiSlave::AxiSlave(const PortConfig& config, SparseMemory& memory, PortHooks hooks, uint64_t seed)
@@ -16,7 +17,12 @@ void AxiSlave::reset() {
   write_beats_.clear();
   responses_.clear();
   current_read_id_ = ~0u;
-  for (unsigned& left : stall_left_) left = 0;
+  for (int channel = 0; channel < kStallChannels; ++channel) {
+    stall_left_[channel] = 0;
+    stall_now_[channel] = false;
+    count_stall(channel, false, false, false);
+  }
+  open_reads_ = open_responses_ = 0;
   stray_r_ = stray_b_ = false;
 }
 
@@ -66,9 +72,29 @@ bool AxiSlave::stalled(int channel) {
     --left;
     return true;
   }
-  if (config_.stall_rate <= 0 || !chance(config_.stall_rate)) return false;
+  if (config_.stall_rate <= 0 || !((config_.stall_mask >> channel) & 1) || !chance(config_.stall_rate)) return false;
   left = static_cast<unsigned>(latency(config_.stall_min, config_.stall_max)) - 1;
+  ++stall_stats_[channel].bursts;
   return true;
+}
+
+void AxiSlave::count_stall(int channel, bool stalled, bool waiting, bool flowing) {
+  StallStats& stats = stall_stats_[channel];
+  if (!stalled) {
+    stats.run = stats.flowing = 0;
+    stats.counted = false;
+    return;
+  }
+  ++stats.cycles;
+  if (waiting) {
+    ++stats.felt;
+    stats.longest_felt = std::max(stats.longest_felt, ++stats.run);
+  }
+  stats.flowing += flowing;
+  if (!stats.counted && stats.run >= 128 && stats.flowing >= 4) {
+    ++stats.patterns;
+    stats.counted = true;
+  }
 }
 
 // An R beat with an ID that is neither outstanding nor on the AR channel
@@ -248,6 +274,7 @@ void AxiSlave::drain_write_beats(uint64_t cycle) {
     if (index == burst.len) {
       burst.ready_cycle = cycle + latency(config_.write_latency_min, config_.write_latency_max);
       responses_[burst.id].push_back(burst);
+      ++open_responses_;
       write_order_.pop_front();
     }
   }
@@ -301,6 +328,15 @@ void AxiSlave::choose_write_response(uint64_t cycle) {
 void AxiSlave::advance(uint64_t cycle) {
   char text[200];
 
+  // Stalls that the outputs of this cycle carried
+  count_stall(kStallAr, stall_now_[kStallAr], read_in_.arvalid, false);
+  count_stall(kStallR, stall_now_[kStallR], open_reads_ > 0, ar_fire_);
+  if (config_.has_write) {
+    count_stall(kStallAw, stall_now_[kStallAw], write_in_.awvalid, false);
+    count_stall(kStallW, stall_now_[kStallW], write_in_.wvalid, false);
+    count_stall(kStallB, stall_now_[kStallB], open_responses_ > 0, w_fire_);
+  }
+
   // Read address
   if (ar_fire_) {
     const ReadPins& p = read_in_;
@@ -331,6 +367,8 @@ void AxiSlave::advance(uint64_t cycle) {
     burst.resp = pick_responses(false, p.araddr, end, p.arlen + 1);
     reads_[p.arid].push_back(burst);
     ++read_bursts_;
+    ++open_reads_;
+    if (hooks_.on_read_address) hooks_.on_read_address(p.araddr, p.arid, cycle);
   }
 
   // Read data
@@ -341,7 +379,11 @@ void AxiSlave::advance(uint64_t cycle) {
     ReadBurst& burst = queue.front();
     if (hooks_.on_read_beat) hooks_.on_read_beat(burst.addr, burst.id, out_.rresp, cycle);
     ++read_beats_;
-    if (burst.next++ == burst.len) queue.pop_front();
+    if (burst.next++ == burst.len) {
+      queue.pop_front();
+      --open_reads_;
+      if (hooks_.on_read_done) hooks_.on_read_done(out_.rid, cycle);
+    }
   }
 
   // Write address and data
@@ -364,7 +406,7 @@ void AxiSlave::advance(uint64_t cycle) {
     burst.hi = 0;
     write_order_.push_back(burst);
     ++write_bursts_;
-    if (hooks_.on_write_address) hooks_.on_write_address(p.awaddr, end, cycle);
+    if (hooks_.on_write_address) hooks_.on_write_address(p.awaddr, end, p.awid, cycle);
   }
   if (w_fire_) {
     WriteBeat beat;
@@ -386,10 +428,11 @@ void AxiSlave::advance(uint64_t cycle) {
       hooks_.on_write_done(done);
     }
     queue.pop_front();
+    --open_responses_;
   }
 
   // Outputs for the next cycle
-  bool stall[kStallChannels];
+  bool* stall = stall_now_;
   for (int channel = 0; channel < kStallChannels; ++channel) stall[channel] = stalled(channel);
   out_.arready = !stall[kStallAr] && chance(config_.ar_ready);
   if (config_.has_write) {

@@ -15,6 +15,8 @@
 
 enum : uint8_t { kRespOkay = 0, kRespExokay = 1, kRespSlverr = 2, kRespDecerr = 3 };
 
+enum StallChannel { kStallAr, kStallR, kStallAw, kStallW, kStallB, kStallChannels };
+
 // Error injection: hit `count` transactions (negative for all) whose byte range meets [lo, hi),
 // after skipping `skip` of them. `beat` selects the beat that carries the error: -1 every beat,
 // -2 the last, otherwise its index (clipped to the last).
@@ -56,6 +58,7 @@ struct PortConfig {
   double stall_rate = 0.0;
   unsigned stall_min = 16;
   unsigned stall_max = 64;
+  unsigned stall_mask = (1u << kStallChannels) - 1;  // channels that take stall bursts, one bit per StallChannel
 
   // Stray responses: the chance each cycle of an R beat (and a B response) with an ID below stray_id_limit
   // that is not outstanding. ARREADY and AWREADY are held low in that cycle, so no request with that ID can
@@ -98,6 +101,19 @@ struct SlaveOutputs {
   uint8_t bresp = 0;
 };
 
+// Stall bursts of one channel. A burst is felt in the cycles in which the block waits on it: a request held
+// on AR, AW or W, a read outstanding on R, or a write with every W beat sent on B
+struct StallStats {
+  uint64_t bursts = 0;
+  uint64_t cycles = 0;
+  uint64_t felt = 0;
+  uint64_t longest_felt = 0;
+  uint64_t run = 0;
+  uint64_t flowing = 0;   // AR handshakes in an R stall, W handshakes in a B stall
+  uint64_t patterns = 0;  // R or B stalls felt for 128 cycles or more with at least 4 such handshakes
+  bool counted = false;
+};
+
 // A finished write, reported when its B is accepted
 struct WriteDone {
   uint32_t id;
@@ -114,8 +130,10 @@ struct PortHooks {
   std::function<bool(uint64_t)> may_write;
   std::function<void(uint64_t addr, uint32_t id, uint8_t resp, uint64_t cycle)> on_read_beat;
   std::function<void(uint64_t lo, uint64_t hi, bool first, uint64_t cycle)> on_write_data;
-  std::function<void(uint64_t addr, uint64_t end, uint64_t cycle)> on_write_address;
+  std::function<void(uint64_t addr, uint64_t end, uint32_t id, uint64_t cycle)> on_write_address;
   std::function<void(const WriteDone&)> on_write_done;
+  std::function<void(uint64_t addr, uint32_t id, uint64_t cycle)> on_read_address;
+  std::function<void(uint32_t id, uint64_t cycle)> on_read_done;
 };
 
 class AxiSlave {
@@ -138,6 +156,8 @@ class AxiSlave {
   size_t reads_outstanding() const;
   uint64_t beats_outstanding() const;
   size_t writes_outstanding() const;
+  bool write_channel_clear() const { return write_order_.empty() && write_beats_.empty(); }
+  const StallStats& stall_stats(int channel) const { return stall_stats_[channel]; }
 
  private:
   struct ReadBurst {
@@ -201,11 +221,16 @@ class AxiSlave {
   std::deque<WriteBeat> write_beats_;
   std::map<uint32_t, std::deque<WriteBurst>> responses_;
 
-  enum { kStallAr, kStallR, kStallAw, kStallW, kStallB, kStallChannels };
+  void count_stall(int channel, bool stalled, bool waiting, bool flowing);
+
   unsigned stall_left_[kStallChannels] = {};
+  bool stall_now_[kStallChannels] = {};
+  StallStats stall_stats_[kStallChannels];
   bool stray_r_ = false, stray_b_ = false;
   uint64_t stray_reads_ = 0, stray_writes_ = 0;
 
+  size_t open_reads_ = 0;
+  size_t open_responses_ = 0;
   uint64_t read_beats_ = 0;
   uint64_t read_bursts_ = 0;
   uint64_t write_bursts_ = 0;

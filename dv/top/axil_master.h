@@ -3,6 +3,7 @@
 #ifndef HGM_AXIL_MASTER_H
 #define HGM_AXIL_MASTER_H
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -29,6 +30,22 @@ struct LiteStalls {
   unsigned r_hold = 0;  // RREADY low for this long once a read has sent AR
 };
 
+enum LiteChannel { kLiteAw, kLiteW, kLiteAr, kLiteB, kLiteR, kLiteChannels };
+
+// Random stalls: each transfer on a channel of the mask gets an extra lag of min to max cycles with this chance.
+// On B and R the lag holds READY low once the request has been sent
+struct LiteBursts {
+  double rate = 0.0;
+  unsigned min = 16;
+  unsigned max = 64;
+  unsigned mask = (1u << kLiteChannels) - 1;
+};
+
+struct LiteStallStats {
+  uint64_t lags = 0;
+  uint64_t longest = 0;  // longest lag on AW, W and AR, longest response held by the block on B and R
+};
+
 struct LiteResult {
   uint32_t data = 0;
   uint32_t resp = 0;
@@ -47,6 +64,8 @@ class AxiLiteMaster {
     op.strb = strb;
     op.aw_delay = delay() + stalls_.aw_lag;
     op.w_delay = delay() + stalls_.w_lag;
+    op.aw_delay += burst(kLiteAw);
+    op.w_delay += burst(kLiteW);
     writes_.push_back(op);
     return op.ticket;
   }
@@ -56,6 +75,7 @@ class AxiLiteMaster {
     op.ticket = ++next_ticket_;
     op.addr = addr;
     op.ar_delay = at_once ? 0 : delay() + stalls_.ar_lag;
+    if (!at_once) op.ar_delay += burst(kLiteAr);
     reads_.push_back(op);
     return op.ticket;
   }
@@ -86,6 +106,8 @@ class AxiLiteMaster {
   const LiteOutputs& outputs() const { return out_; }
   void set_random(bool random) { random_ = random; }
   void set_stalls(const LiteStalls& stalls) { stalls_ = stalls; }
+  void set_bursts(const LiteBursts& bursts) { bursts_ = bursts; }
+  const LiteStallStats& stall_stats(int channel) const { return stall_stats_[channel]; }
 
   void reset() {
     writes_.clear();
@@ -94,6 +116,7 @@ class AxiLiteMaster {
     out_ = LiteOutputs{};
     b_waiting_ = r_waiting_ = false;
     b_hold_left_ = r_hold_left_ = 0;
+    b_held_ = r_held_ = 0;
     reset_cycles_ = 0;
   }
 
@@ -139,6 +162,10 @@ class AxiLiteMaster {
     }
     b_waiting_ = pins.bvalid && !out_.bready;
     r_waiting_ = pins.rvalid && !out_.rready;
+    b_held_ = b_waiting_ ? b_held_ + 1 : 0;
+    r_held_ = r_waiting_ ? r_held_ + 1 : 0;
+    stall_stats_[kLiteB].longest = std::max(stall_stats_[kLiteB].longest, b_held_);
+    stall_stats_[kLiteR].longest = std::max(stall_stats_[kLiteR].longest, r_held_);
     last_ = pins;
     if (b_hold_left_ > 0) --b_hold_left_;
     if (r_hold_left_ > 0) --r_hold_left_;
@@ -147,21 +174,21 @@ class AxiLiteMaster {
     if (Op* op = head(writes_, &Op::aw_done)) {
       if (out_.awvalid && pins.awready) {
         op->aw_done = true;
-        if (op->w_done) b_hold_left_ = stalls_.b_hold;
+        if (op->w_done) b_hold_left_ = stalls_.b_hold + burst(kLiteB);
       }
       if (op->aw_delay > 0) --op->aw_delay;
     }
     if (Op* op = head(writes_, &Op::w_done)) {
       if (out_.wvalid && pins.wready) {
         op->w_done = true;
-        if (op->aw_done) b_hold_left_ = stalls_.b_hold;
+        if (op->aw_done) b_hold_left_ = stalls_.b_hold + burst(kLiteB);
       }
       if (op->w_delay > 0) --op->w_delay;
     }
     if (Op* op = head(reads_, &Op::ar_done)) {
       if (out_.arvalid && pins.arready) {
         op->ar_done = true;
-        r_hold_left_ = stalls_.r_hold;
+        r_hold_left_ = stalls_.r_hold + burst(kLiteR);
       }
       if (op->ar_delay > 0) --op->ar_delay;
     }
@@ -195,6 +222,16 @@ class AxiLiteMaster {
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   unsigned delay() { return random_ ? static_cast<unsigned>(rng_() % 3) : 0; }
 
+  // Draw a stall only when bursts are on, so runs without them keep their random sequence
+  unsigned burst(int channel) {
+    if (bursts_.rate <= 0 || !((bursts_.mask >> channel) & 1) || !chance(bursts_.rate)) return 0;
+    unsigned lag = bursts_.min + static_cast<unsigned>(rng_() % (bursts_.max - bursts_.min + 1));
+    LiteStallStats& stats = stall_stats_[channel];
+    ++stats.lags;
+    if (channel != kLiteB && channel != kLiteR) stats.longest = std::max<uint64_t>(stats.longest, lag);
+    return lag;
+  }
+
   std::function<void(const std::string&)> fail_;
   std::mt19937_64 rng_;
   std::deque<Op> writes_;
@@ -204,6 +241,9 @@ class AxiLiteMaster {
   uint64_t current_ = 0;
   bool random_ = true;
   LiteStalls stalls_;
+  LiteBursts bursts_;
+  LiteStallStats stall_stats_[kLiteChannels];
+  uint64_t b_held_ = 0, r_held_ = 0;
   LiteOutputs out_;
   LitePins last_;
   bool b_waiting_ = false, r_waiting_ = false;

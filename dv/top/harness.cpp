@@ -13,6 +13,12 @@
 
 namespace {
 
+std::string format_abort(uint64_t total, uint64_t own) {
+  char text[100];
+  std::snprintf(text, sizeof text, ", abort %" PRIu64 " cycles, %" PRIu64 " without memory waits", total, own);
+  return text;
+}
+
 int log2_exact(unsigned value) {
   int bits = 0;
   while ((1u << bits) < value) ++bits;
@@ -96,6 +102,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
     QueueSoft& soft = queues_[owner];
     ++soft.beats;
     soft.last_beat_cycle = when;
+    soft.wait_at_last_beat = soft.memory_wait;
     size_t slot = (when - window_origin_) / window_cycles;
     if (window_beats_.size() <= slot) window_beats_.resize(slot + 1, std::vector<uint64_t>(16, 0));
     ++window_beats_[slot][owner];
@@ -130,7 +137,30 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
     int id = window_owner_.owner_of(lo);
     if (first && id > 0) ++jobs_.at(static_cast<uint64_t>(id)).pending_writes;
   };
+  mem_hooks.on_read_address = [this](uint64_t addr, uint32_t id, uint64_t) {
+    int owner = read_owner_.owner_of(addr);
+    read_owners_[id].push_back(owner);
+    if (owner >= 0) ++queues_[owner].mem_open;
+  };
+  mem_hooks.on_read_done = [this](uint32_t id, uint64_t) {
+    auto& owners = read_owners_[id];
+    if (owners.empty()) return;
+    if (owners.front() >= 0) --queues_[owners.front()].mem_open;
+    owners.pop_front();
+  };
+  mem_hooks.on_write_address = [this](uint64_t addr, uint64_t, uint32_t id, uint64_t) {
+    int owner = record_queue(addr);
+    int job = window_owner_.owner_of(addr);
+    if (owner < 0 && job > 0) owner = static_cast<int>(jobs_.at(static_cast<uint64_t>(job)).queue);
+    write_owners_[id].push_back(owner);
+    if (owner >= 0) ++queues_[owner].mem_open;
+  };
   mem_hooks.on_write_done = [this](const WriteDone& done) {
+    auto& owners = write_owners_[done.id];
+    if (!owners.empty()) {
+      if (owners.front() >= 0) --queues_[owners.front()].mem_open;
+      owners.pop_front();
+    }
     int queue = record_queue(done.lo);
     if (queue >= 0 && record_slots_.count(done.lo)) {
       if (done.hi != done.lo + 16) fail("completion record write does not enable exactly 16 bytes");
@@ -292,6 +322,11 @@ void Harness::sample_outputs() {
   lite.rresp = t.s_axil_rresp;
   lite_->sample(lite, resetting, cycle);
 
+  // The memory port holds a request back, which delays every queue behind it
+  const SlaveOutputs& mem_out = mem_port->outputs();
+  mem_waiting_ = (t.m_mem_awvalid && !mem_out.awready) || (t.m_mem_wvalid && !mem_out.wready) ||
+                 (t.m_mem_arvalid && !mem_out.arready);
+
   // Every valid, ready and irq output is low once reset has been seen on an edge
   if (resetting && reset_cycles_ >= 1) {
     if (t.m_gather_arvalid || t.m_gather_rready || t.m_mem_awvalid || t.m_mem_wvalid || t.m_mem_bready ||
@@ -334,6 +369,7 @@ void Harness::tick() {
     if (gather->reads_outstanding() > HGM_NUM_TAGS || gather->beats_outstanding() > HGM_RB_SLOTS) {
       fail("more gather bursts or beats outstanding than NUM_TAGS or RB_SLOTS");
     }
+    for (QueueSoft& soft : queues_) soft.memory_wait += mem_waiting_ || soft.mem_open > 0;
   } else {
     ++reset_cycles_;
   }
@@ -371,6 +407,9 @@ void Harness::chip_reset(unsigned cycles, bool read_in_first_cycle) {
   }
   window_owner_.clear();
   record_slots_.clear();
+  read_owners_.clear();
+  write_owners_.clear();
+  mem_waiting_ = false;
   for (unsigned q = 0; q < 16; ++q) queues_[q] = QueueSoft{};
 
   rst_n_ = true;
@@ -453,6 +492,7 @@ void Harness::configure_queue(unsigned q, unsigned ring_log, bool enable) {
   soft.ring_log = ring_log;
   soft.ring_base = allocate(64ull << ring_log, 64);
   soft.cpl_base = allocate(16ull << ring_log, 16, 0, false);
+  read_owner_.add(soft.ring_base, soft.ring_base + (64ull << ring_log), static_cast<int>(q));
   soft.configured = true;
   soft.tail = soft.head = 0;
 
@@ -573,12 +613,14 @@ hgm_model::Descriptor Harness::make_descriptor(unsigned q, const CsrSpec& spec) 
   hgm_model::Descriptor desc{};
   desc.rows = spec.rows;
   desc.rowptr_addr = allocate(4ull * (spec.rows + 1), 4, 4 * (rng() % 16));
+  own_reads(q, desc.rowptr_addr, 4ull * (spec.rows + 1));
   uint32_t k = spec.first_offset;
   for (uint32_t r = 0; r <= spec.rows; ++r) {
     memory.write32(desc.rowptr_addr + 4ull * r, k);
     if (r < spec.rows) k += counts[r];
   }
   uint64_t columns = allocate(4ull * total + 4, 4, 4 * (rng() % 16));
+  own_reads(q, columns, 4ull * total + 4);
   desc.col_addr = columns - 4ull * spec.first_offset;
   size_t given = 0;
   for (uint32_t i = 0; i < total; ++i) {
@@ -589,6 +631,7 @@ hgm_model::Descriptor Harness::make_descriptor(unsigned q, const CsrSpec& spec) 
   bool reads_values = spec.weighted && spec.mode != HGM_MODE_MAX;
   if (reads_values) {
     uint64_t values = allocate(4ull * total + 4, 4, 4 * (rng() % 16));
+    own_reads(q, values, 4ull * total + 4);
     desc.val_addr = values - 4ull * spec.first_offset;
     for (uint32_t i = 0; i < total; ++i) memory.write32(values + 4ull * i, random_fp32(rng, spec.weights));
   } else {
@@ -787,6 +830,8 @@ void Harness::handle_record(unsigned q, uint64_t slot_addr, uint64_t when) {
     ++soft.faults;
     if (job.gather_beats != 0 || soft.last_beat_cycle > job.submit_cycle) {
       soft.abort_cycles.push_back(when - soft.last_beat_cycle);
+      soft.abort_block_cycles.push_back(when - soft.last_beat_cycle - (soft.memory_wait - soft.wait_at_last_beat));
+      where += format_abort(soft.abort_cycles.back(), soft.abort_block_cycles.back());
     }
   }
   if (log_records || code != 0) note(where);

@@ -119,6 +119,12 @@ struct QueueSoft {
   uint64_t last_beat_cycle = 0;
   uint64_t jobs_done = 0, faults = 0;
   std::vector<uint64_t> abort_cycles;
+
+  // Memory-port transactions of the queue open at the memory, and the cycles the queue waited on that port
+  int mem_open = 0;
+  uint64_t memory_wait = 0;
+  uint64_t wait_at_last_beat = 0;
+  std::vector<uint64_t> abort_block_cycles;
 };
 
 class Harness {
@@ -150,6 +156,8 @@ class Harness {
   void register_batch(std::vector<RegAccess>& accesses, uint64_t limit = 20000);
   void set_register_stalls(const LiteStalls& stalls) { lite_->set_stalls(stalls); }
   void set_register_random(bool random) { lite_->set_random(random); }
+  void set_register_bursts(const LiteBursts& bursts) { lite_->set_bursts(bursts); }
+  const LiteStallStats& register_stall_stats(int channel) const { return lite_->stall_stats(channel); }
   uint32_t first_cycle_read() const { return first_cycle_value_; }
 
   // Memory allocation
@@ -207,6 +215,9 @@ class Harness {
   void handle_record(unsigned q, uint64_t slot_addr, uint64_t cycle);
   void check_job_outputs(Job& job);
   bool may_write(uint64_t addr) const;
+  void own_reads(unsigned q, uint64_t addr, uint64_t bytes) {
+    read_owner_.add(addr & ~63ull, (addr + bytes + 63) & ~63ull, static_cast<int>(q));
+  }
   int record_queue(uint64_t addr) const;
 
   std::unique_ptr<VerilatedContext> context_;
@@ -221,6 +232,10 @@ class Harness {
   uint64_t assert_failures_ = 0;
 
   RegionSet readable_;
+  RegionSet read_owner_;
+  std::map<uint32_t, std::deque<int>> read_owners_;
+  std::map<uint32_t, std::deque<int>> write_owners_;
+  bool mem_waiting_ = false;
   RegionSet table_owner_;
   RegionSet window_owner_;
   std::map<uint64_t, uint64_t> record_slots_;  // slot address to job id

@@ -15,11 +15,14 @@ using hgm_model::Window;
 
 #ifdef HGM_REDUCED_BUILD
 constexpr uint64_t kRunCycles = 800000;
+constexpr uint64_t kStallRunCycles = 600000;
 constexpr unsigned kMaxRows = 8;
 #else
 constexpr uint64_t kRunCycles = 400000;
+constexpr uint64_t kStallRunCycles = 300000;
 constexpr unsigned kMaxRows = 6;
 #endif
+constexpr uint64_t kStallEpoch = 16000;
 
 enum class Fault {
   kNone,
@@ -56,9 +59,40 @@ struct Tally {
   uint64_t cap_writes = 0, cap_dips = 0, queue_resets = 0, quiesces = 0, chip_resets = 0;
 };
 
+// Channels that take stall bursts. The memory stalls ready on AR, AW and W and withholds R and B. The
+// register master delays valid on AW, W and AR and holds ready low on B and R
+enum Channel {
+  kGatherAr,
+  kGatherR,
+  kMemAr,
+  kMemR,
+  kMemAw,
+  kMemW,
+  kMemB,
+  kRegAw,
+  kRegW,
+  kRegAr,
+  kRegB,
+  kRegR,
+  kChannels
+};
+
+const char* const kChannelNames[kChannels] = {"gather AR", "gather R", "mem AR", "mem R",  "mem AW", "mem W",
+                                              "mem B",     "reg AW",   "reg W",  "reg AR", "reg B",  "reg R"};
+
+enum class Plan { kOne, kAll, kMix, kReadFlow, kWriteFlow };
+
+struct StallEpoch {
+  Plan plan;
+  Channel channel;
+};
+
+constexpr uint64_t kFeltMinimum = 64;
+constexpr uint64_t kAbortLimit = 2000;
+
 class RandomTest {
  public:
-  explicit RandomTest(Harness& h) : h_(h) {}
+  RandomTest(Harness& h, bool stalls) : h_(h), stalls_(stalls) {}
   void run();
 
  private:
@@ -80,11 +114,20 @@ class RandomTest {
   void chip_reset_event();
   void remove_rules(int owner);
   void progress();
+  void plan_stalls();
+  void next_stalls();
+  void expect_ports_idle(const std::string& when);
+  void check_stalls();
+  void check_aborts();
+  void check_interrupts();
 
   Harness& h_;
+  const bool stalls_;
   Lane lanes_[HGM_NUM_QUEUES];
   Tally tally_;
   bool adding_ = true;
+  std::vector<StallEpoch> epochs_;
+  size_t epoch_ = 0;
 };
 
 void RandomTest::build_lane(unsigned q) {
@@ -329,6 +372,10 @@ void RandomTest::handle_faults(unsigned q) {
   }
   if (!faulted) h_.fail("test error: fault record not found");
   expect_fault(h_, q, faulted, 0);
+  if (stalls_) {
+    h_.expect_reg(HGM_IRQ_SUMMARY, 1u << q, 1u << q, "IRQ_SUMMARY with a fault pending");
+    if (!h_.irq()) h_.fail(format("irq low while queue %u has FAULT pending and enabled", q));
+  }
   lane.faults_seen = soft.faults;
   ++tally_.faults;
   if (lane.fault_job == faulted) lane.fault_job = 0;
@@ -409,6 +456,9 @@ void RandomTest::queue_reset_event() {
   end_dips(true);
   h_.note(format("queue reset of queue %u with %zu jobs outstanding", q, h_.queue(q).outstanding.size()));
   h_.queue_reset(q);
+
+  // A fault record may have landed before the reset took over, so acknowledge it
+  if (stalls_) h_.write_reg(HGM_Q(q, HGM_Q_INT_STATUS), HGM_INT_FAULT);
   remove_rules(static_cast<int>(q));
   lane.fault_job = 0;
   lane.faults_seen = h_.queue(q).faults;
@@ -437,6 +487,7 @@ void RandomTest::quiesce_event() {
   }
   uint64_t records = h_.records_seen();
   uint64_t beats = h_.gather_beats_total();
+  if (stalls_) expect_ports_idle("QUIESCED");
   h_.run(1500);
   if (h_.records_seen() != records || h_.gather_beats_total() != beats) h_.fail("traffic while quiesced");
   h_.note(format("quiesced after %" PRIu64 " cycles, idle for 1,500", h_.cycle - start - 1500));
@@ -483,9 +534,166 @@ void RandomTest::progress() {
                  tally_.cap_writes, tally_.cap_dips, tally_.queue_resets, tally_.quiesces, tally_.chip_resets));
 }
 
+// Every channel alone, all together, random mixes and the two flow patterns, in an order set by the seed
+void RandomTest::plan_stalls() {
+  for (int channel = 0; channel < kChannels; ++channel) epochs_.push_back({Plan::kOne, static_cast<Channel>(channel)});
+  for (Plan plan : {Plan::kAll, Plan::kAll, Plan::kMix, Plan::kMix, Plan::kReadFlow, Plan::kWriteFlow}) {
+    epochs_.push_back({plan, kGatherAr});
+  }
+  std::shuffle(epochs_.begin(), epochs_.end(), h_.rng);
+}
+
+void RandomTest::next_stalls() {
+  const StallEpoch& epoch = epochs_[epoch_++ % epochs_.size()];
+  bool on[kChannels] = {};
+  switch (epoch.plan) {
+    case Plan::kOne:
+      on[epoch.channel] = true;
+      break;
+    case Plan::kAll:
+      for (bool& channel : on) channel = true;
+      break;
+    case Plan::kMix:
+      for (bool& channel : on) channel = chance(40);
+      break;
+    case Plan::kReadFlow:
+      on[kGatherR] = on[kMemR] = true;
+      break;
+    case Plan::kWriteFlow:
+      on[kMemB] = true;
+      break;
+  }
+
+  // Pick burst lengths and a rate that stalls each channel for a fifth to a half of the time
+  bool flow = epoch.plan == Plan::kReadFlow || epoch.plan == Plan::kWriteFlow;
+  const unsigned lengths[3][2] = {{16, 64}, {64, 200}, {200, 400}};
+  unsigned size = flow ? 2 : (epoch.plan == Plan::kOne ? pick(1, 2) : pick(0, 2));
+  unsigned low = lengths[size][0];
+  unsigned high = lengths[size][1];
+  double share = flow ? 0.5 : 0.05 * pick(4, 10);
+  double rate = share / ((low + high) / 2.0 * (1.0 - share));
+
+  const Channel gather_channels[] = {kGatherAr, kGatherR};
+  const Channel mem_channels[] = {kMemAr, kMemR, kMemAw, kMemW, kMemB};
+  const StallChannel port_channels[] = {kStallAr, kStallR, kStallAw, kStallW, kStallB};
+  PortConfig& gather = h_.gather->config();
+  PortConfig& mem = h_.mem_port->config();
+  gather.stall_mask = mem.stall_mask = 0;
+  for (int i = 0; i < 2; ++i) gather.stall_mask |= on[gather_channels[i]] ? 1u << port_channels[i] : 0;
+  for (int i = 0; i < 5; ++i) mem.stall_mask |= on[mem_channels[i]] ? 1u << port_channels[i] : 0;
+  for (PortConfig* port : {&gather, &mem}) {
+    port->stall_rate = port->stall_mask ? rate : 0.0;
+    port->stall_min = low;
+    port->stall_max = high;
+  }
+
+  // Flow patterns keep the other channel of the pair open
+  if (epoch.plan == Plan::kReadFlow) gather.ar_ready = mem.ar_ready = 1.0;
+  if (epoch.plan == Plan::kWriteFlow) mem.aw_ready = mem.w_ready = 1.0;
+
+  // Register transfers take a lag with a set chance, kept under the harness's register timeout
+  const Channel register_channels[] = {kRegAw, kRegW, kRegAr, kRegB, kRegR};
+  LiteBursts bursts;
+  bursts.mask = 0;
+  for (int i = 0; i < kLiteChannels; ++i) bursts.mask |= on[register_channels[i]] ? 1u << i : 0;
+  bursts.rate = bursts.mask ? 0.05 * pick(2, 8) : 0.0;
+  bursts.min = low;
+  bursts.max = std::min(high, 300u);
+  h_.set_register_bursts(bursts);
+
+  std::string names;
+  for (int channel = 0; channel < kChannels; ++channel) {
+    if (on[channel]) names += std::string(" ") + kChannelNames[channel];
+  }
+  const char* plans[] = {"one channel", "all channels", "mixed", "R held while AR flows", "B held while W flows"};
+  h_.note(format("stalls: %s, %u to %u cycles, memory rate %.4f, register chance %.2f:%s",
+                 plans[static_cast<int>(epoch.plan)], low, high, rate, bursts.rate, names.c_str()));
+}
+
+// With every queue idle, nothing is left open at the memory and every accepted AW has had its W beats
+void RandomTest::expect_ports_idle(const std::string& when) {
+  size_t gather_reads = h_.gather->reads_outstanding();
+  size_t mem_reads = h_.mem_port->reads_outstanding();
+  size_t mem_writes = h_.mem_port->writes_outstanding();
+  if (gather_reads || mem_reads || mem_writes) {
+    h_.fail(format("%s with %zu gather reads, %zu memory reads and %zu writes outstanding", when.c_str(), gather_reads,
+                   mem_reads, mem_writes));
+  }
+  if (!h_.mem_port->write_channel_clear()) h_.fail(when + " with W beats that do not match the accepted AW bursts");
+}
+
+// The stimulus must have made the block wait on every channel, and both flow patterns must have occurred
+void RandomTest::check_stalls() {
+  uint64_t felt[kChannels];
+  uint64_t bursts[kChannels];
+  const AxiSlave* ports[kChannels] = {h_.gather.get(), h_.gather.get(), h_.mem_port.get(), h_.mem_port.get(),
+                                      h_.mem_port.get(), h_.mem_port.get(), h_.mem_port.get()};
+  const StallChannel port_channels[] = {kStallAr, kStallR, kStallAr, kStallR, kStallAw, kStallW, kStallB};
+  for (int channel = 0; channel <= kMemB; ++channel) {
+    const StallStats& stats = ports[channel]->stall_stats(port_channels[channel]);
+    felt[channel] = stats.longest_felt;
+    bursts[channel] = stats.bursts;
+    h_.note(format("%-9s %6" PRIu64 " bursts, %8" PRIu64 " cycles, %8" PRIu64 " felt, longest felt %" PRIu64,
+                   kChannelNames[channel], stats.bursts, stats.cycles, stats.felt, stats.longest_felt));
+  }
+  for (int i = 0; i < kLiteChannels; ++i) {
+    const LiteStallStats& stats = h_.register_stall_stats(i);
+    felt[kRegAw + i] = stats.longest;
+    bursts[kRegAw + i] = stats.lags;
+    h_.note(format("%-9s %6" PRIu64 " lags, longest %" PRIu64, kChannelNames[kRegAw + i], stats.lags, stats.longest));
+  }
+  uint64_t read_flow = h_.gather->stall_stats(kStallR).patterns;
+  uint64_t write_flow = h_.mem_port->stall_stats(kStallB).patterns;
+  h_.note(format("%" PRIu64 " gather R stalls with AR flowing, %" PRIu64 " memory B stalls with W flowing", read_flow,
+                 write_flow));
+
+  for (int channel = 0; channel < kChannels; ++channel) {
+    if (bursts[channel] == 0 || felt[channel] < kFeltMinimum) {
+      h_.fail(format("%s: no stall of %" PRIu64 " cycles reached the block", kChannelNames[channel], kFeltMinimum));
+    }
+  }
+  if (read_flow == 0 || write_flow == 0) h_.fail("a flow pattern never occurred");
+}
+
+// Every enabled cause has been cleared, and no response came on an ID that was not outstanding
+void RandomTest::check_interrupts() {
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    if (!lanes_[q].used) continue;
+    h_.expect_reg(HGM_Q(q, HGM_Q_INT_STATUS), 0, HGM_INT_FAULT | HGM_INT_DOORBELL | HGM_INT_RESET_DONE,
+                  "INT_STATUS after the drain");
+  }
+  h_.expect_reg(HGM_IRQ_SUMMARY, 0, ~0u, "IRQ_SUMMARY after the drain");
+  h_.expect_reg(HGM_ERR_STATUS, 0, ~0u, "ERR_STATUS after the drain");
+  if (h_.irq()) h_.fail("irq high with no enabled cause pending");
+}
+
+// Abort time from the queue's last gather beat to the fault record's B, less the cycles the queue waited on
+// the memory port, where the stalls and the write latency belong to the memory
+void RandomTest::check_aborts() {
+  uint64_t count = 0, worst_raw = 0, worst_block = 0;
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    const QueueSoft& soft = h_.queue(q);
+    for (size_t i = 0; i < soft.abort_cycles.size(); ++i) {
+      ++count;
+      worst_raw = std::max(worst_raw, soft.abort_cycles[i]);
+      worst_block = std::max(worst_block, soft.abort_block_cycles[i]);
+    }
+  }
+  h_.note(format("abort time: %" PRIu64 " aborts, worst %" PRIu64 " cycles from the last gather beat to the record "
+                 "B, worst %" PRIu64 " without memory waits", count, worst_raw, worst_block));
+  if (count == 0) h_.fail("no abort time was measured");
+  if (worst_block > kAbortLimit) {
+    h_.fail(format("abort took %" PRIu64 " cycles of its own, limit %" PRIu64, worst_block, kAbortLimit));
+  }
+}
+
 void RandomTest::run() {
   h_.log_records = false;
   random_memory();
+  if (stalls_) {
+    plan_stalls();
+    next_stalls();
+  }
 
   // Queues, tables and windows
   unsigned active = HGM_NUM_QUEUES == 4 ? pick(2, 4) : pick(4, 8);
@@ -507,11 +715,13 @@ void RandomTest::run() {
 
   // Traffic with control events, and one chip reset near the middle
   uint64_t start = h_.cycle;
-  uint64_t reset_at = start + kRunCycles * pick(35, 65) / 100;
+  uint64_t run_cycles = stalls_ ? kStallRunCycles : kRunCycles;
+  uint64_t reset_at = start + run_cycles * pick(35, 65) / 100;
   uint64_t next_report = start + 20000;
   uint64_t next_memory = start + pick(20000, 60000);
+  uint64_t next_stall = start + kStallEpoch;
   bool reset_done = false;
-  while (h_.cycle < start + kRunCycles) {
+  while (h_.cycle < start + run_cycles) {
     for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
       if (!lanes_[q].used) continue;
       handle_faults(q);
@@ -530,9 +740,16 @@ void RandomTest::run() {
       chip_reset_event();
       reset_done = true;
     }
-    if (h_.cycle >= next_memory) {
+    if (!stalls_ && h_.cycle >= next_memory) {
       random_memory();
       next_memory = h_.cycle + pick(20000, 60000);
+    }
+
+    // Stall plans change with the memory profile, so a flow plan keeps its open channels
+    if (stalls_ && h_.cycle >= next_stall) {
+      random_memory();
+      next_stalls();
+      next_stall = h_.cycle + kStallEpoch;
     }
     if (h_.cycle >= next_report) {
       progress();
@@ -582,11 +799,22 @@ void RandomTest::run() {
   }
   progress();
   if (!reset_done) h_.fail("the chip reset never ran");
+  if (stalls_) {
+    expect_ports_idle("every queue idle");
+    check_interrupts();
+    check_stalls();
+    check_aborts();
+  }
 }
 
 }  // namespace
 
 void test_random(Harness& h) {
-  RandomTest test(h);
+  RandomTest test(h, false);
+  test.run();
+}
+
+void test_random_stall(Harness& h) {
+  RandomTest test(h, true);
   test.run();
 }

@@ -108,6 +108,7 @@ inline CsrSpec csr(uint32_t rows, uint32_t nnz_min, uint32_t nnz_max, uint16_t t
 
 // Tests defined outside tests.cpp
 void test_random(Harness& h);
+void test_random_stall(Harness& h);
 void test_index_wrap(Harness& h);
 void test_write_stall(Harness& h);
 void test_write_fault_isolation(Harness& h);

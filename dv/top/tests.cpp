@@ -1034,6 +1034,7 @@ const TestEntry kTests[] = {
     {"target3_isolation", test_target3_isolation, 1200000},
     {"target4_latency", test_target4_latency, 1000000},
     {"random_s<N>", test_random, 2000000},
+    {"random_stall_s<N>", test_random_stall, 2500000},
     {"index_wrap", test_index_wrap, 8000000},
     {"write_stall", test_write_stall, 1500000},
     {"write_fault_isolation", test_write_fault_isolation, 1500000},
@@ -1071,11 +1072,15 @@ int main(int argc, char** argv) {
   }
   std::string wanted = argv[1];
   std::string label = std::string(HGM_CONFIG_PREFIX) + wanted;
-  // Random tests take their seed from the name, so random_s<N> runs for any N
-  bool random_name = wanted.rfind("random_s", 0) == 0 && wanted.size() > 8 &&
-                     wanted.find_first_not_of("0123456789", 8) == std::string::npos;
+  // Random tests take their seed from the name, so random_s<N> and random_stall_s<N> run for any N
+  auto matches = [&](const std::string& name) {
+    size_t digits = name.size() - 3;
+    if (name.compare(digits, 3, "<N>") != 0) return wanted == name;
+    return wanted.size() > digits && wanted.compare(0, digits, name, 0, digits) == 0 &&
+           wanted.find_first_not_of("0123456789", digits) == std::string::npos;
+  };
   for (const TestEntry& entry : kTests) {
-    if (wanted != entry.name && !(random_name && std::string(entry.name) == "random_s<N>")) continue;
+    if (!matches(entry.name)) continue;
     std::printf("[%s] starting, %u queues, %u return slots, seed %#" PRIx64 "\n", label.c_str(), HGM_NUM_QUEUES,
                 HGM_RB_SLOTS, seed_of(label));
     std::fflush(stdout);

@@ -18,11 +18,11 @@ TOP_FULL_TESTS := fp32_single registers empty_row empty_job fp32_random align_4k
   chip_reset quiesce queue_reset ring_wrap cap_writes random_s1 random_s2 random_s3 write_stall \
   write_fault_isolation quiesce_abort cap_mix reset_storm desc_checks desc_limits older_fault older_gather_fault \
   reset_abort weight_zero three_slices stray_ids stall_bursts register_stalls register_overlap \
-  register_held_b
+  register_held_b random_stall_s4 random_stall_s5 random_stall_s6
 # Tests also run on the reduced build, named with a reduced_ prefix
 TOP_REDUCED_TESTS := fp32_random abort_outstanding formats many_queues cap_writes random_s1 random_s2 random_s3 \
   random_s9 write_stall write_fault_isolation quiesce_abort cap_mix reset_storm index_wrap older_fault weight_zero \
-  three_slices stray_ids stall_bursts register_stalls register_overlap
+  three_slices stray_ids stall_bursts register_stalls register_overlap random_stall_s10
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
