@@ -158,7 +158,8 @@ The memory starts bursts at a rate that keeps a channel stalled for 20% to
 50% of the time. On the register port each transfer of a stalled channel is
 delayed by up to 300 cycles with a chance of 10% to 40%. The master then
 holds AWVALID, WVALID or ARVALID back, or holds BREADY or RREADY low after
-the request has been sent.
+the request has been sent. The stalls end when the traffic stops, and the
+drain runs with a latency of 10 to 60 cycles.
 
 Besides every check of the random tests, these tests check the following.
 
@@ -176,10 +177,12 @@ Besides every check of the random tests, these tests check the following.
      - When ``QUIESCED`` is read and after the drain, no burst is outstanding
        on either port and the W beats match the accepted AW bursts
    * - Abort bound
-     - The time from the queue's last gather beat to the fault record's B,
-       less the cycles in which the queue waited on the memory port, is at
-       most 2,000 cycles. The queue waits when one of its reads or writes is
-       open at the memory or when any request is held on ``m_mem`` AR, AW or W
+     - The time to the fault record's B, less the cycles in which the queue
+       waited on the memory port, is at most 2,000 cycles. It is counted from
+       the queue's last gather beat, or from the return of the faulting job's
+       descriptor when that came later. The queue waits when one of its reads
+       or writes is open at the memory or when any request is held on
+       ``m_mem`` AR, AW or W
    * - Stimulus
      - Every channel held the block waiting for at least 64 cycles in one
        stall, and each flow pattern was seen at least once (an R or B stall
@@ -330,9 +333,10 @@ and ``make coverage`` fails on a point that is never hit.
        ready. On ``gather_r`` and ``mem_r``, valid is low inside a burst. On
        ``mem_b``, a write with its last W beat sent has no response
    * - ``long_stall_<channel>``
-     - The same wait lasts 256 cycles on ``gather_ar``, ``gather_r``,
-       ``mem_ar``, ``mem_r``, ``mem_aw``, ``mem_w``, ``mem_b``, ``reg_b`` and
-       ``reg_r``
+     - The same wait lasts 256 cycles on ``gather_ar``, ``mem_ar``,
+       ``mem_aw``, ``mem_w``, ``mem_b``, ``reg_b`` and ``reg_r``. On
+       ``gather_r`` and ``mem_r`` no R beat comes for 256 cycles while bursts
+       are outstanding
    * - ``r_held_ar_flows``
      - No gather R beat for 128 cycles with bursts outstanding, while at least
        4 AR handshakes go through

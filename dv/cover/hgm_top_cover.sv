@@ -623,8 +623,25 @@ module hgm_top_cover
     end
   end
 
-  // Gather R silent with bursts outstanding while AR is accepted, and B silent while W is accepted
+  // Traffic outstanding on both ports at reset
+  logic [COUNT_W-1:0] mem_reads_out;
+  logic [COUNT_W-1:0] mem_writes_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_reads_out  <= '0;
+      mem_writes_out <= '0;
+    end else begin
+      mem_reads_out <= mem_reads_out + COUNT_W'(mem_ar_fire)
+          - COUNT_W'(mem_r_fire && m_mem_rlast && mem_reads_out != '0);
+      mem_writes_out <= mem_writes_out + COUNT_W'(mem_aw_fire)
+          - COUNT_W'(mem_b_fire && mem_writes_out != '0);
+    end
+  end
+
+  // R silent with bursts outstanding on either port, and B silent while W is accepted
   logic [8:0] r_silent;
+  logic [8:0] mem_r_silent;
   logic [3:0] ar_in_silence;
   logic [3:0] w_in_b_stall;
 
@@ -643,26 +660,18 @@ module hgm_top_cover
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n || mem_r_fire || mem_reads_out == '0) begin
+      mem_r_silent <= '0;
+    end else if (mem_r_silent != 9'h1ff) begin
+      mem_r_silent <= mem_r_silent + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || !waiting[CH_MEM_B]) begin
       w_in_b_stall <= '0;
     end else if (mem_w_fire && w_in_b_stall != 4'hf) begin
       w_in_b_stall <= w_in_b_stall + 1'b1;
-    end
-  end
-
-  // Traffic outstanding on both ports at reset
-  logic [COUNT_W-1:0] mem_reads_out;
-  logic [COUNT_W-1:0] mem_writes_out;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mem_reads_out  <= '0;
-      mem_writes_out <= '0;
-    end else begin
-      mem_reads_out <= mem_reads_out + COUNT_W'(mem_ar_fire)
-          - COUNT_W'(mem_r_fire && m_mem_rlast && mem_reads_out != '0);
-      mem_writes_out <= mem_writes_out + COUNT_W'(mem_aw_fire)
-          - COUNT_W'(mem_b_fire && mem_writes_out != '0);
     end
   end
 
@@ -804,9 +813,9 @@ module hgm_top_cover
   backpressure_reg_ar: cover property (@(posedge clk) stall[CH_REG_AR] == STALL_LIMIT);
   backpressure_reg_r: cover property (@(posedge clk) stall[CH_REG_R] == STALL_LIMIT);
   long_stall_gather_ar: cover property (@(posedge clk) stall[CH_GATHER_AR] == STALL_LONG);
-  long_stall_gather_r: cover property (@(posedge clk) stall[CH_GATHER_R] == STALL_LONG);
+  long_stall_gather_r: cover property (@(posedge clk) rst_n && r_silent == STALL_LONG);
   long_stall_mem_ar: cover property (@(posedge clk) stall[CH_MEM_AR] == STALL_LONG);
-  long_stall_mem_r: cover property (@(posedge clk) stall[CH_MEM_R] == STALL_LONG);
+  long_stall_mem_r: cover property (@(posedge clk) rst_n && mem_r_silent == STALL_LONG);
   long_stall_mem_aw: cover property (@(posedge clk) stall[CH_MEM_AW] == STALL_LONG);
   long_stall_mem_w: cover property (@(posedge clk) stall[CH_MEM_W] == STALL_LONG);
   long_stall_mem_b: cover property (@(posedge clk) stall[CH_MEM_B] == STALL_LONG);

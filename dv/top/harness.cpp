@@ -139,14 +139,28 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
   };
   mem_hooks.on_read_address = [this](uint64_t addr, uint32_t id, uint64_t) {
     int owner = read_owner_.owner_of(addr);
-    read_owners_[id].push_back(owner);
+    read_owners_[id].push_back(OpenRead{owner, addr});
     if (owner >= 0) ++queues_[owner].mem_open;
   };
-  mem_hooks.on_read_done = [this](uint32_t id, uint64_t) {
+  mem_hooks.on_read_done = [this](uint32_t id, uint64_t when) {
     auto& owners = read_owners_[id];
     if (owners.empty()) return;
-    if (owners.front() >= 0) --queues_[owners.front()].mem_open;
+    OpenRead read = owners.front();
     owners.pop_front();
+    if (read.owner < 0) return;
+    QueueSoft& soft = queues_[read.owner];
+    --soft.mem_open;
+
+    // A descriptor read marks the earliest cycle at which its job can fault
+    uint64_t ring_bytes = 64ull << soft.ring_log;
+    if (read.addr < soft.ring_base || read.addr >= soft.ring_base + ring_bytes) return;
+    uint64_t slot = (read.addr - soft.ring_base) / 64;
+    for (auto& entry : soft.outstanding) {
+      if ((entry.first & ((1u << soft.ring_log) - 1)) != slot) continue;
+      Job& job = jobs_.at(entry.second);
+      job.desc_cycle = when;
+      job.desc_wait = soft.memory_wait;
+    }
   };
   mem_hooks.on_write_address = [this](uint64_t addr, uint64_t, uint32_t id, uint64_t) {
     int owner = record_queue(addr);
@@ -830,9 +844,12 @@ void Harness::handle_record(unsigned q, uint64_t slot_addr, uint64_t when) {
     ++soft.faults;
     if (job.gather_beats != 0 || soft.last_beat_cycle > job.submit_cycle) {
       soft.abort_cycles.push_back(when - soft.last_beat_cycle);
-      soft.abort_block_cycles.push_back(when - soft.last_beat_cycle - (soft.memory_wait - soft.wait_at_last_beat));
-      where += format_abort(soft.abort_cycles.back(), soft.abort_block_cycles.back());
     }
+    bool beat_later = soft.last_beat_cycle >= job.desc_cycle;
+    uint64_t start = beat_later ? soft.last_beat_cycle : job.desc_cycle;
+    uint64_t waited = soft.memory_wait - (beat_later ? soft.wait_at_last_beat : job.desc_wait);
+    abort_spans_.push_back(AbortSpan{q, index, when - start, when - start - waited});
+    where += format_abort(when - start, when - start - waited);
   }
   if (log_records || code != 0) note(where);
   soft.outstanding.erase(found);

@@ -93,6 +93,8 @@ struct Job {
   unsigned pending_writes = 0;
   int pending_at_record_own = -1;   // own output writes unanswered when the record AW was taken
   int pending_at_record_all = -1;   // the same, with the younger jobs of the queue
+  uint64_t desc_cycle = 0;          // last return of the job's descriptor, and the queue's memory wait then
+  uint64_t desc_wait = 0;
 };
 
 // One access of a register batch, with its read data and response filled in
@@ -124,7 +126,14 @@ struct QueueSoft {
   int mem_open = 0;
   uint64_t memory_wait = 0;
   uint64_t wait_at_last_beat = 0;
-  std::vector<uint64_t> abort_block_cycles;
+};
+
+// One abort, timed from the later of the queue's last gather beat and the return of the job's descriptor
+struct AbortSpan {
+  unsigned queue;
+  uint16_t index;
+  uint64_t cycles;
+  uint64_t own;  // less the cycles in which the queue waited on the memory port
 };
 
 class Harness {
@@ -192,6 +201,7 @@ class Harness {
   uint64_t records_seen() const { return record_count_; }
   std::string latency_summary() const;
   uint64_t assertion_failures() const { return assert_failures_; }
+  const std::vector<AbortSpan>& abort_spans() const { return abort_spans_; }
 
   // Measurements
   uint64_t gather_beats_total() const { return gather_beat_count_; }
@@ -233,7 +243,12 @@ class Harness {
 
   RegionSet readable_;
   RegionSet read_owner_;
-  std::map<uint32_t, std::deque<int>> read_owners_;
+  struct OpenRead {
+    int owner;
+    uint64_t addr;
+  };
+  std::map<uint32_t, std::deque<OpenRead>> read_owners_;
+  std::vector<AbortSpan> abort_spans_;
   std::map<uint32_t, std::deque<int>> write_owners_;
   bool mem_waiting_ = false;
   RegionSet table_owner_;

@@ -116,6 +116,7 @@ class RandomTest {
   void progress();
   void plan_stalls();
   void next_stalls();
+  void end_stalls();
   void expect_ports_idle(const std::string& when);
   void check_stalls();
   void check_aborts();
@@ -610,6 +611,13 @@ void RandomTest::next_stalls() {
                  plans[static_cast<int>(epoch.plan)], low, high, rate, bursts.rate, names.c_str()));
 }
 
+void RandomTest::end_stalls() {
+  fast_memory(h_);
+  for (AxiSlave* port : {h_.gather.get(), h_.mem_port.get()}) port->config().stall_rate = 0.0;
+  h_.set_register_bursts(LiteBursts{0.0, 16, 64, 0});
+  h_.note("stalls off, short latency for the drain");
+}
+
 // With every queue idle, nothing is left open at the memory and every accepted AW has had its W beats
 void RandomTest::expect_ports_idle(const std::string& when) {
   size_t gather_reads = h_.gather->reads_outstanding();
@@ -667,23 +675,25 @@ void RandomTest::check_interrupts() {
   if (h_.irq()) h_.fail("irq high with no enabled cause pending");
 }
 
-// Abort time from the queue's last gather beat to the fault record's B, less the cycles the queue waited on
-// the memory port, where the stalls and the write latency belong to the memory
+// Abort time, less the cycles the queue waited on the memory port, where the stalls and the write latency
+// belong to the memory
 void RandomTest::check_aborts() {
-  uint64_t count = 0, worst_raw = 0, worst_block = 0;
-  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
-    const QueueSoft& soft = h_.queue(q);
-    for (size_t i = 0; i < soft.abort_cycles.size(); ++i) {
-      ++count;
-      worst_raw = std::max(worst_raw, soft.abort_cycles[i]);
-      worst_block = std::max(worst_block, soft.abort_block_cycles[i]);
+  const auto& spans = h_.abort_spans();
+  uint64_t worst = 0, worst_own = 0;
+  const AbortSpan* slowest = nullptr;
+  for (const AbortSpan& span : spans) {
+    worst = std::max(worst, span.cycles);
+    if (span.own >= worst_own) {
+      worst_own = span.own;
+      slowest = &span;
     }
   }
-  h_.note(format("abort time: %" PRIu64 " aborts, worst %" PRIu64 " cycles from the last gather beat to the record "
-                 "B, worst %" PRIu64 " without memory waits", count, worst_raw, worst_block));
-  if (count == 0) h_.fail("no abort time was measured");
-  if (worst_block > kAbortLimit) {
-    h_.fail(format("abort took %" PRIu64 " cycles of its own, limit %" PRIu64, worst_block, kAbortLimit));
+  h_.note(format("abort time: %zu aborts, worst %" PRIu64 " cycles from the last gather beat or descriptor to the "
+                 "record B, worst %" PRIu64 " without memory waits", spans.size(), worst, worst_own));
+  if (!slowest) h_.fail("no abort time was measured");
+  if (worst_own > kAbortLimit) {
+    h_.fail(format("abort of queue %u index %u took %" PRIu64 " cycles of its own, limit %" PRIu64, slowest->queue,
+                   slowest->index, worst_own, kAbortLimit));
   }
 }
 
@@ -758,8 +768,9 @@ void RandomTest::run() {
     h_.run(pick(100, 600));
   }
 
-  // Drain and check the counters of every queue
+  // Drain and check the counters of every queue. Stalls and long latencies end here to keep the drain short
   h_.note("traffic stopped; draining");
+  if (stalls_) end_stalls();
   adding_ = false;
   end_dips(true);
   // A queue held to one request per round trip by its caps drains slowly, so

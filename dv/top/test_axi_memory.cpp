@@ -329,6 +329,48 @@ void test_stalls() {
   check(bench.violations.empty(), "no violation under stalls");
 }
 
+void test_stall_mask() {
+  std::printf("stall mask: R stalls of 150 to 200 cycles only, AR accepted throughout\n");
+  PortConfig config;
+  config.name = "gather";
+  config.read_latency_min = 2;
+  config.read_latency_max = 4;
+  config.r_gap = 0;
+  config.ar_ready = 1.0;
+  config.rready_always = true;
+  config.unique_ids = false;
+  config.stall_rate = 0.01;
+  config.stall_min = 150;
+  config.stall_max = 200;
+  config.stall_mask = 1u << kStallR;
+  Bench bench(config);
+
+  uint32_t issued = 0, refused = 0, silent = 0, longest_silence = 0;
+  while (bench.cycle < 20000) {
+    ReadPins pins;
+    pins.rready = true;
+    pins.arvalid = true;
+    pins.arid = issued % 8;
+    pins.araddr = 0x10000 + 0x100 * (issued % 64);
+    pins.arlen = 0;
+    pins.arsize = 6;
+    pins.arburst = 1;
+    pins.arcache = 2;
+    const SlaveOutputs out = bench.port.outputs();
+    bench.step(pins, WritePins{});
+    out.arready ? ++issued : ++refused;
+    silent = out.rvalid ? 0 : silent + 1;
+    longest_silence = std::max(longest_silence, silent);
+  }
+  const StallStats& ar = bench.port.stall_stats(kStallAr);
+  const StallStats& r = bench.port.stall_stats(kStallR);
+  check(refused == 0 && ar.bursts == 0, "no AR stall outside the mask");
+  check(r.bursts > 10 && longest_silence >= 150, "R stalls of at least 150 cycles");
+  check(r.felt == r.cycles && r.longest_felt >= 150, "every R stall cycle felt with reads outstanding");
+  check(r.patterns > 10, "R stalls counted as flow patterns");
+  check(bench.violations.empty(), "no violation under masked stalls");
+}
+
 void test_strays() {
   std::printf("strays: R beats and B responses with IDs that are not outstanding\n");
   PortConfig config;
@@ -417,6 +459,7 @@ int main() {
   test_errors_and_rules();
   test_writes();
   test_stalls();
+  test_stall_mask();
   test_strays();
   if (failures) {
     std::printf("FAIL: axi_memory_selftest %d mismatches\n", failures);
