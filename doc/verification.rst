@@ -88,7 +88,7 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
    * - ``random_stall_s4`` to ``random_stall_s6``, ``random_stall_s10``
      - full, reduced (s10)
      - The random tests with stall bursts on every channel of the three ports
-       (see `Stall plans`_)
+       and stray responses on both memory ports (see `Stall plans`_)
      - As the random tests, and the stall checks of `Stall plans`_
    * - ``index_fault``, ``err_gather``, ``err_desc``, ``err_csr``, ``err_write``, ``desc_checks``, ``desc_limits``
      - full
@@ -148,18 +148,22 @@ Stall plans
 ~~~~~~~~~~~
 
 The ``random_stall`` tests run the random test with stall bursts that change
-every 20,000 cycles, together with the memory profile. The seed sets the order
+every 16,000 cycles, together with the memory profile. The seed sets the order
 of 18 plans: each of the twelve channels alone, every channel together twice,
 two random mixes, long R stalls on both ports while AR is accepted at every
 cycle, and B held on the memory port while AW and W are accepted at every
-cycle. A single channel is stalled for 64 to 400 cycles at a time, the two
-flow plans for 200 to 400 cycles, and the other plans for 16 to 400 cycles.
+cycle. A single channel and the two flow plans are stalled for 200 to 400
+cycles at a time, and the other plans for 16 to 400 cycles.
 The memory starts bursts at a rate that keeps a channel stalled for 20% to
 50% of the time. On the register port each transfer of a stalled channel is
 delayed by up to 300 cycles with a chance of 10% to 40%. The master then
 holds AWVALID, WVALID or ARVALID back, or holds BREADY or RREADY low after
-the request has been sent. The stalls end when the traffic stops, and the
-drain runs with a latency of 10 to 60 cycles.
+the request has been sent. The all-channel and mixed plans also send stray R
+beats on both ports and stray B responses on ``m_mem``, each with a chance of
+0.2% a cycle, on IDs that are not outstanding (gather IDs below 128). The flow
+plans send none, because a stray holds ARREADY or AWREADY low for its cycle.
+The stalls end when the traffic stops, and the drain runs with a latency of 10
+to 60 cycles.
 
 Besides every check of the random tests, these tests check the following.
 
@@ -183,10 +187,15 @@ Besides every check of the random tests, these tests check the following.
        descriptor when that came later. The queue waits when one of its reads
        or writes is open at the memory or when any request is held on
        ``m_mem`` AR, AW or W
+   * - Stray responses
+     - At every plan change and before the chip reset, strays stop for 8
+       cycles. ``ERR_STATUS`` must then flag exactly the ports that took a
+       stray since the last check, and a W1C write of those bits must clear it
    * - Stimulus
-     - Every channel held the block waiting for at least 64 cycles in one
-       stall, and each flow pattern was seen at least once (an R or B stall
-       felt for 128 cycles with at least 4 AR or W handshakes in it)
+     - Every channel held the block waiting for at least 200 cycles in one
+       stall, each flow pattern was seen at least once (an R or B stall felt
+       for 128 cycles with at least 4 AR or W handshakes in it), and a stray
+       gather R beat, memory R beat and memory B response were each taken
 
 The AXI rules hold under stalls as in every test. Requests stay valid and
 stable until ready, no burst crosses 4 KB, WLAST falls on the beat that AWLEN

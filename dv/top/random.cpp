@@ -87,8 +87,9 @@ struct StallEpoch {
   Channel channel;
 };
 
-constexpr uint64_t kFeltMinimum = 64;
+constexpr uint64_t kFeltMinimum = 200;
 constexpr uint64_t kAbortLimit = 2000;
+constexpr double kStrayRate = 0.002;
 
 class RandomTest {
  public:
@@ -121,6 +122,8 @@ class RandomTest {
   void check_stalls();
   void check_aborts();
   void check_interrupts();
+  void set_strays(bool on);
+  void check_strays();
 
   Harness& h_;
   const bool stalls_;
@@ -129,6 +132,12 @@ class RandomTest {
   bool adding_ = true;
   std::vector<StallEpoch> epochs_;
   size_t epoch_ = 0;
+
+  // Stray responses of the running plan, the counts at the last ERR_STATUS check, and the checks that found a flag
+  bool strays_ = false;
+  uint64_t gather_strays_ = 0;
+  uint64_t mem_strays_ = 0;
+  uint64_t stray_flags_ = 0;
 };
 
 void RandomTest::build_lane(unsigned q) {
@@ -503,7 +512,9 @@ void RandomTest::chip_reset_event() {
                  static_cast<uint64_t>(h_.mem_port->reads_outstanding() + h_.mem_port->writes_outstanding())));
   unsigned length = pick(1, 4);
   h_.note(format("rst_n low for %u cycles", length));
+  if (stalls_) check_strays();
   h_.chip_reset(length, true);
+  if (stalls_) set_strays(strays_);
   if (h_.first_cycle_read() != (0x48470100u | h_.instance)) {
     h_.fail(format("ID read in the first cycle after reset returned %#x", h_.first_cycle_read()));
   }
@@ -545,6 +556,7 @@ void RandomTest::plan_stalls() {
 }
 
 void RandomTest::next_stalls() {
+  check_strays();
   const StallEpoch& epoch = epochs_[epoch_++ % epochs_.size()];
   bool on[kChannels] = {};
   switch (epoch.plan) {
@@ -568,7 +580,7 @@ void RandomTest::next_stalls() {
   // Pick burst lengths and a rate that stalls each channel for a fifth to a half of the time
   bool flow = epoch.plan == Plan::kReadFlow || epoch.plan == Plan::kWriteFlow;
   const unsigned lengths[3][2] = {{16, 64}, {64, 200}, {200, 400}};
-  unsigned size = flow ? 2 : (epoch.plan == Plan::kOne ? pick(1, 2) : pick(0, 2));
+  unsigned size = flow || epoch.plan == Plan::kOne ? 2 : pick(0, 2);
   unsigned low = lengths[size][0];
   unsigned high = lengths[size][1];
   double share = flow ? 0.5 : 0.05 * pick(4, 10);
@@ -592,6 +604,10 @@ void RandomTest::next_stalls() {
   if (epoch.plan == Plan::kReadFlow) gather.ar_ready = mem.ar_ready = 1.0;
   if (epoch.plan == Plan::kWriteFlow) mem.aw_ready = mem.w_ready = 1.0;
 
+  // Stray responses hold ARREADY and AWREADY low for a cycle, so they stay out of the flow plans
+  strays_ = epoch.plan == Plan::kAll || epoch.plan == Plan::kMix;
+  set_strays(strays_);
+
   // Register transfers take a lag with a set chance, kept under the harness's register timeout
   const Channel register_channels[] = {kRegAw, kRegW, kRegAr, kRegB, kRegR};
   LiteBursts bursts;
@@ -607,11 +623,40 @@ void RandomTest::next_stalls() {
     if (on[channel]) names += std::string(" ") + kChannelNames[channel];
   }
   const char* plans[] = {"one channel", "all channels", "mixed", "R held while AR flows", "B held while W flows"};
-  h_.note(format("stalls: %s, %u to %u cycles, memory rate %.4f, register chance %.2f:%s",
-                 plans[static_cast<int>(epoch.plan)], low, high, rate, bursts.rate, names.c_str()));
+  h_.note(format("stalls: %s, %u to %u cycles, memory rate %.4f, register chance %.2f%s:%s",
+                 plans[static_cast<int>(epoch.plan)], low, high, rate, bursts.rate, strays_ ? ", strays" : "",
+                 names.c_str()));
+}
+
+// Stray R beats and B responses on both ports. Gather IDs stay below 128, the width of m_gather_rid
+void RandomTest::set_strays(bool on) {
+  h_.gather->config().stray_id_limit = 128;
+  h_.mem_port->config().stray_id_limit = 256;
+  for (AxiSlave* port : {h_.gather.get(), h_.mem_port.get()}) port->config().stray_rate = on ? kStrayRate : 0.0;
+}
+
+// Stop strays and let the last one land. ERR_STATUS must then flag exactly the ports that took a stray since the
+// last check, and a W1C write must clear it
+void RandomTest::check_strays() {
+  set_strays(false);
+  h_.run(8);
+  uint64_t gather = h_.gather->stray_reads();
+  uint64_t mem = h_.mem_port->stray_reads() + h_.mem_port->stray_writes();
+  uint32_t expected = (gather != gather_strays_ ? HGM_ERR_GATHER_ID : 0) | (mem != mem_strays_ ? HGM_ERR_MEM_ID : 0);
+  h_.expect_reg(HGM_ERR_STATUS, expected, ~0u,
+                format("ERR_STATUS after %" PRIu64 " gather and %" PRIu64 " memory strays", gather - gather_strays_,
+                       mem - mem_strays_));
+  if (expected) {
+    h_.write_reg(HGM_ERR_STATUS, expected);
+    h_.expect_reg(HGM_ERR_STATUS, 0, ~0u, "ERR_STATUS after its W1C write");
+    ++stray_flags_;
+  }
+  gather_strays_ = gather;
+  mem_strays_ = mem;
 }
 
 void RandomTest::end_stalls() {
+  check_strays();
   fast_memory(h_);
   for (AxiSlave* port : {h_.gather.get(), h_.mem_port.get()}) port->config().stall_rate = 0.0;
   h_.set_register_bursts(LiteBursts{0.0, 16, 64, 0});
@@ -661,6 +706,15 @@ void RandomTest::check_stalls() {
     }
   }
   if (read_flow == 0 || write_flow == 0) h_.fail("a flow pattern never occurred");
+
+  uint64_t gather_strays = h_.gather->stray_reads();
+  uint64_t mem_reads = h_.mem_port->stray_reads();
+  uint64_t mem_writes = h_.mem_port->stray_writes();
+  h_.note(format("%" PRIu64 " stray gather beats, %" PRIu64 " stray memory beats, %" PRIu64 " stray B responses, %"
+                 PRIu64 " ERR_STATUS checks with a flag set", gather_strays, mem_reads, mem_writes, stray_flags_));
+  if (gather_strays == 0 || mem_reads == 0 || mem_writes == 0 || stray_flags_ == 0) {
+    h_.fail("a kind of stray response never reached the block");
+  }
 }
 
 // Every enabled cause has been cleared, and no response came on an ID that was not outstanding
