@@ -153,9 +153,8 @@ of 18 plans: each of the twelve channels alone, every channel together twice,
 two random mixes, long R stalls on both ports while AR is accepted at every
 cycle, and B held on the memory port while AW and W are accepted at every
 cycle. A single channel and the two flow plans are stalled for 200 to 400
-cycles at a time, and the other plans for 16 to 400 cycles.
-The memory starts bursts at a rate that keeps a channel stalled for 20% to
-50% of the time. On the register port each transfer of a stalled channel is
+cycles at a time, and the other plans for 16 to 400 cycles. The memory starts
+bursts at a rate that keeps a channel stalled for 20% to 50% of the time. On the register port each transfer of a stalled channel is
 delayed by up to 300 cycles with a chance of 10% to 40%. The master then
 holds AWVALID, WVALID or ARVALID back, or holds BREADY or RREADY low after
 the request has been sent. The all-channel and mixed plans also send stray R
@@ -192,8 +191,9 @@ Besides every check of the random tests, these tests check the following.
        cycles. ``ERR_STATUS`` must then flag exactly the ports that took a
        stray since the last check, and a W1C write of those bits must clear it
    * - Stimulus
-     - Every channel held the block waiting for at least 200 cycles in one
-       stall, each flow pattern was seen at least once (an R or B stall felt
+     - Every memory channel held the block waiting for at least 200 cycles
+       in one stall, every register channel had a lag or a held response of
+       at least 200 cycles, each flow pattern was seen at least once (an R or B stall felt
        for 128 cycles with at least 4 AR or W handshakes in it), and a stray
        gather R beat, memory R beat and memory B response were each taken
 
