@@ -210,8 +210,10 @@ fail `make test`.
   its AR is accepted, and its memory never sends one.
 - The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
   was stopped after 15 minutes and 6 million states with no error.
-- The stall bursts and stray responses of the testbench memory are used by the
-  directed tests only, and the random tests never stall a channel for 16 cycles.
+- The random stall tests (`make top-random_stall_s4` and the others of that name)
+  check the abort bound loosely, because they subtract every cycle in which any
+  request waits on the memory port, not only the faulting queue's. Their register
+  stalls slow the random loop, so one seed writes a cap once and resets no queue.
 - Coverage instrumentation is on in every test build, which doubles the run time
   of the long top-level tests.
 - `.ci/run` took 9 minutes 51 seconds on a fresh clone on 8 cores (52 CPU minutes).
