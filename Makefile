@@ -166,10 +166,28 @@ synth:
 pnr:
 	bash syn/pnr.sh $(CURDIR)/$(BUILD)/pnr $(JOBS)
 
-# Gate-level reset check of the full-size netlist from make synth
-.PHONY: gls
+# Gate-level checks on a netlist of the reduced build: reset from X in Icarus
+# and one top-level test in Verilator
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST := $(GLS_DIR)/flow/hgm_gls_netlist.v
+GLS_TEST ?= formats
+
+.PHONY: gls gls-netlist gls-reset gls-top
+gls-netlist:
+	@JOBS=$(JOBS) bash syn/gls_netlist.sh $(GLS_DIR)/flow
+
+gls-reset:
+	@bash dv/gls/run.sh $(GLS_NETLIST) $(GLS_DIR)/reset
+
+gls-top:
+	@JOBS=$(JOBS) bash dv/gls/run_top.sh $(GLS_NETLIST) $(GLS_DIR)/top $(GLS_TEST) $(TOP_SOURCES)
+
 gls:
-	bash dv/gls/run.sh $(BUILD)
+	@mkdir -p $(GLS_DIR)
+	@{ $(MAKE) --no-print-directory gls-netlist || echo "FAIL: gls_netlist"; \
+	   $(MAKE) --no-print-directory gls-reset || echo "FAIL: gls_reset (exit status)"; \
+	   $(MAKE) --no-print-directory gls-top || echo "FAIL: gls_top (exit status)"; } 2>&1 | tee $(GLS_DIR)/gls.log
+	@bash dv/summary.sh $(GLS_DIR)/gls.log dv/known_failures.txt
 
 # Planted-fault table against the unit tests, one copy of the tree per row
 .PHONY: mutants

@@ -1,5 +1,6 @@
 # Hingham-SpMM flow configuration, ASAP7
-# HGM_BUILD selects the full build (make synth) or the reduced build (make pnr).
+# HGM_BUILD selects the full build (make synth), the reduced build (make pnr) or
+# the reduced build read flat like the full one (make gls).
 # HGM_UNIT, HGM_UNIT_LIST and HGM_UNIT_BLACKBOXES select one unit for syn/unit_timing.sh.
 
 export PLATFORM = asap7
@@ -14,16 +15,16 @@ export HGM_RTL_FILES = $(addprefix $(HGM_ROOT)/,$(shell cd $(HGM_ROOT) && bash s
 export VERILOG_FILES = $(HGM_RTL_FILES)
 
 # Read flat, the 32 FMA and dequant lanes and the 16 scale multipliers would be
-# mapped once per instance. In the full build they stay black boxes, and
-# syn/report_timing.sh maps each of them once and times the stitched netlist.
+# mapped once per instance. In the full and gate-level builds they stay black
+# boxes, and each lane is mapped once and stitched into the top netlist.
 export HGM_LANES = hgm_fma32:rtl/dp.f hgm_dequant:rtl/dp.f hgm_out_fmul:rtl/out.f
-ifeq ($(HGM_BUILD),full)
+ifneq ($(filter full gls,$(HGM_BUILD)),)
 export SYNTH_BLACKBOXES = $(foreach lane,$(HGM_LANES),$(firstword $(subst :, ,$(lane))))
 
 # The flow reads slang with --keep-hierarchy, which drives the other units'
 # slices of a shared interface array with x. The full build is elaborated flat
 # by syn/flat_rtl.sh and read back with the Verilog front end.
-export VERILOG_FILES = $(WORK_HOME)/hgm_full_flat.v
+export VERILOG_FILES = $(WORK_HOME)/hgm_$(HGM_BUILD)_flat.v
 export SYNTH_HDL_FRONTEND =
 export SYNTH_HIERARCHICAL = 0
 else
@@ -44,7 +45,7 @@ export VERILOG_DEFINES = -D HGM_ASAP7_MACROS
 export SDC_FILE = $(HGM_ROOT)/syn/constraint.sdc
 
 # Reduced build, passed to slang as -G NAME=VALUE pairs
-ifeq ($(HGM_BUILD),reduced)
+ifneq ($(filter reduced gls,$(HGM_BUILD)),)
 export VERILOG_TOP_PARAMS = NUM_QUEUES 4 RB_SLOTS 64 NUM_TAGS 16 ACC_VECTORS 64 CSR_CHUNKS 16
 endif
 

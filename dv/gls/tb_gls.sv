@@ -177,22 +177,58 @@ module tb_gls;
     end
   endtask
 
+  // Report a handshake output or irq that is not low in reset
+  task automatic expect_low(input string name, input logic value);
+    if (value !== 1'b0) begin
+      errors++;
+      if (errors <= 20) begin
+        $display("tb_gls: cycle %0d: %s is %b in reset", cycle, name, value);
+      end
+    end
+  endtask
+
   // Check the handshake outputs, and the ID, length and response fields of
   // every channel whose valid is high
   task automatic check_controls();
-    expect_known("s_axil_awready", 64'(s_axil_awready));
-    expect_known("s_axil_wready", 64'(s_axil_wready));
-    expect_known("s_axil_bvalid", 64'(s_axil_bvalid));
-    expect_known("s_axil_arready", 64'(s_axil_arready));
-    expect_known("s_axil_rvalid", 64'(s_axil_rvalid));
-    expect_known("m_gather_arvalid", 64'(m_gather_arvalid));
-    expect_known("m_gather_rready", 64'(m_gather_rready));
-    expect_known("m_mem_awvalid", 64'(m_mem_awvalid));
-    expect_known("m_mem_wvalid", 64'(m_mem_wvalid));
-    expect_known("m_mem_bready", 64'(m_mem_bready));
-    expect_known("m_mem_arvalid", 64'(m_mem_arvalid));
-    expect_known("m_mem_rready", 64'(m_mem_rready));
-    expect_known("irq", 64'(irq));
+    logic [12:0] handshakes;
+    string names[13] = '{
+        "s_axil_awready",
+        "s_axil_wready",
+        "s_axil_bvalid",
+        "s_axil_arready",
+        "s_axil_rvalid",
+        "m_gather_arvalid",
+        "m_gather_rready",
+        "m_mem_awvalid",
+        "m_mem_wvalid",
+        "m_mem_bready",
+        "m_mem_arvalid",
+        "m_mem_rready",
+        "irq"
+    };
+
+    handshakes = {
+      s_axil_awready,
+      s_axil_wready,
+      s_axil_bvalid,
+      s_axil_arready,
+      s_axil_rvalid,
+      m_gather_arvalid,
+      m_gather_rready,
+      m_mem_awvalid,
+      m_mem_wvalid,
+      m_mem_bready,
+      m_mem_arvalid,
+      m_mem_rready,
+      irq
+    };
+    for (int i = 0; i < 13; i++) begin
+      if (rst_n === 1'b0) begin
+        expect_low(names[i], handshakes[12-i]);
+      end else begin
+        expect_known(names[i], 64'(handshakes[12-i]));
+      end
+    end
     if (s_axil_bvalid === 1'b1) begin
       expect_known("s_axil_bresp", 64'(s_axil_bresp));
     end
@@ -219,7 +255,7 @@ module tb_gls;
     end
   endtask
 
-  // Sample just before each rising edge
+  // Sample just before each rising edge, from the second half of reset on
   always @(negedge clk) begin
     cycle++;
     if (cycle > RESET_CYCLES / 2) begin
