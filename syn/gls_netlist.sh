@@ -28,6 +28,9 @@ timed() {
   echo "gls_netlist: $step took $((SECONDS - start)) s, peak $(($(tail -1 "$flow_dir/$step.time") / 1024)) MB"
 }
 
+# Remove the last netlist first, so that a failed run leaves none to check
+rm -f "$netlist"
+
 # Read the reduced build flat, lanes as black boxes
 echo "gls_netlist: reading the reduced build flat"
 timed flat_read "$flow_dir/flat_read.log" bash "$root/syn/flat_rtl.sh" "$flow_dir" gls

@@ -2,35 +2,25 @@
 # Top-level test of the reduced netlist in Verilator
 set -euo pipefail
 
-netlist="$(cd "$(dirname "$1")" && pwd)/$(basename "$1")"
+netlist="$1"
 out="$(mkdir -p "$2" && cd "$2" && pwd)"
 test="$3"
 shift 3
 sources=("$@")
+check=gls_top
+step_limit="${GLS_STEP_LIMIT:-7200}"
 jobs="${JOBS:-2}"
 libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
 export TMPDIR=/tmp
 
-cd "$(dirname "$0")/../.."
 if [ ! -f "$netlist" ]; then
-  echo "gls: no netlist at $netlist"
+  echo "gls_top: no netlist at $netlist"
   echo "FAIL: gls_top (no netlist)"
   exit 1
 fi
-
-# Run one step under /usr/bin/time and report its time and peak memory
-timed() {
-  local step="$1"
-  local log="$2"
-  shift 2
-  local start=$SECONDS
-  /usr/bin/time -o "$out/$step.time" -f "%M" "$@" > "$log" 2>&1 || {
-    tail -30 "$log"
-    echo "FAIL: gls_top ($step)"
-    exit 1
-  }
-  echo "gls: $step took $((SECONDS - start)) s, peak $(($(tail -1 "$out/$step.time") / 1024)) MB"
-}
+netlist="$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")"
+cd "$(dirname "$0")/../.."
+source dv/gls/step.sh
 
 # Keep the lanes as modules, so that Verilator compiles each of them once
 lanes=""
@@ -48,8 +38,8 @@ done
 
 # Replace every standard cell by the logic of its Liberty function. The
 # register files stay black boxes and take the models in dv/gls.
-echo "gls: flattening the netlist to Liberty functions"
-timed flatten "$out/flatten.log" yosys -p "
+echo "gls_top: flattening the netlist to Liberty functions"
+step flatten "$out/flatten.log" yosys -p "
   read_liberty -lib $libs/fakeregfile_128x64.lib $libs/fakeregfile_64x64.lib
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
   read_liberty -ignore_miss_func $libs/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
@@ -63,27 +53,23 @@ timed flatten "$out/flatten.log" yosys -p "
   opt_clean
   stat
   write_verilog -noattr $out/netlist_functions.v
-"
+" || exit 1
 
 # Build the top-level harness around the netlist
-echo "gls: building the harness around the netlist"
-timed build "$out/build.log" verilator --cc --exe --build -Wno-fatal -Wno-lint -Wno-style \
+echo "gls_top: building the harness around the netlist"
+step build "$out/build.log" verilator --cc --exe --build -Wno-fatal -Wno-lint -Wno-style \
   -j "$jobs" --x-assign unique --x-initial unique --output-split 20000 --top-module hgm_top \
   "$out/lanes.vlt" "$out/netlist_functions.v" dv/gls/fakeregfile_128x64.v dv/gls/fakeregfile_64x64.v \
   -CFLAGS "-O1 -std=c++17 -I$PWD/dv/model -I$PWD/dv/top -I$PWD/sw -DHGM_REDUCED_BUILD" \
-  -Mdir "$out/obj" -o ../Vhgm_top "${sources[@]}"
+  -Mdir "$out/obj" -o ../Vhgm_top "${sources[@]}" || exit 1
 
 # Run the test from random flop and memory contents, as the RTL tests do
-echo "gls: running $test on the netlist"
-start=$SECONDS
-set +e
-"$out/Vhgm_top" "$test" +verilator+rand+reset+2 +verilator+seed+7 > "$out/top.log" 2>&1
-set -e
-cat "$out/top.log"
-echo "gls: ran $test in $((SECONDS - start)) s"
+echo "gls_top: running $test on the netlist"
+step run "$out/top.log" "$out/Vhgm_top" "$test" +verilator+rand+reset+2 +verilator+seed+7 || exit 1
+sed "s/^/  /" "$out/top.log"
 if grep -q "^PASS: reduced_$test" "$out/top.log"; then
   echo "PASS: gls_top ($test on the reduced netlist)"
 else
-  echo "FAIL: gls_top ($test on the reduced netlist)"
+  echo "FAIL: gls_top (no result from $test)"
   exit 1
 fi
