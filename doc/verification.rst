@@ -489,6 +489,98 @@ same operator list and ``shuf`` with a random source made from the seed in
 the table header, so the draw can be repeated. New rows are appended, and the
 retired row records the ID that replaced it.
 
+Gate-level simulation
+---------------------
+
+``make gls`` builds a gate-level netlist of the reduced build and runs two
+checks on it: a reset check from X in Icarus and one top-level test in
+Verilator. The full-size netlist needs more than 18 GB to compile in Icarus,
+so both checks run on the reduced build. It has the same RTL, SDC and flow
+settings, and it keeps all 32 FMA lanes.
+
+``syn/gls_netlist.sh`` reads the reduced build flat with ``syn/flat_rtl.sh``,
+as ``make synth`` reads the full build, and maps the top with the FMA, dequant
+and output-multiplier lanes as black boxes. Each lane is then mapped once on
+its own and appended to the top netlist, which every lane instance uses. The
+script fails on a driver conflict or a driver resolved to a constant in the
+synthesis logs, and on any module left undefined other than a cell or a
+register-file macro. It deletes the last netlist before it starts, so a
+failed run leaves nothing to check.
+
+Both checks use the register-file models in ``dv/gls``. Before the reset
+check, ``tb_macro`` compares them with a reference array over 20,000 random
+operations (``gls_macro``). A write with an unknown enable or address spoils
+the whole model, and a read with an unknown enable or address returns X, so
+the models never hide an unknown control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Check
+     - Method
+     - Passes when
+   * - ``gls_reset``
+     - Icarus with the platform's ASAP7 cell models, specify blocks off. Every
+       flop and memory row starts at X, and every input is idle. Reset is held
+       for 64 cycles, the ID register is read in the first cycle after
+       ``rst_n`` rises, and the block then idles for 256 cycles
+     - From cycle 33 of reset, every handshake output and ``irq`` is 0. After
+       reset, every handshake output is known in every cycle, the ID, length,
+       address and response fields are known whenever their valid is high,
+       and the ID read returns the ID value with OKAY
+   * - ``gls_top``
+     - Verilator with every cell replaced by its Liberty function, read by
+       Yosys from the slow-corner libraries. The lanes stay modules, so each
+       is compiled once. The harness, model and test are those of the
+       reduced-build RTL tests, with flops and memories started random
+     - The test passes its scoreboard, as ``make top-reduced_<test>`` does on
+       the RTL
+
+The default test is ``formats``, which runs every table format, every mode
+and both output formats through the lanes. ``make gls GLS_TEST=<name>`` runs
+another test of the reduced build. Verilator has no X, so the start from X is
+covered by the reset check only.
+
+You can run the steps one at a time with ``make gls-netlist``, ``make
+gls-reset`` and ``make gls-top``. Each step of the checks has a time limit of
+``GLS_STEP_LIMIT`` seconds (default 7,200). A missing netlist, a tool that
+fails or a step that runs out of time prints a ``FAIL:`` line, and ``make
+gls`` ends with the usual ``N passed, N failed`` summary.
+
+The netlist of the reduced build has 1,064,603 cells: 538,219 in the top,
+32 FMA lanes of 11,092, 32 dequant lanes of 3,333 and 16 output multipliers of
+4,049. The steps below were measured on a machine with 23 GB shared with other
+jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Time
+     - Peak memory
+   * - Flat read of the reduced build
+     - 190 s
+     - 4.3 GB
+   * - Top mapped, lanes as black boxes
+     - 3,637 s
+     - 2.4 GB
+   * - Each lane mapped once
+     - 35 to 87 s
+     - 0.2 GB
+   * - Icarus compile of the netlist
+     - not completed
+     - about 9 GB expected
+   * - Verilator build of the netlist
+     - not run
+     -
+
+Icarus needs about 8.6 KB of memory per cell to compile the platform's cell
+models, measured on one to eight FMA lanes, so you need about 10 GB free for
+``make gls-reset``. ``gls_reset`` and ``gls_top`` have not yet completed on
+the netlist of the reduced build (see the known issues in the README).
+
 Continuous integration
 ----------------------
 

@@ -82,7 +82,7 @@ and Python 3. Tests, coverage shortfalls and mutants listed in
 | `make model` | The Murphi protocol models (outside CI, installs the `rumur` package) |
 | `make synth` | Full-size synthesis and timing on ASAP7 (outside CI) |
 | `make pnr` | Reduced-build layout, unit by unit (outside CI) |
-| `make gls` | Gate-level reset check and one top-level test of the synthesized netlist (outside CI) |
+| `make gls` | Gate-level reset check from X in Icarus and one top-level test in Verilator, on a synthesized netlist of the reduced build (outside CI) |
 
 The full build is `NUM_QUEUES=16 RB_SLOTS=512 NUM_TAGS=128 ACC_VECTORS=256
 CSR_CHUNKS=64`. The reduced build is `4 64 16 64 16` from the same RTL, SDC and
@@ -125,6 +125,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_return_buf` (72,907 cells, 35 register files) | +270.9 ps | 0 | `syn/unit_timing.sh`, before the stray-beat fix |
 | Worst slack, `hgm_gather_issue` (37,749 cells) | +758.1 ps | 0 | `syn/unit_timing.sh` |
+| Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr` |
 | Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change |
 | Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr` |
@@ -166,10 +167,12 @@ fail `make test`.
   the return buffer). The FIFO index wraps at its depth, and the page index comes
   from at most three pages, so neither reads past the end, but no assertion
   checks the page index.
-- `make gls` has not run on a netlist. Icarus needs more than 18 GB to compile the
-  full-size netlist, and the reduced netlist, which keeps the 32 FMA lanes, was not
-  tried. The Verilator gate-level run of one top-level test (`dv/gls/run_top.sh`)
-  has never run on a netlist. Only the register-file models are checked.
+- `make gls` has not passed. The checks run on a netlist of the reduced build,
+  because Icarus needs more than 18 GB to compile the full-size netlist. That
+  netlist is built (1,064,603 cells), but the reset check from X and the
+  top-level test on it have not completed. Icarus needs about 10 GB to compile
+  it, and the runs so far were stopped when the build machine ran short of
+  memory. Only the register-file models are checked (`gls_macro`).
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture). 4 of its 13 runs have passed, two
   of them on an earlier version of their unit, and they are in the results table.
