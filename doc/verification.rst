@@ -570,16 +570,20 @@ jobs.
      - 35 to 87 s
      - 0.2 GB
    * - Icarus compile of the netlist
-     - not completed
-     - about 9 GB expected
+     - 146 s
+     - 10.0 GB
+   * - Icarus reset check, 64 cycles of reset, the ID read and 256 idle cycles
+     - 229 s
+     - 3.7 GB
    * - Verilator build of the netlist
      - not run
      -
 
-Icarus needs about 8.6 KB of memory per cell to compile the platform's cell
-models, measured on one to eight FMA lanes, so you need about 10 GB free for
-``make gls-reset``. ``gls_reset`` and ``gls_top`` have not yet completed on
-the netlist of the reduced build (see the known issues in the README).
+``gls_reset`` passes on the netlist of the reduced build. Every handshake
+output and ``irq`` is 0 from cycle 33 of reset, every control output is known
+in every cycle after reset to the end of the run, and the ID register reads
+back correctly in the first cycle after reset. ``gls_top`` has not yet completed (see the known
+issues in the README).
 
 Continuous integration
 ----------------------

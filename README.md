@@ -126,6 +126,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_return_buf` (72,907 cells, 35 register files) | +270.9 ps | 0 | `syn/unit_timing.sh`, before the stray-beat fix |
 | Worst slack, `hgm_gather_issue` (37,749 cells) | +758.1 ps | 0 | `syn/unit_timing.sh` |
 | Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
+| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr` |
 | Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change |
 | Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr` |
@@ -167,12 +168,11 @@ fail `make test`.
   the return buffer). The FIFO index wraps at its depth, and the page index comes
   from at most three pages, so neither reads past the end, but no assertion
   checks the page index.
-- `make gls` has not passed. The checks run on a netlist of the reduced build,
-  because Icarus needs more than 18 GB to compile the full-size netlist. That
-  netlist is built (1,064,603 cells), but the reset check from X and the
-  top-level test on it have not completed. Icarus needs about 10 GB to compile
-  it, and the runs so far were stopped when the build machine ran short of
-  memory. Only the register-file models are checked (`gls_macro`).
+- `make gls` has not passed. The checks run on a netlist of the reduced build
+  (1,064,603 cells), because Icarus needs more than 18 GB to compile the
+  full-size netlist. The reset check from X passes on it, but the top-level
+  test in Verilator has not completed. Verilator needs more than 11 GB to
+  build that netlist, and the build machine was shared with other jobs.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture). 4 of its 13 runs have passed, two
   of them on an earlier version of their unit, and they are in the results table.
