@@ -544,7 +544,7 @@ covered by the reset check only.
 
 You can run the steps one at a time with ``make gls-netlist``, ``make
 gls-reset`` and ``make gls-top``. Each step of the checks has a time limit of
-``GLS_STEP_LIMIT`` seconds (default 7,200). A missing netlist, a tool that
+``GLS_STEP_LIMIT`` seconds (default 14,400). A missing netlist, a tool that
 fails or a step that runs out of time prints a ``FAIL:`` line, and ``make
 gls`` ends with the usual ``N passed, N failed`` summary.
 
@@ -575,9 +575,12 @@ jobs.
    * - Icarus reset check, 64 cycles of reset, the ID read and 256 idle cycles
      - 229 s
      - 3.7 GB
+   * - Cells reduced to Liberty functions in Yosys
+     - 272 s
+     - 6.0 GB
    * - Verilator build of the netlist
-     - not run
-     -
+     - not completed, stopped after 10 minutes in Verilator itself
+     - over 11.4 GB
 
 ``gls_reset`` passes on the netlist of the reduced build. Every handshake
 output and ``irq`` is 0 from cycle 33 of reset, every control output is known

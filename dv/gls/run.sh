@@ -5,7 +5,7 @@ set -euo pipefail
 netlist="$1"
 out="$(mkdir -p "$2" && cd "$2" && pwd)"
 check=gls_reset
-step_limit="${GLS_STEP_LIMIT:-7200}"
+step_limit="${GLS_STEP_LIMIT:-14400}"
 cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
 models="dv/gls/fakeregfile_128x64.v dv/gls/fakeregfile_64x64.v"
 

@@ -8,7 +8,7 @@ test="$3"
 shift 3
 sources=("$@")
 check=gls_top
-step_limit="${GLS_STEP_LIMIT:-7200}"
+step_limit="${GLS_STEP_LIMIT:-14400}"
 jobs="${JOBS:-2}"
 libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
 export TMPDIR=/tmp

@@ -171,8 +171,9 @@ fail `make test`.
 - `make gls` has not passed. The checks run on a netlist of the reduced build
   (1,064,603 cells), because Icarus needs more than 18 GB to compile the
   full-size netlist. The reset check from X passes on it, but the top-level
-  test in Verilator has not completed. Verilator needs more than 11 GB to
-  build that netlist, and the build machine was shared with other jobs.
+  test in Verilator has not completed. Verilator held more than 11.4 GB for
+  10 minutes without finishing its own part of the build, before any C++ was
+  compiled, and the run was stopped for lack of memory.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture). 4 of its 13 runs have passed, two
   of them on an earlier version of their unit, and they are in the results table.
