@@ -33,8 +33,8 @@ module hgm_fair_arb
   localparam int COST_W = WRITE_BEATS_W;
   localparam int CREDIT_W = WEIGHT_W + QUANTUM_W;
   localparam int DEFICIT_W = CREDIT_W + 1;
-  localparam int GRANT_DEPTH = 3;
-  localparam int PENDING_W = $clog2(GRANT_DEPTH + 2);
+  localparam int GRANT_DEPTH = 2;
+  localparam int PENDING_W = $clog2(GRANT_DEPTH + 1);
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int PAYLOAD_DEPTH = NUM_OFFERS * PAYLOAD_SLOTS;
   localparam int PAYLOAD_ADDR_W = $clog2(PAYLOAD_DEPTH);
@@ -484,7 +484,8 @@ module hgm_fair_arb
   end
 
   // Grant queue towards the gather issuer. A grant is joined one cycle after its commit, so
-  // the arbiter commits only while two entries are free.
+  // the arbiter commits only while the join stage and the queue hold at most one grant
+  // together. Both are registers, and they hold grants exactly as a two-entry skid would.
   hgm_fifo #(
       .WIDTH($bits(grant_t)),
       .DEPTH(GRANT_DEPTH)
@@ -503,7 +504,7 @@ module hgm_fair_arb
       .count    (grant_count)
   );
 
-  assign grant_room = grant_count <= GRANT_COUNT_W'(GRANT_DEPTH - 2);
+  assign grant_room = grant_count == '0 || (grant_count == GRANT_COUNT_W'(1) && !join_valid);
 
   // Pass the joined grant straight to the port while the queue is empty, so a grant leaves
   // in the cycle after its take. The RAM output reaches the port through one mux.

@@ -105,9 +105,9 @@ within its deficit, and the first such head in stream rotation is chosen. When
 it has none, the turn changes in the same cycle to the first queue after the
 pointer, in round-robin order with the old pointer last, that has a ready head
 within its deficit plus one credit. The chosen request is granted when it fits
-and the grant queue has two free entries. Otherwise it is held: the pointer stays on
-its queue, no other queue is chosen, and the same request is chosen again in
-the next cycle. A large request is therefore never starved of tags or slots by
+and the grant path has room (see below). Otherwise it is held: the pointer
+stays on its queue, no other queue is chosen, and the same request is chosen
+again in the next cycle. A large request is therefore never starved of tags or slots by
 small ones. A held request that stops being ready (a cap, its block, an abort)
 ends the turn at once.
 
@@ -123,15 +123,15 @@ stream, a rotation over four streams, and one find-first over the queues.
 
 The payload RAM is read in every cycle that a head is chosen, at the chosen
 head's address, which is known before the grant. In the cycle after a grant
-the registered grant meets the RAM data. While the three-entry grant queue
+the registered grant meets the RAM data. While the two-entry grant queue
 towards the gather issuer is empty, the joined ``grant_t`` goes straight to
 ``grant_if``, so a grant is offered in the cycle after its ``take``. It enters
 the queue only when the gather issuer does not accept it, and later grants
-wait behind it. Because a grant is joined a cycle after it is decided, the
-arbiter grants only while the queue holds at most one entry. That is a single
-bit of the queue's count, so the queue adds no logic to the grant path and
-still takes one grant per cycle. The tag and slot of a grant are the heads of
-the tag and slot rings. An empty row slice takes neither and is granted with
+wait behind it. The arbiter grants only while the join stage and the queue
+hold at most one grant together. Both are registers, so the condition adds no
+input to the grant path, and grants are held and offered exactly as by a
+two-entry skid buffer. The tag and slot of a grant are the heads of the tag
+and slot rings. An empty row slice takes neither and is granted with
 tag and slot 0.
 
 The RAM is written at least one cycle before it is read for a new offer, and a
