@@ -252,6 +252,17 @@ response the client receives. It asserts that no eighth burst is taken on an
 ID and that a request with room waits only for the skid buffer or the other
 read client.
 
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_mem_port rtl/front.f`` synthesizes the full-size port
+(17,673 cells) and times it at the slow corner before placement, with 30% of the
+period as input and output delay on every port. The worst path runs from
+``desc_rd.ar_tag`` through the lookup of that ID's burst count and the
+arbitration to ``desc_rd.ar_ready``, with +239.8 ps of slack. The same path of
+the CSR client has +250.2 ps. The worst register-to-register path ends at a
+burst count and has +1,272.6 ps.
+
 Verification
 ~~~~~~~~~~~~
 

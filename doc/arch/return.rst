@@ -203,6 +203,43 @@ released before its abort began can therefore still be offered on ``beat``
 while the abort is held. They are never offered after the abort ends, and the
 consumer must keep ``beat.ready`` independent of the abort.
 
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_gather_issue rtl/ret.f`` and
+``syn/unit_timing.sh hgm_return_buf rtl/ret.f`` synthesize each full-size unit
+and time it at the slow corner before placement, with 30% of the period as
+input and output delay on every port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Worst path
+   * - ``hgm_gather_issue``
+     - 37,914
+     - +758.1 ps
+     - ``abort.flush`` to ``abort.drained``
+   * - ``hgm_return_buf``
+     - 74,728
+     - +199.8 ps
+     - Registered R tag to the write address of the data RAM
+
+The return buffer's figure includes 35 register files of 128 x 64. Its worst
+path computes the landing slot (``slot + received`` of the beat's tag), and each
+bit of that slot drives the write address of the 32 data RAM macros and the slot
+flag decoder from one gate, about 160 fF and 1,037 ps. Before the timing script
+resizes three cells, the same kind of path into a slot error flag fails by
+56.4 ps (265 failing endpoints), and 20 slew and 11 capacitance violations are
+left on those nets after it. The return buffer has not been laid out, so no
+buffering of those nets has been timed.
+
+The gather issuer's worst register-to-register path, from the grant register
+to the address product, has +782.9 ps.
+
 Protocol models
 ~~~~~~~~~~~~~~~
 

@@ -124,8 +124,9 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_return_buf` (72,907 cells, 35 register files) | +270.9 ps | 0 | `syn/unit_timing.sh`, before the stray-beat fix |
-| Worst slack, `hgm_gather_issue` (37,749 cells) | +758.1 ps | 0 | `syn/unit_timing.sh` |
+| Worst slack, `hgm_return_buf` (74,728 cells, 35 register files) | +199.8 ps | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
+| Worst slack, `hgm_gather_issue` (37,914 cells) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
+| Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr` |
@@ -208,8 +209,6 @@ fail `make test`.
 - The gather issuer never selects its third address page for rows of up to 1,024
   elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
   page's register and adder are unused logic that synthesis keeps.
-- Each read client's ready in the memory port goes through a per-tag lookup of its
-  burst count. The path has not been timed since the hold-back of an eighth burst.
 - The Murphi release-pipeline model has no flag for an R beat that arrives before
   its AR is accepted, and its memory never sends one.
 - The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
