@@ -72,6 +72,16 @@ state term is needed because the drain release frees the faulting job's slot
 before its fault record is written, and the interface counts that slot until
 the record.
 
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_regs rtl/front.f`` synthesizes the full-size register
+block (87,910 cells) and times it at the slow corner before placement, with 30%
+of the period as input and output delay on every port. The worst path runs from
+``status.beat_queue`` to a queue's beat counter with +595.0 ps of slack, and the
+worst register-to-register path, from the held write strobe to a queue
+configuration register, has +1,077.9 ps.
+
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
 

@@ -270,6 +270,16 @@ is written. After the release the queue is DISABLED. A queue reset that
 arrives while a fault record request is waiting takes effect once the request
 is taken.
 
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_fault_mgr rtl/out.f`` synthesizes the full-size
+manager (35,075 cells) and times it at the slow corner before placement, with
+30% of the period as input and output delay on every port. The worst path runs
+from ``job.qid`` to a queue's ``status.fault_record`` with +711.7 ps of slack,
+and the worst register-to-register path, from a kept fault to the same
+register, has +1,234.4 ps.
+
 Interface additions
 ^^^^^^^^^^^^^^^^^^^
 

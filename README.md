@@ -127,6 +127,8 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_return_buf` (74,728 cells, 35 register files) | +199.8 ps | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
 | Worst slack, `hgm_gather_issue` (37,914 cells) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
+| Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
+| Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
 | Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr` |
