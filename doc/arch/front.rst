@@ -208,6 +208,16 @@ no descriptor of the queue is between its pick and its last stage. Because a
 descriptor in flight is dropped under any abort of its queue, the fault
 manager cannot finish an abort while one of them is outstanding.
 
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_desc_fetch rtl/front.f`` synthesizes the full-size
+fetch (45,253 cells, 36,738 of them in ``hgm_desc_check``) and times it at the
+slow corner before placement, with 30% of the period as input and output delay
+on every port. The worst path runs from ``abort.state`` to a queue's fetch
+index with +253.8 ps of slack. The worst register-to-register path lies in the
+check pipeline, from a staged entry to its third-stage product, with +473.4 ps.
+
 Memory port
 ~~~~~~~~~~~
 

@@ -277,8 +277,8 @@ Timing
 manager (35,075 cells) and times it at the slow corner before placement, with
 30% of the period as input and output delay on every port. The worst path runs
 from ``job.qid`` to a queue's ``status.fault_record`` with +711.7 ps of slack,
-and the worst register-to-register path, from a kept fault to the same
-register, has +1,234.4 ps.
+and the worst register-to-register path, from the registered fault of a source
+to the same register, has +1,234.4 ps.
 
 Interface additions
 ^^^^^^^^^^^^^^^^^^^
