@@ -124,7 +124,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_return_buf` (74,728 cells, 35 register files) | +199.8 ps | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
+| Worst slack, `hgm_return_buf` (74,728 cells, 35 register files) | +199.8 ps, -56.4 ps before the script resizes three cells | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
 | Worst slack, `hgm_gather_issue` (37,914 cells) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
