@@ -52,6 +52,7 @@ module hgm_out_writer
   logic  [QUEUE_W-1:0] in_qid;
   logic  [JSLOT_W-1:0] in_job;
   logic                prefer_empty;
+  logic                lookup_hold;
   logic                abandon_now;
   logic                abandon_fire;
   logic                take_empty;
@@ -81,8 +82,8 @@ module hgm_out_writer
   assign abandon_fire = abandon_now && item_in_ready;
   assign take_empty = !in_open && empty.valid && (prefer_empty || !final_vec.valid);
 
-  assign final_vec.ready = rst_n && item_in_ready && !abandon_now && !take_empty;
-  assign empty.ready = rst_n && item_in_ready && take_empty;
+  assign final_vec.ready = rst_n && item_in_ready && !abandon_now && !take_empty && !lookup_hold;
+  assign empty.ready = rst_n && item_in_ready && take_empty && !lookup_hold;
 
   assign vec_take = final_vec.valid && final_vec.ready;
   assign empty_take = empty.valid && empty.ready;
@@ -298,15 +299,16 @@ module hgm_out_writer
   fp32_t                                  current_scale;
   out_fmt_e                               current_fmt;
   logic         [SLICE_ELEMS_W-1:0]       current_elems;
-  logic         [      WORDS_W-1:0]       word_index;
+  logic         [      WORDS_W-1:0]       group_index;
   logic         [SLICE_ELEMS_W-1:0]       item_left;
   logic         [SLICE_ELEMS_W-1:0]       item_lanes;
   logic         [      WORDS_W-1:0]       item_words;
-  logic                                   item_last_word;
+  logic         [      WORDS_W-1:0]       item_groups;
+  logic                                   item_last_group;
   logic                                   format_enable;
-  logic                                   word_issue;
+  logic                                   group_issue;
   logic                                   drop_done;
-  logic         [   WORD_LANES-1:0][31:0] issue_lanes;
+  logic         [   FMUL_LANES-1:0][31:0] issue_lanes;
 
   assign room = aw_cmd_ready && order_ready;
   assign slice_available = slice_valid && (closed != '0);
@@ -389,38 +391,33 @@ module hgm_out_writer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Words of the current item
+  // Multiplier groups of the current item. A BF16 word of a vector takes two
+  // groups, and an empty slice writes zero words without the multipliers.
   assign item_left = current_elems - {item_out.vec_index, 5'd0};
   assign item_lanes = item_out.empty ? current_elems
                     : (item_left > SLICE_ELEMS_W'(LANES) ? SLICE_ELEMS_W'(LANES) : item_left);
   assign item_words = (current_fmt == OUT_BF16) ? WORDS_W'((item_lanes + 9'd15) >> 4)
                                                 : WORDS_W'((item_lanes + 9'd7) >> 3);
-  assign item_last_word = (word_index == item_words - 1'b1);
-  assign word_issue = (sched_state == SCHED_STREAM) && item_out_valid && format_enable;
+  assign item_groups = (current_fmt == OUT_BF16 && !item_out.empty) ? item_words << 1 : item_words;
+  assign item_last_group = (group_index == item_groups - 1'b1);
+  assign group_issue = (sched_state == SCHED_STREAM) && item_out_valid && format_enable;
   assign drop_done = (sched_state == SCHED_DROP) && item_out_valid && item_out.terminal;
-  assign item_out_ready = (word_issue && item_last_word) || ((sched_state == SCHED_DROP) && item_out_valid);
+  assign item_out_ready = (group_issue && item_last_group) || ((sched_state == SCHED_DROP) && item_out_valid);
 
   always_comb begin
-    issue_lanes = '0;
-    if (!item_out.empty) begin
-      for (int lane = 0; lane < WORD_LANES; lane++) begin
-        if (current_fmt == OUT_BF16) begin
-          issue_lanes[lane] = item_out.data[16*word_index[0]+lane];
-        end else if (lane < WORD_LANES / 2) begin
-          issue_lanes[lane] = item_out.data[8*word_index[1:0]+lane];
-        end
-      end
+    for (int lane = 0; lane < FMUL_LANES; lane++) begin
+      issue_lanes[lane] = item_out.data[FMUL_LANES*group_index[1:0]+lane];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sched_state <= SCHED_IDLE;
-      word_index  <= '0;
+      group_index <= '0;
     end else begin
       unique case (sched_state)
         SCHED_IDLE: begin
-          word_index <= '0;
+          group_index <= '0;
           if (commit_go) begin
             sched_state <= SCHED_STREAM;
           end else if (drop_go) begin
@@ -428,14 +425,14 @@ module hgm_out_writer
           end
         end
         SCHED_STREAM: begin
-          if (word_issue) begin
-            if (item_last_word) begin
-              word_index <= '0;
+          if (group_issue) begin
+            if (item_last_group) begin
+              group_index <= '0;
               if (item_out.terminal) begin
                 sched_state <= SCHED_IDLE;
               end
             end else begin
-              word_index <= word_index + 1'b1;
+              group_index <= group_index + 1'b1;
             end
           end
         end
@@ -521,8 +518,10 @@ module hgm_out_writer
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (format_enable),
-      .in_valid (word_issue),
+      .in_valid (group_issue),
       .in_lanes (issue_lanes),
+      .in_high  ((current_fmt == OUT_BF16) && group_index[0]),
+      .in_zero  (item_out.empty),
       .in_scale (current_scale),
       .in_fmt   (current_fmt),
       .out_valid(format_valid),
@@ -591,6 +590,7 @@ module hgm_out_writer
   logic [ JOB_SLOTS-1:0] pending_zero      [NUM_QUEUES];
   logic                  take_valid;
   logic [   QUEUE_W-1:0] take_qid;
+  logic                  lookup_read;
   logic [   QUEUE_W-1:0] lookup_qid;
   logic [   JSLOT_W-1:0] lookup_job;
   logic [DESC_IDX_W-1:0] lookup_desc_index;
@@ -629,6 +629,7 @@ module hgm_out_writer
       .prep_out_stride  (prep_out_stride),
       .prep_rows        (prep_rows),
       .prep_last_slice  (prep_last_slice),
+      .record_read      (lookup_read),
       .record_qid       (lookup_qid),
       .record_job       (lookup_job),
       .record_desc_index(lookup_desc_index),
@@ -652,6 +653,9 @@ module hgm_out_writer
       .cpl_job          (cpl_job),
       .take_valid       (take_valid),
       .take_qid         (take_qid),
+      .lookup_busy      (prep_read),
+      .lookup_read      (lookup_read),
+      .lookup_hold      (lookup_hold),
       .lookup_qid       (lookup_qid),
       .lookup_job       (lookup_job),
       .lookup_desc_index(lookup_desc_index),

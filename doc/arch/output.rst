@@ -13,10 +13,10 @@ the completion and fault records. It is a chain of decoupled stages:
    ``osize`` is 4 for FP32 and 2 for BF16 output. It takes 32 cycles and
    accepts one slice per cycle. Its results go to the slice queue.
 #. The scheduler takes one slice at a time. It issues the AW work of the slice
-   and then feeds the words of its items to the format pipeline, one 256-bit
-   word per cycle.
-#. The format pipeline scales 16 lanes per cycle (8 for FP32 output, 16 for
-   BF16) and packs them into a word.
+   and then feeds the elements of its items to the format pipeline, one group
+   of 8 per cycle.
+#. The format pipeline scales the 8 elements of a group and packs them into a
+   256-bit word. An FP32 word is one group and a BF16 word is two.
 #. The beat builder shifts the word stream to the start offset of the slice,
    adds the byte strobes and drives W.
 #. The tag unit (``hgm_out_tags``) gives every burst a write tag and turns
@@ -30,17 +30,63 @@ macros and the flop model both do. Each queue holds 65 entries (64 in the RAM
 and the head).
 
 The job fields that slice preparation needs (``out_addr``, ``out_stride``,
-``rows`` and ``last_slice``) are kept in a table RAM with one entry per queue
-and job slot, written at dispatch. The reciprocal unit hands the queue and job
-of a slice to the table one cycle before its result, so the fields arrive in
-step with it. At full size the 32 entries of 130 bits are placed in a 64-entry
-table so that the wrapper maps them to register-file macros. The descriptor
-index and job tag of the records stay in flops.
+``rows`` and ``last_slice``) and the descriptor index and job tag of the
+records are kept in a table RAM with one entry per queue and job slot, written
+at dispatch. The reciprocal unit hands the queue and job of a slice to the
+table one cycle before its result, so the fields arrive in step with it. At
+full size the 32 entries of 162 bits are placed in a 64-entry table so that
+the wrapper maps them to register-file macros.
+
+Slice reads come at a fixed time and go first. The record builder reads the
+table in a cycle without a slice read. If its read is refused, new items are
+held at the input (``lookup_hold``) from the next cycle until the read is
+made, and because a slice read follows its slice start by the reciprocal
+latency, a free cycle comes within 32 cycles. A record is read once per job,
+so the hold is rare and short.
+
+The job slots count their outstanding B halves in flops, because each B
+response changes one slot and the completion check looks at every slot each
+cycle. At most one B response arrives per cycle, so one subtractor serves all
+32 counters.
 
 Vectors of one request must arrive in order and must not be interleaved with
 another request. An empty slice is taken only between requests. The
 accumulator block of a request is freed (``free.acc_valid``) in the cycle
 after its last vector is taken, whether the job is aborted or not.
+
+Output rate
+^^^^^^^^^^^
+
+The reduction takes at most one vector of 32 elements per cycle, and an output
+row of ``n`` nonzeros leaves it only after ``n`` vectors of each of its
+slices. Final vectors therefore carry at most ``32 / n`` elements per cycle
+for 16-bit and INT8 tables, and ``16 / n`` for FP32 tables, where the gather
+port needs two beats per vector. The write port takes 8 FP32 or 16 BF16
+elements per beat.
+
+.. list-table:: Write rates
+   :header-rows: 1
+
+   * - Output
+     - Elements per cycle
+     - Gather port at full rate for
+   * - FP32
+     - 8, the port rate
+     - 4 or more nonzeros a row (2 or more from FP32 tables)
+   * - BF16
+     - 8, half the port rate
+     - 4 or more nonzeros a row (2 or more from FP32 tables)
+   * - Empty slice, either format
+     - One zero beat per cycle, the port rate
+     - no gather beats
+
+The 8 multipliers therefore give BF16 output the rate the port gives FP32
+output, and neither limits the gather port unless rows have fewer than 4
+nonzeros. The shapes of the targets have 1 to 80 nonzeros a row, 40.5 on
+average, which needs about 0.8 elements per cycle, and 8 in the probe of
+target 4. More multipliers would only speed up BF16 rows of 1 to 3 nonzeros.
+An empty slice writes zero words that bypass the multipliers, so its rate is
+set by the port alone.
 
 Mean scale and output format
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -53,7 +99,7 @@ is ``Inf``, and every NaN becomes ``0x7FC00000``. BF16 output rounds the
 binary32 result to nearest even, and NaN becomes ``0x7FC0``. Empty slices
 write ``+0`` in every mode.
 
-The 16 multipliers (``hgm_out_fmul``) share one scale per word. The format
+The 8 multipliers (``hgm_out_fmul``) share one scale per group. The format
 pipeline unpacks the scale once and registers its normalized significand
 ``B`` and ``3B``. Each lane splits its own normalized significand into 12
 radix-4 digits, selects ``0``, ``B``, ``2B`` or ``3B`` for each, and reduces
@@ -61,7 +107,9 @@ the 12 rows to a sum and a carry word in five carry-save levels. The next
 stage adds the two into the 48-bit product. The sticky bit of the rounding
 comes from trailing zeros, because the exact product has as many trailing
 zeros as its two significands together, so no mask of the shifted-out bits is
-needed. The multiply takes 6 cycles.
+needed. The multiply takes 6 cycles. The 8 BF16 results of the first group of
+a word are kept in the low half of the output word until the second group
+fills the high half.
 
 The reciprocal unit (``hgm_out_recip``) is a restoring divider with one
 quotient bit per stage. The count ``n`` is shifted left until its leading one
@@ -104,7 +152,9 @@ W may run ahead of AW. The memory port must accept W before its AW.
 
 The tag unit allocates tags from a ring of 64 in AW order and retires them in
 that order once their B responses have returned. Its tag table is a RAM with
-one write port. A split slice takes two tags, and the entry of the second tag
+one write port, read once per B response. It is placed in a 128-entry table,
+of which 64 entries are used, because the wrapper keeps a 64-entry table of
+this width in flops, which take about seven times the area of the macro. A split slice takes two tags, and the entry of the second tag
 is written in the cycle after the first, when the scheduler never allocates.
 Its B response cannot arrive before its AW, which leaves the unit later.
 

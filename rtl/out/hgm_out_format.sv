@@ -8,7 +8,9 @@ module hgm_out_format
     input  logic                            rst_n,
     input  logic                            enable,
     input  logic                            in_valid,
-    input  logic     [WORD_LANES-1:0][31:0] in_lanes,
+    input  logic     [FMUL_LANES-1:0][31:0] in_lanes,
+    input  logic                            in_high,
+    input  logic                            in_zero,
     input  fp32_t                           in_scale,
     input  out_fmt_e                        in_fmt,
     output logic                            out_valid,
@@ -24,11 +26,17 @@ module hgm_out_format
     return 16'((value + 32'h0000_7fff + 32'(value[16])) >> 16);
   endfunction
 
+  typedef struct packed {
+    out_fmt_e fmt;
+    logic high;
+    logic zero;
+  } group_t;
+
   // Register the selected lanes
   logic                            lanes_valid;
-  logic     [WORD_LANES-1:0][31:0] lanes;
+  logic     [FMUL_LANES-1:0][31:0] lanes;
   fp32_t                           scale;
-  out_fmt_e                        lanes_fmt;
+  group_t                          lanes_group;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -42,7 +50,7 @@ module hgm_out_format
     if (enable) begin
       lanes <= in_lanes;
       scale <= in_scale;
-      lanes_fmt <= in_fmt;
+      lanes_group <= '{fmt: in_fmt, high: in_high, zero: in_zero};
     end
   end
 
@@ -74,9 +82,9 @@ module hgm_out_format
   end
 
   // Scale every lane
-  logic [WORD_LANES-1:0][31:0] products;
+  logic [FMUL_LANES-1:0][31:0] products;
 
-  for (genvar lane = 0; lane < WORD_LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < FMUL_LANES; lane++) begin : g_lane
     hgm_out_fmul u_fmul (
         .clk              (clk),
         .enable           (enable),
@@ -89,9 +97,10 @@ module hgm_out_format
     );
   end
 
-  // Carry valid and format along the multiply
-  logic     [MUL_LATENCY-1:0] delay_valid;
-  out_fmt_e                   delay_fmt   [MUL_LATENCY];
+  // Carry valid and group along the multiply
+  logic   [MUL_LATENCY-1:0] delay_valid;
+  group_t                   delay_group [MUL_LATENCY];
+  group_t                   done_group;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,32 +112,35 @@ module hgm_out_format
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      delay_fmt[0] <= lanes_fmt;
+      delay_group[0] <= lanes_group;
       for (int i = 1; i < MUL_LATENCY; i++) begin
-        delay_fmt[i] <= delay_fmt[i-1];
+        delay_group[i] <= delay_group[i-1];
       end
     end
   end
 
-  // Pack one 256-bit word
+  assign done_group = delay_group[MUL_LATENCY-1];
+
+  // Pack one 256-bit word. A BF16 word takes two groups, low half first.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else if (enable) begin
-      out_valid <= delay_valid[MUL_LATENCY-1];
+      out_valid <= delay_valid[MUL_LATENCY-1]
+                && (done_group.zero || done_group.fmt != OUT_BF16 || done_group.high);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enable) begin
-      if (delay_fmt[MUL_LATENCY-1] == OUT_BF16) begin
-        for (int lane = 0; lane < WORD_LANES; lane++) begin
-          out_word[16*lane+:16] <= to_bf16(products[lane]);
+    if (enable && delay_valid[MUL_LATENCY-1]) begin
+      if (done_group.zero) begin
+        out_word <= '0;
+      end else if (done_group.fmt == OUT_BF16) begin
+        for (int lane = 0; lane < FMUL_LANES; lane++) begin
+          out_word[(done_group.high ? MEM_DATA_W / 2 : 0)+16*lane+:16] <= to_bf16(products[lane]);
         end
       end else begin
-        for (int lane = 0; lane < WORD_LANES / 2; lane++) begin
-          out_word[32*lane+:32] <= products[lane];
-        end
+        out_word <= products;
       end
     end
   end

@@ -37,6 +37,7 @@ module hgm_out_jobs
     output logic          [          31:0] prep_out_stride,
     output logic          [     ROW_W-1:0] prep_rows,
     output logic          [   SLICE_W-1:0] prep_last_slice,
+    input  logic                           record_read,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [   QUEUE_W-1:0] record_qid,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -59,9 +60,6 @@ module hgm_out_jobs
                                 && FIELD_ENTRIES < MACRO_MIN_DEPTH) ? MACRO_MIN_DEPTH : FIELD_ENTRIES;
   localparam int FIELD_ADDR_W = $clog2(FIELD_DEPTH);
 
-  logic [ DESC_IDX_W-1:0] desc_index_all  [NUM_QUEUES][JOB_SLOTS];
-  logic [  JOB_TAG_W-1:0] job_tag_all     [NUM_QUEUES][JOB_SLOTS];
-
   // Count two halves per slice, so that each burst of a split slice returns one
   logic [REMAINING_W-1:0] dispatch_target;
   logic [      ROW_W+1:0] dispatch_slices;
@@ -76,6 +74,16 @@ module hgm_out_jobs
   end
 
   assign dispatch_target = REMAINING_W'(dispatch_slices) << 1;
+
+  // Count down the job of the B response. At most one job is written each
+  // cycle, so one subtractor serves every slot.
+  logic [REMAINING_W-1:0] remaining_all[NUM_QUEUES][JOB_SLOTS];
+  logic [REMAINING_W-1:0] written_remaining;
+  logic                   written_zero;
+
+  assign written_remaining = remaining_all[QUEUE_BITS'(written_qid)][written_job]
+                           - REMAINING_W'(written_halves);
+  assign written_zero = (written_remaining == '0);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic [JOB_SLOTS-1:0] live;
@@ -110,11 +118,8 @@ module hgm_out_jobs
       logic                   errored;
       logic                   completing;
       logic [REMAINING_W-1:0] remaining;
-      logic [REMAINING_W-1:0] remaining_next;
       logic                   remaining_zero;
       logic [  PENDING_W-1:0] pending;
-      logic [ DESC_IDX_W-1:0] desc_index;
-      logic [  JOB_TAG_W-1:0] job_tag;
 
       assign dispatch_hit = (job.valid || job.bad_valid) && job.qid == QUEUE_W'(q)
                           && job.slot == JSLOT_W'(s);
@@ -125,9 +130,6 @@ module hgm_out_jobs
       assign take_hit = take_valid && take_qid == QUEUE_W'(q) && oldest == JSLOT_W'(s);
       assign done_hit = done_valid && done_qid == QUEUE_W'(q) && done_job == JSLOT_W'(s);
       assign release_hit = release_q[q] && abort_jobs[q][s];
-
-      assign remaining_next = dispatch_hit ? dispatch_target
-                            : remaining - (written_hit ? REMAINING_W'(written_halves) : '0);
 
       // Job state
       always_ff @(posedge clk) begin
@@ -156,30 +158,28 @@ module hgm_out_jobs
               errored <= 1'b1;
             end
           end
-          remaining <= remaining_next;
-          remaining_zero <= (remaining_next == '0);
+          if (dispatch_hit) begin
+            remaining <= dispatch_target;
+            remaining_zero <= (dispatch_target == '0);
+          end else if (written_hit) begin
+            remaining <= written_remaining;
+            remaining_zero <= written_zero;
+          end
           pending <= pending + (push_hit ? PENDING_W'(2) : '0) - (drop_hit ? PENDING_W'(2) : '0)
                    - (written_hit ? PENDING_W'(written_halves) : '0);
-        end
-      end
-
-      // Record fields of the dispatched job
-      always_ff @(posedge clk) begin
-        if (dispatch_hit) begin
-          desc_index <= job.fields.desc_index;
-          job_tag <= job.fields.job_tag;
         end
       end
 
       assign blocked[s] = bad || errored || completing;
       assign finished[s] = remaining_zero;
       assign pending_zero[q][s] = (pending == '0);
-      assign desc_index_all[q][s] = desc_index;
-      assign job_tag_all[q][s] = job_tag;
+      assign remaining_all[q][s] = remaining;
     end
   end
 
-  // Slice fields of every job, read a cycle before use
+  // Slice and record fields of every job, read a cycle before use. Slice reads
+  // come at a fixed time and go first, and the record builder reads in a free
+  // cycle.
   job_fields_t                    fields_in;
   job_fields_t                    fields_out;
   logic        [FIELD_ADDR_W-1:0] fields_wr_addr;
@@ -189,10 +189,13 @@ module hgm_out_jobs
           out_addr: job.fields.out_addr,
           out_stride: job.fields.out_stride,
           rows: job.fields.rows,
-          last_slice: job.fields.last_slice
+          last_slice: job.fields.last_slice,
+          desc_index: job.fields.desc_index,
+          job_tag: job.fields.job_tag
       };
   assign fields_wr_addr = FIELD_ADDR_W'({job.qid[QUEUE_BITS-1:0], job.slot});
-  assign fields_rd_addr = FIELD_ADDR_W'({prep_qid[QUEUE_BITS-1:0], prep_job});
+  assign fields_rd_addr = prep_read ? FIELD_ADDR_W'({prep_qid[QUEUE_BITS-1:0], prep_job})
+                                    : FIELD_ADDR_W'({record_qid[QUEUE_BITS-1:0], record_job});
 
   hgm_ram_1r1w #(
       .WIDTH(FIELDS_W),
@@ -202,7 +205,7 @@ module hgm_out_jobs
       .wr_en  (job.valid || job.bad_valid),
       .wr_addr(fields_wr_addr),
       .wr_data(fields_in),
-      .rd_en  (prep_read),
+      .rd_en  (prep_read || record_read),
       .rd_addr(fields_rd_addr),
       .rd_data(fields_out)
   );
@@ -212,8 +215,7 @@ module hgm_out_jobs
   assign prep_rows = fields_out.rows;
   assign prep_last_slice = fields_out.last_slice;
 
-  // Record fields
-  assign record_desc_index = desc_index_all[QUEUE_BITS'(record_qid)][record_job];
-  assign record_job_tag = job_tag_all[QUEUE_BITS'(record_qid)][record_job];
+  assign record_desc_index = fields_out.desc_index;
+  assign record_job_tag = fields_out.job_tag;
 
 endmodule

@@ -3,8 +3,9 @@
 package hgm_out_pkg;
   import hgm_pkg::*;
 
-  // Write-side sizes
-  localparam int WORD_LANES = 16;
+  // Write-side sizes. The output multipliers cover the FP32 words of one write
+  // beat, and a BF16 beat takes them twice.
+  localparam int FMUL_LANES = MEM_DATA_W / 32;
   localparam int SLICE_BYTES_W = 11;
   localparam int WRITE_BEATS_OUT_W = 6;
   localparam int WORDS_W = 6;
@@ -107,12 +108,15 @@ package hgm_out_pkg;
     WKIND_FAULT = 2'd2
   } wkind_e;
 
-  // Job fields read per slice, one table RAM entry per queue and job slot
+  // Job fields read per slice and per record, one table RAM entry per queue
+  // and job slot
   typedef struct packed {
     logic [ADDR_W-1:0] out_addr;
     logic [31:0] out_stride;
     logic [ROW_W-1:0] rows;
     logic [SLICE_W-1:0] last_slice;
+    logic [DESC_IDX_W-1:0] desc_index;
+    logic [JOB_TAG_W-1:0] job_tag;
   } job_fields_t;
 
   // Write tag table entry

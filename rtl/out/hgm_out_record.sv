@@ -17,6 +17,9 @@ module hgm_out_record
     input  logic       [   JSLOT_W-1:0] cpl_job          [NUM_QUEUES],
     output logic                        take_valid,
     output logic       [   QUEUE_W-1:0] take_qid,
+    input  logic                        lookup_busy,
+    output logic                        lookup_read,
+    output logic                        lookup_hold,
     output logic       [   QUEUE_W-1:0] lookup_qid,
     output logic       [   JSLOT_W-1:0] lookup_job,
     input  logic       [DESC_IDX_W-1:0] lookup_desc_index,
@@ -37,6 +40,7 @@ module hgm_out_record
   typedef enum logic [2:0] {
     REC_IDLE,
     REC_LOOKUP,
+    REC_FETCH,
     REC_BUILD,
     REC_READY,
     REC_ISSUED
@@ -93,7 +97,12 @@ module hgm_out_record
             pointer <= pick + 1'b1;
           end
         end
-        REC_LOOKUP: state <= REC_BUILD;
+        REC_LOOKUP: begin
+          if (lookup_read) begin
+            state <= REC_FETCH;
+          end
+        end
+        REC_FETCH: state <= REC_BUILD;
         REC_BUILD: state <= REC_READY;
         REC_READY: begin
           if (issued) begin
@@ -129,13 +138,24 @@ module hgm_out_record
     end
   end
 
-  assign lookup_qid = request.qid;
-  assign lookup_job = request.job;
-  assign ring_mask  = ~(DESC_IDX_W'('1) << qcfg[QUEUE_BITS'(request.qid)].ring_log);
+  assign lookup_qid  = request.qid;
+  assign lookup_job  = request.job;
+  assign lookup_read = (state == REC_LOOKUP) && !lookup_busy;
+  assign ring_mask   = ~(DESC_IDX_W'('1) << qcfg[QUEUE_BITS'(request.qid)].ring_log);
 
-  // Read the job and ring fields
+  // Hold new row slices after a refused read, so that the slice reads of the
+  // job table leave a free cycle within the reciprocal latency
   always_ff @(posedge clk) begin
-    if (state == REC_LOOKUP) begin
+    if (!rst_n) begin
+      lookup_hold <= 1'b0;
+    end else begin
+      lookup_hold <= (state == REC_LOOKUP) && lookup_busy;
+    end
+  end
+
+  // Take the job and ring fields
+  always_ff @(posedge clk) begin
+    if (state == REC_FETCH) begin
       desc_index <= lookup_desc_index;
       job_tag <= lookup_job_tag;
       ring_base <= qcfg[QUEUE_BITS'(request.qid)].cpl_base;

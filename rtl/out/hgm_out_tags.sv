@@ -36,6 +36,11 @@ module hgm_out_tags
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
   localparam int ENTRY_W = $bits(wtag_t);
 
+  // Pad the table to a 128-entry register file. The wrapper keeps 64 entries of
+  // this width in flops, which take several times the area of the macro.
+  localparam int TABLE_DEPTH = (WR_TAGS < 128) ? 128 : WR_TAGS;
+  localparam int TABLE_ADDR_W = $clog2(TABLE_DEPTH);
+
   logic [WTAG_BITS:0] tag_tail;
   logic [WTAG_BITS:0] tag_head;
   logic [WTAG_BITS:0] tags_used;
@@ -92,14 +97,14 @@ module hgm_out_tags
 
   hgm_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(WR_TAGS)
+      .DEPTH(TABLE_DEPTH)
   ) u_table (
       .clk    (clk),
       .wr_en  (table_write),
-      .wr_addr(table_addr),
+      .wr_addr(TABLE_ADDR_W'(table_addr)),
       .wr_data(table_data),
       .rd_en  (b_valid_in),
-      .rd_addr(b_tag_in),
+      .rd_addr(TABLE_ADDR_W'(b_tag_in)),
       .rd_data(b_entry)
   );
 

@@ -2,7 +2,7 @@
 
 module tb_out_writer;
   import hgm_pkg::*;
-  import hgm_out_pkg::WORD_LANES;
+  import hgm_out_pkg::FMUL_LANES;
 
   localparam int NQ = 4;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -877,7 +877,8 @@ module tb_out_writer;
   // Multiplier sweep on a second format pipeline
 
   logic                            mul_in_valid;
-  logic     [WORD_LANES-1:0][31:0] mul_in_lanes;
+  logic     [FMUL_LANES-1:0][31:0] mul_in_lanes;
+  logic                            mul_in_high;
   logic     [          31:0]       mul_in_scale;
   out_fmt_e                        mul_in_fmt;
   logic                            mul_out_valid;
@@ -893,6 +894,8 @@ module tb_out_writer;
       .enable   (1'b1),
       .in_valid (mul_in_valid),
       .in_lanes (mul_in_lanes),
+      .in_high  (mul_in_high),
+      .in_zero  (1'b0),
       .in_scale (mul_in_scale),
       .in_fmt   (mul_in_fmt),
       .out_valid(mul_out_valid),
@@ -921,15 +924,23 @@ module tb_out_writer;
     fd   = $fopen({build_dir, "/fmul.txt"}, "r");
     code = $fscanf(fd, "%h", count);
     $display("tb: multiplier sweep of %0d words", count);
+    // Drive a BF16 word as two groups of the multipliers, low half first
     for (int i = 0; i < count; i++) begin
       logic [MEM_DATA_W-1:0] expected_word;
-      @(negedge clk);
-      code = $fscanf(fd, "%d %h", fmt, mul_in_scale);
-      for (int lane = 0; lane < WORD_LANES; lane++) code = $fscanf(fd, "%h", mul_in_lanes[lane]);
+      logic [2*FMUL_LANES-1:0][31:0] word_lanes;
+      logic [31:0] word_scale;
+      code = $fscanf(fd, "%d %h", fmt, word_scale);
+      for (int lane = 0; lane < 2 * FMUL_LANES; lane++) code = $fscanf(fd, "%h", word_lanes[lane]);
       code = $fscanf(fd, "%h", expected_word);
-      mul_in_fmt = out_fmt_e'(fmt);
-      mul_in_valid = 1'b1;
       mul_expected.push_back(expected_word);
+      for (int half = 0; half < (out_fmt_e'(fmt) == OUT_BF16 ? 2 : 1); half++) begin
+        @(negedge clk);
+        mul_in_fmt = out_fmt_e'(fmt);
+        mul_in_scale = word_scale;
+        mul_in_high = (half == 1);
+        mul_in_lanes = word_lanes[half*FMUL_LANES+:FMUL_LANES];
+        mul_in_valid = 1'b1;
+      end
     end
     $fclose(fd);
     @(negedge clk);
@@ -993,6 +1004,7 @@ module tb_out_writer;
     recip_in_valid = 1'b0;
     recip_in_count = '0;
     mul_in_valid = 1'b0;
+    mul_in_high = 1'b0;
     stall_w = 0;
     stall_b = 0;
     load_queues();
