@@ -358,11 +358,49 @@ to the window of a dequant lane. Before the dequant product was built from
 shared multiples, the aligner had 155,097 cells and +223 ps, on a path from
 the shared scale significand through an 8-row array multiplier. Each bit of
 the scale significand and of ``scale_triple`` drives 128 row selects, and
-synthesis buffers it as a chain. The 32 dequant lanes are about 70% of the
-aligner (2,896 generic gates each in a Yosys run that keeps the hierarchy,
-against 26,449 for the aligner's own extraction, widening and control). The
-lane count is set by the rate of one INT8 vector per cycle, so it cannot be
+synthesis buffers it as a chain. The 32 dequant lanes are about two thirds of the
+aligner, as the table below shows. The lane count is set by the rate of one INT8 vector per cycle, so it cannot be
 lowered. The stall register copies are kept in both netlists (33 in the
 aligner, 34 in the reduction unit). None of these figures includes placement
 or wires, so the high-fanout nets (the stall copies, the shared scale operands
 and ``clk``) must be checked again after placement.
+
+The aligner holds no state per queue, job slot, tag or slot apart from the
+abort table it reads, so its size hardly follows the build parameters. The
+reduced layout flow places the dequant lanes as macros, which is why the
+aligner counts only about a third of its full cells there. A run of
+``syn/unit_timing.sh hgm_align_conv rtl/dp.f`` with ``SYNTH_HIERARCHICAL=1``
+keeps every module and gives the split below in ASAP7 cells, with a worst
+slack of +245.1 ps on the same path as the flat run.
+
+.. list-table:: ``hgm_align_conv`` by module, hierarchy kept
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Area (um2)
+   * - 32 dequant lanes (``hgm_dequant``)
+     - 107,620
+     - 12,847
+   * - Extraction, widening and control (``hgm_align_conv`` itself)
+     - 38,232
+     - 4,612
+   * - Output skid (``hgm_dp_skid``)
+     - 9,808
+     - 1,639
+   * - Scale preparation (``hgm_dequant_prep``)
+     - 1,810
+     - 243
+   * - Whole unit
+     - 157,470
+     - 19,341
+
+Most of the aligner's own cells are the word shifter that cuts a 128-byte
+FP32 vector at any 4-byte offset out of the 192-byte window, and the
+registers of the three beats. Both are set by one FP32 vector every two beats
+at any row alignment. The output skid holds the vector that is in flight when
+``vec.ready`` falls, which keeps ``vec.ready`` off the pipeline enables.
+Feeding the extracted vector into the lanes without the extraction register
+would save about 1,100 flops, but every vector then arrives one cycle
+earlier. With the fixed seeds of the target runs that moved the worst target 4
+probe from 4,281 to 7,349 cycles, so the register is kept.

@@ -38,9 +38,9 @@ full size the 32 entries of 162 bits are placed in a 64-entry table so that
 the wrapper maps them to register-file macros.
 
 Slice reads come at a fixed time and go first. The record builder reads the
-table in a cycle without a slice read. If its read is refused, new items are
-held at the input (``lookup_hold``) from the next cycle until the read is
-made, and because a slice read follows its slice start by the reciprocal
+table in a cycle without a slice read. If its read is refused, new final
+vectors and empty slices are held at the input (``lookup_hold``) from the next
+cycle until the read is made, and because a slice read follows its slice start by the reciprocal
 latency, a free cycle comes within 32 cycles. A record is read once per job,
 so the hold is rare and short.
 
@@ -82,9 +82,10 @@ elements per beat.
 
 The 8 multipliers therefore give BF16 output the rate the port gives FP32
 output, and neither limits the gather port unless rows have fewer than 4
-nonzeros. The shapes of the targets have 1 to 80 nonzeros a row, 40.5 on
-average, which needs about 0.8 elements per cycle, and 8 in the probe of
-target 4. More multipliers would only speed up BF16 rows of 1 to 3 nonzeros.
+nonzeros. Target 1 and the utilisation runs use 1 to 80 nonzeros a row, 40.5
+on average, which needs about 0.8 elements per cycle. Targets 2 and 3 use 8
+and 16, and target 4 uses 8 in its probe and 20 to 40 in its load. More
+multipliers would only speed up BF16 rows of 1 to 3 nonzeros.
 An empty slice writes zero words that bypass the multipliers, so its rate is
 set by the port alone.
 
@@ -199,69 +200,75 @@ Synthesis and timing
 
 The writer was synthesized on its own with ``syn/unit_timing.sh
 hgm_out_writer rtl/out.f`` at full size and timed at the slow corner at
-2,083 ps before placement, on data pins only. The flow synthesizes the unit
-flat. The per-module split below comes from a separate Yosys run that keeps
-the hierarchy (``read_slang --keep-hierarchy``, then ``synth -noabc``), so it
-counts generic gates, not ASAP7 cells.
+2,083 ps before placement, on data pins only. For the split by module, the
+same script was run with ``SYNTH_HIERARCHICAL=1``, which keeps every module
+so that the synthesis statistic lists ASAP7 cells per module. Keeping the
+hierarchy stops optimization across module boundaries, so its totals differ
+a little from the flat run.
 
-.. list-table:: ``hgm_out_writer`` before placement
-   :header-rows: 1
-
-   * - Figure
-     - Earlier design
-     - This design
-   * - ASAP7 cells
-     - 189,116
-     - 135,694
-   * - Flops
-     - 26,210
-     - 18,291
-   * - Register-file macros (64 x 64)
-     - 20
-     - 23
-   * - Cell area without macros
-     - 25,937 um2
-     - 18,467 um2
-   * - Worst setup slack
-     - +181.7 ps
-     - +143.3 ps
-
-The worst path of both designs runs from the ``job.fields`` input through the
-dispatch halves target to ``remaining_zero`` of a job slot.
-
-.. list-table:: Largest modules, generic gates
+.. list-table:: ``hgm_out_writer`` by module, hierarchy kept
    :header-rows: 1
 
    * - Module
-     - Earlier design
-     - This design
-   * - 16 multipliers (``hgm_out_fmul``)
-     - 86,432
-     - 73,808
-   * - Job table (``hgm_out_jobs``)
-     - 25,562
-     - 17,371
+     - Cells before
+     - Cells after
+     - Area before (um2)
+     - Area after (um2)
+   * - Output multipliers (``hgm_out_fmul``)
+     - 66,096 (16)
+     - 33,264 (8)
+     - 8,392
+     - 4,192
+   * - Write tag table
+     - 14,003 (flops)
+     - 3 (one 128 x 64 macro)
+     - 1,963
+     - 275
+   * - Job table (``hgm_out_jobs``, without its RAM)
+     - 18,891
+     - 13,320
+     - 2,519
+     - 1,695
    * - Reciprocal (``hgm_out_recip``)
-     - 11,351
-     - 11,351
+     - 10,420
+     - 10,111
+     - 2,031
+     - 2,001
    * - Slice preparation (``hgm_out_prep``, without the reciprocal)
-     - 8,747
-     - 8,747
-   * - Scheduler, input stage and write tags
-     - 14,868
-     - 10,047
-   * - Item queue head buffer
-     - 5,187
-     - none
+     - 8,213
+     - 8,213
+     - 1,216
+     - 1,216
+   * - Scheduler and input stage (``hgm_out_writer`` itself)
+     - 11,941
+     - 9,676
+     - 1,442
+     - 1,249
+   * - Beat builder, format, records and tags
+     - 14,187
+     - 13,840
+     - 1,873
+     - 1,760
+   * - Item, slice and job RAMs (23 macros of 64 x 64)
+     - 29
+     - 29
+     - 5,275
+     - 5,275
    * - Whole unit
-     - 164,622
-     - 133,582
+     - 143,780
+     - 88,456
+     - 24,711
+     - 17,663
+   * - Worst setup slack
+     - +548.4 ps
+     - +473.3 ps
+     -
+     -
 
-The multipliers lost their per-lane scale unpack, the sticky mask and half of
-their partial-product rows. The job table lost the per-slot copies of the four
-slice fields, which now sit in the table RAM, and the queues lost their
-three-entry head buffers. The tag table has one write port, so its flops need
-no second data multiplexer.
+The worst path of both runs starts at the ``final_vec.valid`` input and ends
+in the normalized divisor of the reciprocal, through the choice between a
+final vector and an empty slice. The flat run of the earlier design gave
+135,694 cells and +143.3 ps.
 
 Fault manager
 ~~~~~~~~~~~~~
@@ -358,7 +365,8 @@ Tests
        with new slices held back so that only queued rows are counted.
        An abort of an open request while the item queue is full.
        The reciprocal sweep described above. A sweep of 20,000 words
-       through a second format pipeline, half FP32 and half BF16, with
+       through a second format pipeline, half FP32 and half BF16 (each BF16
+       word as two groups), with
        reciprocals and arbitrary scales, subnormals, infinities and NaNs.
        Expected values come from ``gen.py`` (softfloatpy and ml-dtypes)
    * - ``make unit-fault_mgr``
