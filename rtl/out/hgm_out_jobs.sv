@@ -158,9 +158,11 @@ module hgm_out_jobs
               errored <= 1'b1;
             end
           end
+          // The target is zero exactly when the job has no rows, which keeps
+          // the target adder off the path to the flag
           if (dispatch_hit) begin
             remaining <= dispatch_target;
-            remaining_zero <= (dispatch_target == '0);
+            remaining_zero <= (job.fields.rows == '0);
           end else if (written_hit) begin
             remaining <= written_remaining;
             remaining_zero <= written_zero;
