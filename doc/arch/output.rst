@@ -267,8 +267,26 @@ a little from the flat run.
 
 The worst path of both runs starts at the ``final_vec.valid`` input and ends
 in the normalized divisor of the reciprocal, through the choice between a
-final vector and an empty slice. The flat run of the earlier design gave
-135,694 cells and +143.3 ps.
+final vector and an empty slice. The run of this design predates the last
+change to the job table, which takes the zero flag of a dispatched job from
+its row count and only shortens a path.
+
+.. list-table:: ``hgm_out_writer``, flat run
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - ASAP7 cells
+     - 135,694
+     - 83,834
+   * - Worst setup slack
+     - +143.3 ps
+     - +187.8 ps
+
+In the flat run the worst path of both designs starts at the ``job.fields``
+input and passes the adder of the dispatch halves target. Before, it ended in
+``remaining_zero`` of a job slot, and now in the ``remaining`` counter.
 
 Fault manager
 ~~~~~~~~~~~~~

@@ -118,7 +118,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_fair_arb` (199,127 cells) | +99.6 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
 | Worst slack, `hgm_csr_stream`, reduced (252,696 cells) | +344.2 ps | 0 | the same with `HGM_BUILD=reduced` |
-| Worst slack, `hgm_out_writer` (135,694 cells) | +143.3 ps | 0 | `syn/unit_timing.sh hgm_out_writer rtl/out.f` |
+| Worst slack, `hgm_out_writer` (83,834 cells) | +187.8 ps | 0 | `syn/unit_timing.sh hgm_out_writer rtl/out.f` |
 | Worst slack, `hgm_align_conv` (149,774 cells) | +240.7 ps | 0 | `syn/unit_timing.sh hgm_align_conv rtl/dp.f` |
 | Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
@@ -147,8 +147,9 @@ fail `make test`.
   `hgm_csr_stream` 701,921 cells at full size, mostly the 64 streams' request
   queues and staging and the 16 row-pointer buffers, all in flops, and
   `hgm_fair_arb` 199,127, mostly its 128 offer registers of the 165-bit request.
-  The FMA lanes are about 355,000, `hgm_out_writer` 135,694 and `hgm_align_conv`
-  149,774. Moving the streamer's per-stream queues into shared RAMs behind the
+  The FMA lanes are about 355,000, `hgm_out_writer` 83,834 and `hgm_align_conv`
+  149,774, two thirds of which are the 32 dequant lanes that the INT8 rate
+  needs. Moving the streamer's per-stream queues into shared RAMs behind the
   wrapper and keeping only the arbitration fields in the offer registers are the
   next steps, and neither is done.
 - `make synth` has not yet timed a correct full-size netlist. The one completed run
