@@ -288,8 +288,9 @@ stage takes about 1.1 ns and a 16 x 16 multiply about 1.5 ns.
   registers, refilled by a pipelined search of the free bitmap, so eligibility
   reads a flag.
 * The mean reciprocal is a pipelined digit-recurrence unit that accepts one
-  row per cycle. Scale and format run 16 elements per cycle, the write-port
-  rate for BF16.
+  row per cycle. Scale and format run 8 elements per cycle, the write-port
+  rate for FP32. A BF16 beat takes two cycles, which holds back the gather
+  port only for output rows of fewer than four nonzeros.
 * No loop searches a RAM, and no divide or modulo acts on a signal.
 
 RAMs
@@ -414,7 +415,7 @@ each burst, a CSR chunk can be freed once its nonzeros are granted, so the
 staging budget covers the CSR read latency and not the gather round trip.
 
 The full build is expected at about 300,000 cells, most of them in the 32 FMA
-lanes, the 32 dequantization lanes and the 16 scale multipliers.
+lanes, the 32 dequantization lanes and the 8 scale multipliers.
 
 Changes to the plan
 -------------------

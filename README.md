@@ -209,6 +209,9 @@ fail `make test`.
   streams. Caps, the allocator and the offer registers are covered by the checker
   and simulation only. The arbiter checker takes waiter membership from the
   design and only the waiter order from its own record.
+- BF16 output rows of one to three nonzeros are written at half the port's BF16
+  rate, because the 8 output multipliers take two cycles for a 16-word beat. No
+  target shape has such rows on average, and no test measures their rate.
 - The gather issuer never selects its third address page for rows of up to 1,024
   elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
   page's register and adder are unused logic that synthesis keeps.
