@@ -467,6 +467,11 @@ and ``CNT_FAULTS`` fault records.
 Units
 -----
 
+   * - 8 output multipliers time-shared over a write beat, instead of 16
+     - An output row of n nonzeros reaches the writer at most 32/n elements
+       a cycle, so 8 multipliers, the port's FP32 rate, limit only rows of
+       fewer than four nonzeros and halve the multiplier area
+
 .. include:: arch/datapath.rst
 
 .. include:: arch/return.rst
