@@ -72,6 +72,16 @@ state term is needed because the drain release frees the faulting job's slot
 before its fault record is written, and the interface counts that slot until
 the record.
 
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_regs rtl/front.f`` synthesizes the full-size register
+block (87,910 cells) and times it at the slow corner before placement, with 30%
+of the period as input and output delay on every port. The worst path runs from
+``status.beat_queue`` to a queue's beat counter with +595.0 ps of slack, and the
+worst register-to-register path, from the held write strobe to a queue
+configuration register, has +1,077.9 ps.
+
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
 
@@ -198,6 +208,16 @@ no descriptor of the queue is between its pick and its last stage. Because a
 descriptor in flight is dropped under any abort of its queue, the fault
 manager cannot finish an abort while one of them is outstanding.
 
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_desc_fetch rtl/front.f`` synthesizes the full-size
+fetch (45,253 cells, 36,738 of them in ``hgm_desc_check``) and times it at the
+slow corner before placement, with 30% of the period as input and output delay
+on every port. The worst path runs from ``abort.state`` to a queue's fetch
+index with +253.8 ps of slack. The worst register-to-register path lies in the
+check pipeline, from a staged entry to its third-stage product, with +473.4 ps.
+
 Memory port
 ~~~~~~~~~~~
 
@@ -251,6 +271,17 @@ The checker keeps its own count per ID from the client handshake to the last
 response the client receives. It asserts that no eighth burst is taken on an
 ID and that a request with room waits only for the skid buffer or the other
 read client.
+
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_mem_port rtl/front.f`` synthesizes the full-size port
+(17,673 cells) and times it at the slow corner before placement, with 30% of the
+period as input and output delay on every port. The worst path runs from
+``desc_rd.ar_tag`` through the lookup of that ID's burst count and the
+arbitration to ``desc_rd.ar_ready``, with +239.8 ps of slack. The same path of
+the CSR client has +250.2 ps. The worst register-to-register path ends at a
+burst count and has +1,272.6 ps.
 
 Verification
 ~~~~~~~~~~~~

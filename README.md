@@ -120,13 +120,16 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_fair_arb`, reduced (30,645 cells, 3 register files) | +300.0 ps | 0 | the same with `HGM_BUILD=reduced` |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
 | Worst slack, `hgm_csr_stream`, reduced (252,696 cells) | +344.2 ps | 0 | the same with `HGM_BUILD=reduced` |
-| Worst slack, `hgm_out_writer` (135,694 cells) | +143.3 ps | 0 | `syn/unit_timing.sh hgm_out_writer rtl/out.f` |
+| Worst slack, `hgm_out_writer` (83,834 cells) | +187.8 ps | 0 | `syn/unit_timing.sh hgm_out_writer rtl/out.f` |
 | Worst slack, `hgm_align_conv` (149,774 cells) | +240.7 ps | 0 | `syn/unit_timing.sh hgm_align_conv rtl/dp.f` |
 | Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_return_buf` (72,907 cells, 35 register files) | +270.9 ps | 0 | `syn/unit_timing.sh`, before the stray-beat fix |
-| Worst slack, `hgm_gather_issue` (37,749 cells) | +758.1 ps | 0 | `syn/unit_timing.sh` |
+| Worst slack, `hgm_return_buf` (74,728 cells, 35 register files) | +199.8 ps, -56.4 ps before the script resizes three cells | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
+| Worst slack, `hgm_gather_issue` (37,914 cells) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
+| Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
+| Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
+| Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
 | Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr` |
@@ -152,9 +155,10 @@ fail `make test`.
   queues and staging and the 16 row-pointer buffers, all in flops, and
   `hgm_fair_arb` 115,879, whose offer registers hold only the arbitration fields
   and whose request payloads sit in register files. The FMA lanes are about
-  355,000, `hgm_out_writer` 135,694 and `hgm_align_conv` 149,774. Moving the
-  streamer's per-stream queues into shared RAMs behind the wrapper is the next
-  step, and it is not done.
+  355,000, `hgm_out_writer` 83,834 and `hgm_align_conv` 149,774, two thirds of
+  which are the 32 dequant lanes that the INT8 rate needs. Moving the streamer's
+  per-stream queues into shared RAMs behind the wrapper is the next step, and it
+  is not done.
 - `make synth` has not yet timed a correct full-size netlist. The one completed run
   (1,733,795 cells, worst slack -584.5 ps in the old CSR streamer) read the units
   as separate modules with `--keep-hierarchy`, where every unit drives the whole
@@ -206,11 +210,12 @@ fail `make test`.
   streams. Caps, the allocator and the offer registers are covered by the checker
   and simulation only. The arbiter checker takes waiter membership from the
   design and only the waiter order from its own record.
+- BF16 output rows of one to three nonzeros are written at half the port's BF16
+  rate, because the 8 output multipliers take two cycles for a 16-word beat. No
+  target shape has such rows on average, and no test measures their rate.
 - The gather issuer never selects its third address page for rows of up to 1,024
   elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
   page's register and adder are unused logic that synthesis keeps.
-- Each read client's ready in the memory port goes through a per-tag lookup of its
-  burst count. The path has not been timed since the hold-back of an eighth burst.
 - The Murphi release-pipeline model has no flag for an R beat that arrives before
   its AR is accepted, and its memory never sends one.
 - The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
