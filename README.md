@@ -116,7 +116,7 @@ data pins only and 30% of the period as port delay.
 | Formal proofs | 5 of 5 proved | | `make formal` |
 | Largest module | 502 lines of logic (`hgm_out_writer`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
-| Worst slack, `hgm_fair_arb` (115,879 cells, 6 register files) | +125.7 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
+| Worst slack, `hgm_fair_arb` (116,578 cells, 6 register files) | +44.5 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f`, before the grant queue was cut to two entries |
 | Worst slack, `hgm_fair_arb`, reduced (30,645 cells, 3 register files) | +300.0 ps | 0 | the same with `HGM_BUILD=reduced` |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
 | Worst slack, `hgm_csr_stream`, reduced (252,696 cells) | +344.2 ps | 0 | the same with `HGM_BUILD=reduced` |
@@ -153,7 +153,7 @@ fail `make test`.
 - Area is far over the plan's estimate of about 300,000 cells. Unit synthesis gives
   `hgm_csr_stream` 701,921 cells at full size, mostly the 64 streams' request
   queues and staging and the 16 row-pointer buffers, all in flops, and
-  `hgm_fair_arb` 115,879, whose offer registers hold only the arbitration fields
+  `hgm_fair_arb` 116,578, whose offer registers hold only the arbitration fields
   and whose request payloads sit in register files. The FMA lanes are about
   355,000, `hgm_out_writer` 83,834 and `hgm_align_conv` 149,774, two thirds of
   which are the 32 dequant lanes that the INT8 rate needs. Moving the streamer's
@@ -204,8 +204,10 @@ fail `make test`.
   about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
   to a queue's next offer depends on the jobs, 6 to 243 cycles over four job seeds,
   under the 416 cycles that target 2 allows.
-- The arbiter meets unit timing by +125.7 ps with 30% of the period on its ports,
-  and its worst path ends in a chain of four fanout buffers before `req.take`.
+- The arbiter meets unit timing by only +44.5 ps with 30% of the period on its
+  ports, and its worst path ends in a chain of five fanout buffers before
+  `req.take`. An earlier run of the same `req.take` logic, without the bypass of
+  the grant queue, gave +125.7 ps (115,879 cells).
 - The bounded-grant proof covers `hgm_arb_drr` alone at three queues of two
   streams. Caps, the allocator and the offer registers are covered by the checker
   and simulation only. The arbiter checker takes waiter membership from the
