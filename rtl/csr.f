@@ -1,5 +1,7 @@
 rtl/csr/hgm_csr_pkg.sv
 rtl/csr/hgm_csr_fifo.sv
+rtl/csr/hgm_csr_store.sv
+rtl/csr/hgm_csr_beats.sv
 rtl/csr/hgm_csr_rowptr.sv
 rtl/csr/hgm_csr_walker.sv
 rtl/csr/hgm_csr_lane.sv

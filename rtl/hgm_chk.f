@@ -8,6 +8,9 @@ rtl/chk/hgm_align_conv_chk.sv
 rtl/chk/hgm_out_writer_chk.sv
 rtl/chk/hgm_fault_mgr_chk.sv
 rtl/chk/hgm_csr_stream_chk.sv
+rtl/chk/hgm_csr_fifo_chk.sv
+rtl/chk/hgm_csr_store_chk.sv
+rtl/chk/hgm_csr_beats_chk.sv
 rtl/chk/hgm_return_buf_chk.sv
 rtl/chk/hgm_gather_issue_chk.sv
 rtl/chk/hgm_regs_chk.sv

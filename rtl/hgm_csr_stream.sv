@@ -86,6 +86,14 @@ module hgm_csr_stream
   logic [BEAT_ADDR_W-1:0] rowptr_beat[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] rowptr_grant;
   logic [NUM_QUEUES-1:0] rowptr_r_valid;
+  logic [NUM_QUEUES-1:0] beat_write;
+  logic [$clog2(ROWPTR_BEATS)-1:0] beat_slot[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] beat_fetch;
+  logic [$clog2(ROWPTR_BEATS)-1:0] beat_fetch_slot[NUM_QUEUES];
+  logic [WORD_W-1:0] beat_fetch_word[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] beat_grant;
+  logic [NUM_QUEUES-1:0] beat_valid;
+  logic [31:0] beat_word;
 
   // Walker chunk operations
   logic [NUM_QUEUES-1:0] op_req;
@@ -102,10 +110,6 @@ module hgm_csr_stream
   logic [NUM_QUEUES-1:0] queue_active;
 
   // Lanes
-  logic [LANES_TOTAL-1:0] row_push;
-  logic [LANES_TOTAL-1:0] row_full;
-  logic [LANES_TOTAL-1:0] seg_push;
-  logic [LANES_TOTAL-1:0] seg_full;
   row_entry_t row_entry[NUM_QUEUES];
   segment_t seg_entry[NUM_QUEUES];
   logic [LANES_TOTAL-1:0] lane_eligible;
@@ -159,6 +163,7 @@ module hgm_csr_stream
   logic r_err;
 
   // Faults
+  logic [JSLOT_W-1:0] newest_slot[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] fault_pending;
   fault_t fault_record[NUM_QUEUES];
   logic [QUEUE_BITS-1:0] fault_pointer;
@@ -288,7 +293,9 @@ module hgm_csr_stream
       reader_skip[q] = can_read && slot_rows[q][read_slot[q]] == '0;
       word_valid[q] = rowptr_word_valid[q] && word_job[q] == walker_job[q];
       walker_abort[q] = walker_busy[q] && drop_jobs[q][walker_job[q]];
-      walker_hold[q] = stopped[q][walker_job[q]];
+      // An idle walker still names its last job, which may have stopped since.
+      // Hold only a busy walker, or the start of the next job would be lost.
+      walker_hold[q] = walker_busy[q] && stopped[q][walker_job[q]];
       cap_chunks[q] = cfg.qcfg[q].cap_chunks;
       queue_active[q] = walker_busy[q] || queued[q] != '0;
     end
@@ -299,6 +306,15 @@ module hgm_csr_stream
     logic [STREAMS-1:0] queue_seg_full;
     logic [STREAMS-1:0] queue_row_push;
     logic [STREAMS-1:0] queue_seg_push;
+    logic [STREAMS-1:0] queue_row_read;
+    logic [STREAMS-1:0] queue_row_valid;
+    row_entry_t queue_row_out;
+    logic [JOB_SLOTS-1:0] queue_row_holds[STREAMS];
+    logic [STREAMS-1:0] queue_seg_read;
+    logic [STREAMS-1:0] queue_seg_valid;
+    segment_t queue_seg_out;
+    logic [JOB_SLOTS-1:0] queue_seg_holds[STREAMS];
+    logic [JOB_SLOTS-1:0] queue_drop;
     logic [STREAMS-1:0] queue_owner;
     logic [ROW_W-1:0] queue_owner_row[STREAMS];
     logic [SLICE_W-1:0] queue_owner_slice[STREAMS];
@@ -331,6 +347,14 @@ module hgm_csr_stream
         .r_valid          (rowptr_r_valid[q]),
         .r_data           (r_data),
         .r_err            (r_err),
+        .land_write       (beat_write[q]),
+        .land_slot        (beat_slot[q]),
+        .fetch_req        (beat_fetch[q]),
+        .fetch_slot       (beat_fetch_slot[q]),
+        .fetch_word       (beat_fetch_word[q]),
+        .fetch_grant      (beat_grant[q]),
+        .fetch_valid      (beat_valid[q]),
+        .fetch_data       (beat_word),
         .word_valid       (rowptr_word_valid[q]),
         .word             (word[q]),
         .word_job         (word_job[q]),
@@ -385,14 +409,68 @@ module hgm_csr_stream
         .fault_row       (walker_fault_row[q])
     );
 
+    // Row and segment stores of the four streams
+    assign queue_drop = drop_jobs[q] | {JOB_SLOTS{clear_queue[q]}};
+
+    hgm_csr_store #(
+        .WIDTH  (2 * NNZ_W),
+        .SIDE_W (1),
+        .DEPTH  (ROW_FIFO_DEPTH),
+        .STREAMS(STREAMS),
+        .JOBS   (JOB_SLOTS)
+    ) u_rows (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (queue_row_push),
+        .push_data ({row_entry[q].nnz, row_entry[q].base}),
+        .push_side (row_entry[q].new_job),
+        .push_job  (row_entry[q].job),
+        .full      (queue_row_full),
+        .read_req  (queue_row_read),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // A stream sees its read arrive on read_valid
+        .read_grant(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .read_valid(queue_row_valid),
+        .read_data ({queue_row_out.nnz, queue_row_out.base}),
+        .read_side (queue_row_out.new_job),
+        .read_job  (queue_row_out.job),
+        .drop_jobs (queue_drop),
+        .holds_job (queue_row_holds)
+    );
+
+    hgm_csr_store #(
+        .WIDTH  ($bits(segment_t)),
+        .SIDE_W (1),
+        .DEPTH  (SEG_FIFO_DEPTH),
+        .STREAMS(STREAMS),
+        .JOBS   (JOB_SLOTS)
+    ) u_segments (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (queue_seg_push),
+        .push_data (seg_entry[q]),
+        .push_side (1'b0),
+        .push_job  (seg_entry[q].job),
+        .full      (queue_seg_full),
+        .read_req  (queue_seg_read),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // A stream sees its read arrive on read_valid, and segments need no
+        // side bits
+        .read_grant(),
+        .read_side (),
+        .read_job  (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .read_valid(queue_seg_valid),
+        .read_data (queue_seg_out),
+        .drop_jobs (queue_drop),
+        .holds_job (queue_seg_holds)
+    );
+
     // Four row streams
     for (genvar s = 0; s < STREAMS; s++) begin : g_lane
       localparam int L = q * STREAMS + s;
 
-      assign queue_row_full[s] = row_full[L];
-      assign queue_seg_full[s] = seg_full[L];
-      assign row_push[L] = queue_row_push[s];
-      assign seg_push[L] = queue_seg_push[s];
       assign queue_owner[s] = lane_owner[L];
       assign queue_owner_row[s] = lane_owner_row[L];
       assign queue_owner_slice[s] = lane_owner_slice[L];
@@ -404,12 +482,14 @@ module hgm_csr_stream
       ) u_lane (
           .clk        (clk),
           .rst_n      (rst_n),
-          .row_push   (row_push[L]),
-          .row_entry  (row_entry[q]),
-          .row_full   (row_full[L]),
-          .seg_push   (seg_push[L]),
-          .seg_entry  (seg_entry[q]),
-          .seg_full   (seg_full[L]),
+          .row_read   (queue_row_read[s]),
+          .row_valid  (queue_row_valid[s]),
+          .row_entry  (queue_row_out),
+          .row_holds  (queue_row_holds[s]),
+          .seg_read   (queue_seg_read[s]),
+          .seg_valid  (queue_seg_valid[s]),
+          .seg_entry  (queue_seg_out),
+          .seg_holds  (queue_seg_holds[s]),
           .last_slice (slot_last_slice),
           .drop_jobs  (drop_jobs[q]),
           .stopped    (stopped[q]),
@@ -436,6 +516,23 @@ module hgm_csr_stream
       );
     end
   end
+
+  // Row-pointer beats of every queue
+  hgm_csr_beats #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_beats (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .land_write (beat_write),
+      .land_slot  (beat_slot),
+      .land_data  (r_data),
+      .fetch_req  (beat_fetch),
+      .fetch_slot (beat_fetch_slot),
+      .fetch_word (beat_fetch_word),
+      .fetch_grant(beat_grant),
+      .fetch_valid(beat_valid),
+      .fetch_data (beat_word)
+  );
 
   // Shared refill pipeline
   hgm_csr_refill #(
@@ -575,8 +672,12 @@ module hgm_csr_stream
         fault_pending[q] <= 1'b0;
         stopped[q] <= '0;
       end else begin
+        // Stop the younger job as well, which the abort will cover. A bad index
+        // cuts a row short, and the next job's row on the same stream must not
+        // reach the arbiter before the abort.
         if (raise) begin
           stopped[q][next.job] <= 1'b1;
+          stopped[q][newest_slot[q]] <= 1'b1;
         end
         if (write_valid && write_queue == QUEUE_BITS'(q)) begin
           stopped[q][write_slot] <= 1'b0;
@@ -587,6 +688,17 @@ module hgm_csr_stream
         end else if (fault_found && fault_pick == QUEUE_BITS'(q)) begin
           fault_pending[q] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Remember the last dispatch of each queue, the younger of its two jobs
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        newest_slot[q] <= '0;
+      end else if (write_valid && write_queue == QUEUE_BITS'(q)) begin
+        newest_slot[q] <= write_slot;
       end
     end
   end

@@ -21,7 +21,11 @@ module hgm_csr_fifo #(
     output logic [     WIDTH-1:0] out_data,
     output logic                  full,
     output logic [COUNT_BITS-1:0] level,
-    output logic [      JOBS-1:0] holds_job
+    output logic [      JOBS-1:0] holds_job,
+
+    // Entry positions, for data kept in a RAM beside the queue
+    output logic [INDEX_BITS-1:0] write_slot,
+    output logic [INDEX_BITS-1:0] read_slot
 );
 
   logic [WIDTH-1:0] entries[DEPTH];
@@ -30,6 +34,7 @@ module hgm_csr_fifo #(
   logic [INDEX_BITS-1:0] write_index;
   logic [COUNT_BITS-1:0] count;
   logic [COUNT_BITS-1:0] kept;
+  logic [COUNT_BITS-1:0] survivors;
   logic do_push;
   logic do_pop;
   logic [INDEX_BITS-1:0] next_read;
@@ -60,24 +65,31 @@ module hgm_csr_fifo #(
     end
   end
 
-  // Count entries that survive a drop, the popped one excluded
+  // Count entries that survive a drop, with and without the popped one
   always_comb begin
-    kept = '0;
+    survivors = '0;
     holds_job = '0;
     for (int i = 0; i < DEPTH; i++) begin
       logic [INDEX_BITS-1:0] distance;
       distance = INDEX_BITS'(i) - read_index;
       if (COUNT_BITS'(distance) < count) begin
         holds_job[entry_job[i]] = 1'b1;
-        if (!drop_q[entry_job[i]] && !(do_pop && distance == '0)) begin
-          kept = kept + 1'b1;
+        if (!drop_q[entry_job[i]]) begin
+          survivors = survivors + 1'b1;
         end
       end
     end
+    kept = survivors - COUNT_BITS'(do_pop);
   end
 
   // Store entries. A push during a drop lands right after the kept entries.
-  assign push_index = (PUSH_IN_DROP && drop_q != '0) ? next_read + INDEX_BITS'(kept) : write_index;
+  // The popped entry is never one under drop, so the slot does not depend on
+  // the pop, which keeps the pop off the write address path.
+  assign push_index = (PUSH_IN_DROP && drop_q != '0) ? read_index + INDEX_BITS'(survivors)
+      : write_index;
+
+  assign write_slot = push_index;
+  assign read_slot = read_index;
 
   always_ff @(posedge clk) begin
     if (do_push) begin

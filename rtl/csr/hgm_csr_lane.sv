@@ -10,13 +10,15 @@ module hgm_csr_lane
     input logic clk,
     input logic rst_n,
 
-    // Rows and segments from the walker
-    input  logic       row_push,
-    input  row_entry_t row_entry,
-    output logic       row_full,
-    input  logic       seg_push,
-    input  segment_t   seg_entry,
-    output logic       seg_full,
+    // Rows and segments from the queue's stores
+    output logic                       row_read,
+    input  logic                       row_valid,
+    input  row_entry_t                 row_entry,
+    input  logic       [JOB_SLOTS-1:0] row_holds,
+    output logic                       seg_read,
+    input  logic                       seg_valid,
+    input  segment_t                   seg_entry,
+    input  logic       [JOB_SLOTS-1:0] seg_holds,
 
     // Job state
     input logic [SLICE_W-1:0] last_slice[JOB_SLOTS],
@@ -52,8 +54,6 @@ module hgm_csr_lane
     output logic [JOB_SLOTS-1:0] sent_jobs
 );
 
-  localparam int ROW_ENTRY_W = $bits(row_entry_t);
-  localparam int SEGMENT_W = $bits(segment_t);
   localparam int CHUNK_BITS = $clog2(CSR_CHUNKS);
   localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
   localparam int SENT_COUNT_W = $clog2(OFFER_DEPTH + 1);
@@ -83,16 +83,16 @@ module hgm_csr_lane
   logic staged_stop;
   logic [JSLOT_W-1:0] next_front_job;
 
-  logic row_valid;
-  row_entry_t row_front;
-  logic [JOB_SLOTS-1:0] row_holds;
-  logic seg_valid;
+  logic row_load;
+  logic row_finish;
+  logic row_loading;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The segment job only steers drops, and unit_end is checked by the checker
+  // unit_end of a segment is checked by the checker only
   segment_t seg_front;
+  segment_t seg_front_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [JOB_SLOTS-1:0] seg_holds;
-  logic row_pop;
+  logic seg_front_valid;
+  logic seg_front_valid_q;
   logic seg_pop;
   logic empty_unit;
   logic unit_done;
@@ -100,50 +100,32 @@ module hgm_csr_lane
 
   assign drop_any = (drop_jobs != '0) || flush;
 
-  // Row and segment queues
-  hgm_csr_fifo #(
-      .WIDTH(ROW_ENTRY_W),
-      .DEPTH(ROW_FIFO_DEPTH),
-      .JOBS (JOB_SLOTS)
-  ) u_rows (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (row_push),
-      .push_data(row_entry),
-      .push_job (row_entry.job),
-      .pop      (row_pop),
-      .drop_jobs(drop_jobs | {JOB_SLOTS{flush}}),
-      .out_valid(row_valid),
-      .out_data (row_front),
-      .full     (row_full),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Stream queues are pushed only when not full
-      .level    (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .holds_job(row_holds)
-  );
+  // Load a row one cycle after its read, unless its job went under abort. The
+  // read goes out with the pick of the last unit of a row, so the next row
+  // arrives as the stream goes idle.
+  assign row_finish = active && unit_done && slice == last_slice[job];
+  assign row_loading = row_valid;
+  assign row_load = row_valid && !drop_jobs[row_entry.job];
+  assign row_read = (!active || row_finish) && !row_loading && !drop_any;
 
-  hgm_csr_fifo #(
-      .WIDTH(SEGMENT_W),
-      .DEPTH(SEG_FIFO_DEPTH),
-      .JOBS (JOB_SLOTS)
-  ) u_segments (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (seg_push),
-      .push_data(seg_entry),
-      .push_job (seg_entry.job),
-      .pop      (seg_pop),
-      .drop_jobs(drop_jobs | {JOB_SLOTS{flush}}),
-      .out_valid(seg_valid),
-      .out_data (seg_front),
-      .full     (seg_full),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Stream queues are pushed only when not full
-      .level    (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .holds_job(seg_holds)
-  );
+  // Front segment, straight from the store in the cycle it arrives
+  assign seg_front = seg_valid ? seg_entry : seg_front_q;
+  assign seg_front_valid = seg_valid || seg_front_valid_q;
+  assign seg_read = !drop_any && (!seg_front_valid || seg_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      seg_front_valid_q <= 1'b0;
+    end else begin
+      seg_front_valid_q <= seg_front_valid && !seg_pop && !drop_jobs[seg_front.job];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_valid) begin
+      seg_front_q <= seg_entry;
+    end
+  end
 
   // Refill eligibility counts every request of the stream in the pipeline, in
   // staging or in the arbiter. A take or drop this cycle already counts, because
@@ -158,7 +140,7 @@ module hgm_csr_lane
   assign staged_stop = (head_count != '0) && stopped[heads[0].job];
 
   assign eligible = active && in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
-      && !staged_stop && (empty_unit || (seg_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
+      && !staged_stop && (empty_unit || (seg_front_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
   assign urgent = in_flight_after < FLIGHT_W'(OFFER_DEPTH);
 
   assign blocked = !active || in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any
@@ -176,7 +158,6 @@ module hgm_csr_lane
           word: seg_front.word + word_offset
       };
 
-  assign row_pop = !active && row_valid && !drop_any;
   assign seg_pop = pick && !empty_unit && (word_offset == seg_front.extra);
   assign unit_done = pick && (empty_unit || remaining == NNZ_W'(1));
 
@@ -188,27 +169,27 @@ module hgm_csr_lane
     end else if (active && drop_jobs[job]) begin
       active <= 1'b0;
       word_offset <= '0;
-    end else if (row_pop) begin
+    end else if (row_load) begin
       active <= 1'b1;
       word_offset <= '0;
     end else if (pick) begin
       if (!empty_unit) begin
         word_offset <= seg_pop ? '0 : word_offset + 1'b1;
       end
-      if (unit_done && slice == last_slice[job]) begin
+      if (row_finish) begin
         active <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (row_pop) begin
-      job <= row_front.job;
-      row <= row_front.new_job ? ROW_W'(STREAM) : row + ROW_W'(STREAMS);
+    if (row_load) begin
+      job <= row_entry.job;
+      row <= row_entry.new_job ? ROW_W'(STREAM) : row + ROW_W'(STREAMS);
       slice <= '0;
-      nnz <= row_front.nnz;
-      remaining <= row_front.nnz;
-      base <= row_front.base;
+      nnz <= row_entry.nnz;
+      remaining <= row_entry.nnz;
+      base <= row_entry.base;
     end else if (pick) begin
       remaining <= remaining - 1'b1;
       if (unit_done) begin
@@ -354,6 +335,7 @@ module hgm_csr_lane
     end
     for (int j = 0; j < JOB_SLOTS; j++) begin
       busy_jobs[j] = row_holds[j] || seg_holds[j]
+          || (seg_front_valid_q && seg_front_q.job == JSLOT_W'(j))
           || (active && job == JSLOT_W'(j))
           || heads_hold[j]
           || pending_jobs[j];

@@ -427,8 +427,9 @@ module hgm_csr_pool
 
   // Staging RAMs
   hgm_ram_1r1w #(
-      .WIDTH(MEM_DATA_W),
-      .DEPTH(CSR_CHUNKS)
+      .WIDTH  (MEM_DATA_W),
+      .DEPTH  (CSR_CHUNKS),
+      .REGFILE(1'b1)
   ) u_col_ram (
       .clk    (clk),
       .wr_en  (land_valid && land_index == BEAT_COUNT_W'(0)),
@@ -440,8 +441,9 @@ module hgm_csr_pool
   );
 
   hgm_ram_1r1w #(
-      .WIDTH(MEM_DATA_W),
-      .DEPTH(CSR_CHUNKS)
+      .WIDTH  (MEM_DATA_W),
+      .DEPTH  (CSR_CHUNKS),
+      .REGFILE(1'b1)
   ) u_value_low_ram (
       .clk    (clk),
       .wr_en  (value_low_write),
@@ -453,8 +455,9 @@ module hgm_csr_pool
   );
 
   hgm_ram_1r1w #(
-      .WIDTH(MEM_DATA_W),
-      .DEPTH(CSR_CHUNKS)
+      .WIDTH  (MEM_DATA_W),
+      .DEPTH  (CSR_CHUNKS),
+      .REGFILE(1'b1)
   ) u_value_high_ram (
       .clk    (clk),
       .wr_en  (value_high_write),

@@ -33,6 +33,16 @@ module hgm_csr_rowptr
     input logic [MEM_DATA_W-1:0] r_data,
     input logic                  r_err,
 
+    // Beat data in the shared row-pointer RAM
+    output logic                            land_write,
+    output logic [$clog2(ROWPTR_BEATS)-1:0] land_slot,
+    output logic                            fetch_req,
+    output logic [$clog2(ROWPTR_BEATS)-1:0] fetch_slot,
+    output logic [              WORD_W-1:0] fetch_word,
+    input  logic                            fetch_grant,
+    input  logic                            fetch_valid,
+    input  logic [                    31:0] fetch_data,
+
     // Pointer words in order
     output logic               word_valid,
     output logic [       31:0] word,
@@ -58,11 +68,6 @@ module hgm_csr_rowptr
     END_ISSUE
   } end_step_e;
 
-  typedef struct packed {
-    logic [JSLOT_W-1:0] job;
-    logic first;
-    logic [MEM_DATA_W-1:0] data;
-  } beat_t;
 
   // Issue side
   logic issuing;
@@ -92,8 +97,7 @@ module hgm_csr_rowptr
   logic [WORD_W-1:0] end_index;
 
   // Landed beats
-  beat_t buffer_in;
-  beat_t front;
+  logic front_first;
   logic front_valid;
   logic buffer_pop;
   logic [LEVEL_W-1:0] buffered;
@@ -107,6 +111,15 @@ module hgm_csr_rowptr
   logic [ROW_W-1:0] words_left;
   logic consume;
   logic last_word;
+  logic fetch_ok;
+  logic start_read;
+  logic [JSLOT_W-1:0] next_job;
+  logic [WORD_W-1:0] next_index;
+  logic [ROW_W-1:0] next_left;
+  logic [JSLOT_W-1:0] fetch_job;
+  logic [31:0] held_word[2];
+  logic [JSLOT_W-1:0] held_job[2];
+  logic [1:0] held_count;
 
   assign busy = issuing;
   assign ar_req = issuing && !drop_jobs[issue_job] && !failed[issue_job]
@@ -209,42 +222,55 @@ module hgm_csr_rowptr
     end
   end
 
-  // Store landed beats
-  assign buffer_in = '{job: land_job, first: flight_first[flight_head], data: r_data};
-  assign front_job = front.job;
+  // Store landed beats. The data goes to the shared RAM at the slot of the
+  // entry, and only the job and the first flag stay here.
+  assign land_write = land_keep && !land_end_only;
 
   hgm_csr_fifo #(
-      .WIDTH       ($bits(beat_t)),
+      .WIDTH       (JSLOT_W + 1),
       .DEPTH       (ROWPTR_BEATS),
       .JOBS        (JOB_SLOTS),
       .PUSH_IN_DROP(1'b1)
   ) u_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (land_keep && !land_end_only),
-      .push_data(buffer_in),
-      .push_job (land_job),
-      .pop      (buffer_pop),
-      .drop_jobs(drop_jobs),
-      .out_valid(front_valid),
-      .out_data (front),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (land_write),
+      .push_data ({land_job, flight_first[flight_head]}),
+      .push_job  (land_job),
+      .pop       (buffer_pop),
+      .drop_jobs (drop_jobs),
+      .out_valid (front_valid),
+      .out_data  ({front_job, front_first}),
       /* verilator lint_off PINCONNECTEMPTY */
       // Landing space is reserved at issue
-      .full     (),
+      .full      (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .level    (buffered),
-      .holds_job(buffer_holds)
+      .level     (buffered),
+      .holds_job (buffer_holds),
+      .write_slot(land_slot),
+      .read_slot (fetch_slot)
   );
 
-  assign holds_jobs = buffer_holds | (issuing ? (JOB_SLOTS'(1) << issue_job) : '0);
+  // Fetch one word at a time while the two word registers have room, from
+  // registers only. A word fetched for a job that goes under abort is dropped
+  // on arrival.
+  // The first word of a job is fetched in the cycle its first beat is seen
+  assign start_read = !reading && front_valid && front_first && !drop_jobs[front_job];
+  assign next_job = reading ? read_job : front_job;
+  assign next_index = reading ? word_index : slot_offset[front_job];
+  assign next_left = reading ? words_left : slot_rows[front_job];
+  assign fetch_ok = (reading && front_valid && front_job == read_job) || start_read;
+  assign fetch_req = fetch_ok && (held_count == 2'd0 || (held_count == 2'd1 && !fetch_valid));
+  assign fetch_word = next_index;
+  assign consume = fetch_req && fetch_grant;
+  assign last_word = (next_left == '0);
+  assign buffer_pop = consume && (last_word || next_index == WORD_W'(CHUNK_WORDS - 1));
 
-  // Hand out words, releasing each beat after its last used word
-  assign word_valid = reading && front_valid && front_job == read_job && !drop_jobs[read_job];
-  assign word = front.data[32*word_index+:32];
-  assign word_job = read_job;
-  assign consume = word_valid && word_take;
-  assign last_word = (words_left == '0);
-  assign buffer_pop = consume && (last_word || word_index == WORD_W'(CHUNK_WORDS - 1));
+  always_ff @(posedge clk) begin
+    if (consume) begin
+      fetch_job <= next_job;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -252,21 +278,59 @@ module hgm_csr_rowptr
     end else if (reading && drop_jobs[read_job]) begin
       reading <= 1'b0;
     end else if (!reading) begin
-      reading <= front_valid && front.first && !drop_jobs[front_job];
+      reading <= start_read;
     end else if (consume && last_word) begin
       reading <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!reading) begin
-      read_job   <= front_job;
-      word_index <= slot_offset[front_job];
-      words_left <= slot_rows[front_job];
-    end else if (consume) begin
-      word_index <= word_index + 1'b1;
-      words_left <= words_left - 1'b1;
+    if (!reading || consume) begin
+      read_job   <= next_job;
+      word_index <= next_index + WORD_W'(consume);
+      words_left <= next_left - ROW_W'(consume);
     end
   end
+
+  // Word registers, the first one bypassed by a word that arrives to none
+  assign word = (held_count == 2'd0) ? fetch_data : held_word[0];
+  assign word_job = (held_count == 2'd0) ? fetch_job : held_job[0];
+  assign word_valid = (held_count != 2'd0 || fetch_valid) && !drop_jobs[word_job];
+
+  always_ff @(posedge clk) begin
+    logic [31:0] words[3];
+    logic [JSLOT_W-1:0] jobs[3];
+    logic [1:0] level;
+    logic [1:0] first;
+    words = '{held_word[0], held_word[1], fetch_data};
+    jobs  = '{held_job[0], held_job[1], fetch_job};
+    level = held_count;
+    if (fetch_valid) begin
+      words[level] = fetch_data;
+      jobs[level] = fetch_job;
+      level = level + 1'b1;
+    end
+    first = 2'(word_valid && word_take);
+    if (!rst_n) begin
+      held_count <= '0;
+    end else begin
+      held_count <= level - first;
+      // Words of a job under abort are the tail
+      if (level > first && drop_jobs[jobs[first]]) begin
+        held_count <= '0;
+      end else if (level > first + 2'd1 && drop_jobs[jobs[first+2'd1]]) begin
+        held_count <= 2'd1;
+      end
+    end
+    held_word[0] <= words[first];
+    held_job[0]  <= jobs[first];
+    held_word[1] <= words[first+2'd1];
+    held_job[1]  <= jobs[first+2'd1];
+  end
+
+  assign holds_jobs = buffer_holds | (issuing ? (JOB_SLOTS'(1) << issue_job) : '0)
+      | ((held_count != 2'd0) ? (JOB_SLOTS'(1) << held_job[0]) : '0)
+      | ((held_count == 2'd2) ? (JOB_SLOTS'(1) << held_job[1]) : '0)
+      | (fetch_valid ? (JOB_SLOTS'(1) << fetch_job) : '0);
 
 endmodule

@@ -1,5 +1,8 @@
 -f rtl/hgm.f
 -f rtl/csr.f
 rtl/chk/hgm_csr_stream_chk.sv
+rtl/chk/hgm_csr_fifo_chk.sv
+rtl/chk/hgm_csr_store_chk.sv
+rtl/chk/hgm_csr_beats_chk.sv
 dv/unit/csr_stream/tb_csr_stream.sv
 --top-module tb_csr_stream

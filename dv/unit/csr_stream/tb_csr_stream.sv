@@ -1028,6 +1028,11 @@ module tb_csr_stream #(
             job.fields = slot_fields[q][j];
             jobs_left--;
             queue_progress[q] = cycle;
+            // A job dispatched while a fault waits for its abort is younger than
+            // the faulting job, so the fault manager aborts it as well
+            if (fault_abort_mask[q] != '0) begin
+              fault_abort_mask[q][j] = 1'b1;
+            end
           end
         end
       end

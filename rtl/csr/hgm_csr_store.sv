@@ -1,0 +1,225 @@
+// Per-queue stream store
+
+module hgm_csr_store #(
+    parameter int WIDTH = 16,
+    parameter int SIDE_W = 1,
+    parameter int DEPTH = 16,
+    parameter int STREAMS = 4,
+    parameter int JOBS = 2,
+    localparam int STREAM_BITS = (STREAMS > 1) ? $clog2(STREAMS) : 1,
+    localparam int INDEX_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int COUNT_BITS = $clog2(DEPTH + 1),
+    localparam int JOB_BITS = (JOBS > 1) ? $clog2(JOBS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Walker side, one stream at a time
+    input logic [STREAMS-1:0] push,
+    input logic [WIDTH-1:0] push_data,
+    input logic [SIDE_W-1:0] push_side,
+    input logic [JOB_BITS-1:0] push_job,
+    output logic [STREAMS-1:0] full,
+
+    // Stream side, one read a cycle, data one cycle later
+    input logic [STREAMS-1:0] read_req,
+    output logic [STREAMS-1:0] read_grant,
+    output logic [STREAMS-1:0] read_valid,
+    output logic [WIDTH-1:0] read_data,
+    output logic [SIDE_W-1:0] read_side,
+    output logic [JOB_BITS-1:0] read_job,
+
+    // Abort
+    input  logic [JOBS-1:0] drop_jobs,
+    output logic [JOBS-1:0] holds_job[STREAMS]
+);
+
+  localparam int ENTRIES = STREAMS * DEPTH;
+  localparam int ADDR_BITS = STREAM_BITS + INDEX_BITS;
+
+  logic [INDEX_BITS-1:0] read_index[STREAMS];
+  logic [INDEX_BITS-1:0] write_index[STREAMS];
+  logic [COUNT_BITS-1:0] count[STREAMS];
+  logic [COUNT_BITS-1:0] held[STREAMS][JOBS];
+  logic [SIDE_W-1:0] entry_side[ENTRIES];
+  logic [JOB_BITS-1:0] entry_job[ENTRIES];
+  logic [JOBS-1:0] drop_q;
+  logic drop_now;
+
+  logic push_any;
+  logic push_ok;
+  logic [STREAM_BITS-1:0] push_stream;
+  logic [ADDR_BITS-1:0] push_addr;
+  logic read_any;
+  logic [SIDE_W-1:0] read_side_now;
+  logic [JOB_BITS-1:0] read_job_now;
+  logic [STREAM_BITS-1:0] read_stream;
+  logic [ADDR_BITS-1:0] read_addr;
+  logic [STREAMS-1:0] read_valid_q;
+  logic [STREAMS-1:0] has_entry;
+  logic read_bypass;
+  logic read_bypass_q;
+  logic [WIDTH-1:0] bypass_data;
+  logic [WIDTH-1:0] ram_data;
+
+  initial begin
+    if ((DEPTH & (DEPTH - 1)) != 0 || (STREAMS & (STREAMS - 1)) != 0) begin
+      $error("hgm_csr_store: DEPTH and STREAMS must be powers of two");
+    end
+  end
+
+  // Drop one cycle after the abort arrives. Pushes and reads stay held off while
+  // either is seen, so the drop never meets a pointer move.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_q <= '0;
+    end else begin
+      drop_q <= drop_jobs;
+    end
+  end
+
+  assign drop_now = (drop_jobs != '0) || (drop_q != '0);
+
+  // Encode the pushing stream
+  always_comb begin
+    push_any = 1'b0;
+    push_stream = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (push[s]) begin
+        push_any = 1'b1;
+        push_stream = STREAM_BITS'(s);
+      end
+    end
+  end
+
+  assign push_ok   = push_any && !drop_now;
+  assign push_addr = {push_stream, write_index[push_stream]};
+
+  // Grant one read, lowest stream first. An empty stream can read the entry
+  // pushed in the same cycle, which then bypasses the RAM.
+  always_comb begin
+    read_any = 1'b0;
+    read_stream = '0;
+    read_grant = '0;
+    for (int s = STREAMS - 1; s >= 0; s--) begin
+      if (read_req[s] && has_entry[s]) begin
+        read_any = 1'b1;
+        read_stream = STREAM_BITS'(s);
+      end
+    end
+    read_grant[read_stream] = read_any;
+  end
+
+  assign read_addr   = {read_stream, read_index[read_stream]};
+  assign read_bypass = read_any && count[read_stream] == '0;
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_status
+    assign full[s] = (count[s] == COUNT_BITS'(DEPTH)) || drop_now;
+    assign has_entry[s] = !drop_now && (count[s] != '0 || (push_any && push_stream == STREAM_BITS'(s)));
+  end
+
+  // Pointers, counts and entries held per job
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        read_index[s] <= '0;
+        write_index[s] <= '0;
+        count[s] <= '0;
+        for (int j = 0; j < JOBS; j++) begin
+          held[s][j] <= '0;
+        end
+      end
+    end else if (drop_q != '0) begin
+      // Entries arrive in job order and a drop covers the younger job, so the
+      // dropped entries are the tail of each stream
+      for (int s = 0; s < STREAMS; s++) begin
+        logic [COUNT_BITS-1:0] kept;
+        kept = '0;
+        for (int j = 0; j < JOBS; j++) begin
+          if (drop_q[j]) begin
+            held[s][j] <= '0;
+          end else begin
+            kept = kept + held[s][j];
+          end
+        end
+        count[s] <= kept;
+        write_index[s] <= read_index[s] + INDEX_BITS'(kept);
+      end
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        logic push_here;
+        logic read_here;
+        push_here = push_ok && push_stream == STREAM_BITS'(s);
+        read_here = read_grant[s];
+        if (push_here) begin
+          write_index[s] <= write_index[s] + 1'b1;
+        end
+        if (read_here) begin
+          read_index[s] <= read_index[s] + 1'b1;
+        end
+        count[s] <= count[s] + COUNT_BITS'(push_here) - COUNT_BITS'(read_here);
+        for (int j = 0; j < JOBS; j++) begin
+          held[s][j] <= held[s][j]
+              + COUNT_BITS'(push_here && push_job == JOB_BITS'(j))
+              - COUNT_BITS'(read_here && read_job_now == JOB_BITS'(j));
+        end
+      end
+    end
+  end
+
+  // Job and side bits stay in flops, so a read is counted out when it is issued
+  always_ff @(posedge clk) begin
+    if (push_ok) begin
+      entry_side[push_addr] <= push_side;
+      entry_job[push_addr]  <= push_job;
+    end
+  end
+
+  assign read_side_now = read_bypass ? push_side : entry_side[read_addr];
+  assign read_job_now  = read_bypass ? push_job : entry_job[read_addr];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q  <= '0;
+      read_bypass_q <= 1'b0;
+    end else begin
+      read_valid_q  <= read_grant;
+      read_bypass_q <= read_bypass;
+    end
+    if (read_any) begin
+      read_side <= read_side_now;
+      read_job  <= read_job_now;
+    end
+    if (read_bypass) begin
+      bypass_data <= push_data;
+    end
+  end
+
+  assign read_valid = read_valid_q;
+  assign read_data  = read_bypass_q ? bypass_data : ram_data;
+
+  // Entry data
+  hgm_ram_1r1w #(
+      .WIDTH  (WIDTH),
+      .DEPTH  (ENTRIES),
+      .REGFILE(1'b1)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (push_ok),
+      .wr_addr(push_addr),
+      .wr_data(push_data),
+      .rd_en  (read_any),
+      .rd_addr(read_addr),
+      .rd_data(ram_data)
+  );
+
+  // Jobs held, a read on its way to the stream included
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int j = 0; j < JOBS; j++) begin
+        holds_job[s][j] = (held[s][j] != '0) || (read_valid_q[s] && read_job == JOB_BITS'(j));
+      end
+    end
+  end
+
+endmodule
