@@ -15,16 +15,21 @@ port.
    * - Module
      - Contents
    * - ``hgm_csr_rowptr``
-     - Row-pointer reads of one queue, run ahead of the walker, and a
-       four-beat landing buffer
+     - Row-pointer reads of one queue, run ahead of the walker, the order of
+       its four landed beats and two word registers
+   * - ``hgm_csr_beats``
+     - Row-pointer beat RAM of all queues and its word reads
    * - ``hgm_csr_walker``
      - Column walk of one queue, row and segment hand-off to the streams, chunk
        operations
    * - ``hgm_csr_lane``
-     - One row stream with its row and segment queues, cursor, two staged
+     - One row stream with its current row, front segment, cursor, two staged
        requests, push credit and block ownership flag
+   * - ``hgm_csr_store``
+     - Row or segment queues of the four streams of one queue, in one RAM
    * - ``hgm_csr_fifo``
-     - Flop queue that drops the entries of aborted jobs
+     - Flop queue that drops the entries of aborted jobs, used for the order
+       of landed row-pointer beats
    * - ``hgm_csr_refill``
      - Shared pipeline that reads a staged nonzero, checks it and forms its
        request
@@ -39,7 +44,11 @@ Jobs and rows
 Jobs of a queue are walked one at a time in dispatch order. A job with zero
 rows is dropped at once. For every other job the row-pointer reader fetches the
 ``rows + 1`` pointers one 256-bit beat at a time, with at most four beats
-outstanding or buffered per queue. When the pointers span more than one beat,
+outstanding or buffered per queue. The beats land in one RAM shared by all
+queues, and the reader fetches their words one at a time into two word
+registers, from which the walker takes them. The RAM serves one fetch per
+cycle in round robin over the queues, and a beat is released once its last
+word has been fetched. When the pointers span more than one beat,
 the beat that holds ``rowptr[rows]`` is read once more, ahead of the others,
 and only its last pointer is kept. The walker needs that pointer before it
 stages the first chunk, because it bounds the value reads described below.
@@ -295,6 +304,64 @@ taken or dropped every entry of them that was pushed, at the earliest in
 the fourth cycle of the abort. ``abort.flush`` aborts both jobs of the queue, and the queue's
 streams are cleared at ``release_q``.
 
+Storage
+^^^^^^^
+
+Every array that is read one entry per cycle sits in a RAM behind
+``hgm_ram_1r1w``. The streamer sets the wrapper's ``REGFILE`` parameter, so
+these arrays map to register-file macros at any size when
+``HGM_ASAP7_MACROS`` is defined, and to flops in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 21 21
+
+   * - RAM
+     - Entries x bits
+     - Full build
+     - Reduced build
+   * - Column, low value and high value staging
+     - ``CSR_CHUNKS`` x 256 each
+     - 12 (64 x 64)
+     - 12 (64 x 64)
+   * - Row store, one per queue
+     - 16 x 64
+     - 16 (64 x 64)
+     - 4 (64 x 64)
+   * - Segment store, one per queue
+     - 64 x 14
+     - 16 (64 x 64)
+     - 4 (64 x 64)
+   * - Row-pointer beats
+     - ``4 * NUM_QUEUES`` x 256
+     - 4 (64 x 64)
+     - 4 (64 x 64)
+
+The macros hold 64 rows of 64 bits. In the reduced build the staging, row
+store and row-pointer macros use 16 of their rows.
+
+A store holds the queues of the four streams of one queue, the entries of
+stream ``s`` at ``s * depth + index``. Read and write pointers, counts per
+job and the job bit of every entry stay in flops. The walker pushes into one
+stream per cycle, and the streams read one entry per cycle, the lowest stream
+first. An entry arrives in the cycle after its read, and a read of an empty
+stream takes the entry pushed in the same cycle past the RAM.
+
+Neither read costs a cycle. A stream reads its next segment in the cycle it
+is picked for the last nonzero of its front segment, and it is not picked
+again in the next two cycles. It reads its next row in the cycle it is picked
+for the last unit of its current row, and loads the row in the following
+cycle, the first in which it is idle. On an abort, pushes
+and reads of the store stop while the abort is seen and for one cycle more.
+Each stream then keeps the entries of the jobs that are not dropped, which
+are the front ones because entries arrive in job order and an abort covers a
+job and every younger job.
+
+The staged requests and the entries sent to the arbiter stay in flops,
+because a RAM read would lengthen the ten-cycle loop from a take to the
+pushed replacement. The order of the four landed row-pointer beats of each
+queue also stays in flops.
+
 Sizes
 ^^^^^
 
@@ -305,15 +372,13 @@ Sizes
    * - Item
      - Size
    * - Row-pointer beats per queue, outstanding or buffered
-     - 4
+     - 4, and 2 fetched words
    * - Row queue per stream
-     - 4 rows
+     - 4 rows, and the current row
    * - Segment queue per stream
-     - 16 segments
+     - 16 segments, and the front segment
    * - Requests per stream, in the pipeline, staged or in the arbiter
      - 4 (2 staged, at most 2 in the arbiter)
-   * - Staging RAMs
-     - Three of ``CSR_CHUNKS`` x 256 bits
 
 Verification
 ^^^^^^^^^^^^
@@ -339,11 +404,15 @@ random jobs of every format and mode with empty, short, long and wide rows,
 short weighted jobs that sweep the row pointer, column and value arrays over
 all eight word offsets within a beat with ``rowptr[0]`` never a multiple of 8,
 injected pointer, index and read faults (each aborted 0 to 16 cycles after its
-report, as the fault manager would), random aborts and queue resets, a reset
+report together with any job of the queue dispatched meanwhile, as the fault
+manager would), random aborts and queue resets, a reset
 under traffic, and the minimum chunk cap of two with one block per queue
 on mixed short and long rows. The checker module asserts the push credit of every
 stream, the chunk cap and reserve rules and the first-to-last order of the
-taken requests of every stream.
+taken requests of every stream. The store checker keeps a shadow queue per
+stream and asserts that entries come out in push order across drops, and the
+beat RAM checker asserts that every word fetch is served within one round of
+the queues.
 
 The last phase measures the offer rate of one queue with 16 jobs of BF16
 dimension-128 rows (1 to 64 rows per job, 0 to 80 nonzeros per row), every
@@ -361,11 +430,11 @@ which four-beat rows need for a fully used gather port.
      - Requests per cycle
      - Cycles for 12,973 requests
    * - Reduced (4 queues, 16 chunks)
-     - 0.303
-     - 42,805
+     - 0.301
+     - 43,018
    * - Full (16 queues, 64 chunks)
-     - 0.555
-     - 23,378
+     - 0.584
+     - 22,186
 
 The reduced build is limited by its 16 chunks. A chunk stays allocated for
 about one memory latency plus the time its nonzeros wait for their stream, so
@@ -404,19 +473,19 @@ latency. After 5,000 cycles of warm-up it measures two 30,000-cycle windows.
      - 0.931
      - at least 0.473
    * - Longest gap from a take to the next offer
-     - 6 cycles
+     - 25 cycles
      - at most 416
    * - Mean gap from a take to the next offer
-     - 1.00 cycles
+     - 1.01 cycles
      -
    * - Worst beat share error under the model arbiter
-     - 0.69%
+     - 0.26%
      - under 5%
 
-The longest gap depends on the job contents. Runs of this phase with three other
-job seeds, outside the test, gave 6, 25 and 243 cycles. The long gaps come
-from a queue that holds one chunk or none and waits for a free chunk beyond the
-reserves of the other queues.
+The longest gap depends on the job contents and on the memory latencies drawn.
+Runs of this phase with four other latency draws of the same jobs, outside the
+test, gave 6 to 77 cycles. The long gaps come from a queue that holds one chunk
+or none and waits for a free chunk beyond the reserves of the other queues.
 
 With one-beat requests (BF16 or FP16 rows of dimension 32), the small queues
 would need 15/16 requests per cycle, and the 0.931 measured here falls short of
@@ -427,10 +496,12 @@ nonzeros wait for their streams.
 Timing
 ^^^^^^
 
-``hgm_csr_stream`` was synthesized on its own with ``syn/unit_timing.sh`` at
-both sizes and timed at the slow corner at 2,083 ps on data pins only. The
-reduced run received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as ``VERILOG_TOP_PARAMS``
-(``HGM_BUILD=reduced``). Ports carry 30% of the period as external delay.
+``hgm_csr_stream`` was synthesized on its own with ``syn/unit_timing.sh`` and
+timed at the slow corner at 2,083 ps on data pins only. The reduced run
+received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as ``VERILOG_TOP_PARAMS``
+(``HGM_BUILD=reduced``). Ports carry 30% of the period as external delay. The
+full-size run was made before the stream queues and row-pointer beats moved
+into RAMs and has not been repeated.
 
 .. list-table::
    :header-rows: 1
@@ -441,21 +512,22 @@ reduced run received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as ``VERILOG_TOP_PARAMS``
      - Cells
      - Cell area
      - Worst path
-   * - Full (16 queues, 64 chunks)
+   * - Full (16 queues, 64 chunks), queues in flops
      - +215.2 ps
      - 701,921
      - 97,367 um2
      - ``abort.flush`` to a chunk's closed flag in the pool
    * - Reduced (4 queues, 16 chunks)
-     - +344.2 ps
-     - 252,696
-     - 34,218 um2
-     - ``abort.jobs`` to a walker's fault row
+     - +161.4 ps
+     - 127,762, 24 of them macros
+     - 22,727 um2
+     - ``abort.flush`` to a per-job count of a row store
 
-Both worst paths start at an abort input. The stream queues
-(``hgm_csr_fifo``) apply a drop one cycle after the abort arrives, while pops
-and pushes are already held off by the live abort, which keeps the abort inputs
-off their count and index paths. Only the row-pointer buffer accepts a beat
+Both worst paths start at an abort input. The stores and the row-pointer
+landing queue apply a drop one cycle after the abort arrives, while pushes and
+reads are already held off by the live abort, which keeps the abort inputs off
+their pointer paths. The per-job counts of a store still see the live abort
+through the read grant. Only the row-pointer landing queue accepts a beat
 during a drop (``PUSH_IN_DROP``). The refill pick is registered before the
 stream cursor is multiplexed, so neither the 64-way round robin nor the
 64-to-1 cursor multiplexer shares a cycle with the other.

@@ -41,10 +41,14 @@ module hgm_ram_1r1w #(
     assign wr_data_padded = {{(COLUMNS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
 
     // Remember the row of the read for the output mux
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= ROW_BITS'(rd_addr >> MACRO_ADDR_BITS);
+    if (ROWS > 1) begin : g_rows
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_q <= ROW_BITS'(rd_addr >> MACRO_ADDR_BITS);
+        end
       end
+    end else begin : g_one_row
+      assign rd_row_q = '0;
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -107,8 +107,8 @@ data pins only and 30% of the period as port delay.
 | Utilisation, one queue, BF16 dim 32, 128 and 1,024 | 32.77%, 96.30%, 97.45% | full rate | `make top-util_sweep` |
 | Utilisation, one queue, INT8 dim 128 and 1,024 | 74.43%, 65.89% | half rate | `make top-util_sweep` |
 | Arbiter grant rate, one queue of one-beat requests | 1.000 per cycle | | `make unit-fair_arb` |
-| CSR offer supply, target 2 shape | 0.931 requests per cycle, longest take-to-offer gap 6 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
-| CSR offer rate, one queue BF16 dim 128 | 0.554 per cycle full, 0.303 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
+| CSR offer supply, target 2 shape | 0.931 requests per cycle, longest take-to-offer gap 25 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
+| CSR offer rate, one queue BF16 dim 128 | 0.584 per cycle full, 0.301 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
 | Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` (interlock and forwarding reached) |
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
@@ -116,8 +116,8 @@ data pins only and 30% of the period as port delay.
 | Formal proofs | 5 of 5 proved | | `make formal` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
 | Worst slack, `hgm_fair_arb` (199,127 cells) | +99.6 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
-| Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
-| Worst slack, `hgm_csr_stream`, reduced (252,696 cells) | +344.2 ps | 0 | the same with `HGM_BUILD=reduced` |
+| Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f`, before the stream queues moved into RAMs |
+| Worst slack, `hgm_csr_stream`, reduced (127,762 cells, 24 register files) | +161.4 ps | 0 | `HGM_BUILD=reduced syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
 | Worst slack, `hgm_out_writer` (135,694 cells) | +143.3 ps | 0 | `syn/unit_timing.sh hgm_out_writer rtl/out.f` |
 | Worst slack, `hgm_align_conv` (149,774 cells) | +240.7 ps | 0 | `syn/unit_timing.sh hgm_align_conv rtl/dp.f` |
 | Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
@@ -144,13 +144,13 @@ fail `make test`.
   bursts outstanding, so freeing a tag when its beat lands (which needs the burst
   metadata kept per slot) would still stop near 0.44. Every other shape passes.
 - Area is far over the plan's estimate of about 300,000 cells. Unit synthesis gives
-  `hgm_csr_stream` 701,921 cells at full size, mostly the 64 streams' request
-  queues and staging and the 16 row-pointer buffers, all in flops, and
-  `hgm_fair_arb` 199,127, mostly its 128 offer registers of the 165-bit request.
-  The FMA lanes are about 355,000, `hgm_out_writer` 135,694 and `hgm_align_conv`
-  149,774. Moving the streamer's per-stream queues into shared RAMs behind the
-  wrapper and keeping only the arbitration fields in the offer registers are the
-  next steps, and neither is done.
+  `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
+  row-pointer buffers in flops. These now sit in register-file RAMs, and the
+  reduced build fell from 252,696 to 127,762 cells, but the full size has not
+  been synthesized since. `hgm_fair_arb` has 199,127 cells, mostly its 128 offer
+  registers of the 165-bit request. The FMA lanes are about 355,000,
+  `hgm_out_writer` 135,694 and `hgm_align_conv` 149,774. Keeping only the
+  arbitration fields in the offer registers is the next step and is not done.
 - `make synth` has not yet timed a correct full-size netlist. The one completed run
   (1,733,795 cells, worst slack -584.5 ps in the old CSR streamer) read the units
   as separate modules with `--keep-hierarchy`, where every unit drives the whole
@@ -181,8 +181,8 @@ fail `make test`.
   against a virtual clock with that source latency closed hold through clock-tree
   synthesis for both units in a trial, but the SDC is not changed yet.
   `hgm_reduce` and `hgm_align_conv` with their lane macros stop at the power grid
-  (PDN-0006), because the lane abstract blocks M7. `hgm_csr_stream` (252,163
-  cells reduced) and `hgm_out_writer` (133,147) are over the 60,000-cell limit of
+  (PDN-0006), because the lane abstract blocks M7. `hgm_csr_stream` (127,762
+  cells reduced in unit synthesis) and `hgm_out_writer` (133,147) are over the 60,000-cell limit of
   one run and are not yet split, and `hgm_fair_arb`, `hgm_desc_fetch` and
   `hgm_return_buf` have not been laid out. The `hgm_dequant` and `hgm_regs`
   layouts predate their last RTL change. Paths between units are checked only
@@ -190,8 +190,10 @@ fail `make test`.
 - The CSR streamer supplies 0.931 requests per cycle in target 2's shape. One-beat
   rows of dimension 32 in that shape would need 0.941, and the chunk pool, with
   about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
-  to a queue's next offer depends on the jobs, 6 to 243 cycles over four job seeds,
-  under the 416 cycles that target 2 allows.
+  to a queue's next offer depends on the jobs and on the memory latencies drawn.
+  It was 25 cycles in `make unit-csr_stream_full` and 6 to 77 cycles over five
+  latency draws of the same jobs outside the test, under the 416 cycles that
+  target 2 allows.
 - The arbiter meets unit timing by +99.6 ps with 30% of the period on its ports,
   and its worst path ends in a chain of five fanout buffers before `req.take`.
 - The bounded-grant proof covers `hgm_arb_drr` alone at three queues of two
