@@ -117,7 +117,7 @@ data pins only and 30% of the period as port delay.
 | Largest module | 502 lines of logic (`hgm_out_writer`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
 | Worst slack, `hgm_fair_arb` (116,578 cells, 6 register files) | +44.5 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f`, before the grant queue was cut to two entries |
-| Worst slack, `hgm_fair_arb`, reduced (30,645 cells, 3 register files) | +300.0 ps | 0 | the same with `HGM_BUILD=reduced`, before the grant bypass |
+| Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced` |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f`, before the stream queues moved into RAMs |
 | Worst slack, `hgm_csr_stream`, reduced (127,762 cells, 24 register files) | +161.4 ps | 0 | `HGM_BUILD=reduced syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
 | Worst slack, `hgm_out_writer` (83,834 cells) | +187.8 ps | 0 | `syn/unit_timing.sh hgm_out_writer rtl/out.f` |
