@@ -83,9 +83,17 @@ export SYNTH_NETLIST_FILES = $(HGM_PNR_NETLIST)
 export VERILOG_FILES = $(HGM_PNR_NETLIST)
 endif
 ifneq ($(HGM_PNR_MACROS),)
+export HGM_PNR_MACROS
 export ADDITIONAL_LEFS += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro).lef)
 export WC_LIB_FILES += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro)_WC.lib)
 export BC_LIB_FILES += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro)_BC.lib)
+export PDN_TCL = $(HGM_ROOT)/syn/pdn_macros.tcl
+endif
+
+# A run whose abstract is placed in another run keeps to M6, because its
+# abstract blocks every layer it routes on and the parent's straps need M7
+ifeq ($(HGM_PNR_MACRO_RUN),1)
+export MAX_ROUTING_LAYER = M6
 endif
 
 # Units whose die is set by their pin count rather than their cells. The pins

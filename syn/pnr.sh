@@ -6,13 +6,14 @@ pnr_dir="$1"
 jobs="$2"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 cell_limit="${HGM_PNR_CELL_LIMIT:-60000}"
+part_min="${HGM_PNR_PART_MIN:-2000}"
 export TMPDIR=/tmp
 
 # Lanes first, because their abstracts are placed in the units, then units
-lanes=(hgm_fma32 hgm_dequant)
+lanes=(hgm_fma32 hgm_dequant hgm_out_fmul)
+declare -A lane_lists=([hgm_fma32]=rtl/dp.f [hgm_dequant]=rtl/dp.f [hgm_out_fmul]=rtl/out.f)
 units=(hgm_fault_mgr hgm_mem_port hgm_gather_issue hgm_regs hgm_return_buf hgm_reduce
   hgm_desc_fetch hgm_fair_arb hgm_csr_stream hgm_align_conv hgm_out_writer)
-declare -A macros=([hgm_reduce]=hgm_fma32 [hgm_align_conv]=hgm_dequant)
 read -r -a runs <<< "${HGM_PNR_RUNS:-${lanes[*]} ${units[*]}}"
 
 abstracts="$pnr_dir/abstract"
@@ -22,7 +23,7 @@ mkdir -p "$abstracts" "$pnr_dir/netlist"
 flow() {
   local work="$1"
   shift
-  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$jobs" "$@"
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$jobs" "$@" < /dev/null
 }
 
 # Synthesize the reduced top with its hierarchy kept and the lanes as black boxes.
@@ -47,31 +48,19 @@ if [ "${#selected[@]}" -gt 0 ]; then
 fi
 
 failed=()
-for run in "${runs[@]}"; do
-  work="$pnr_dir/$run"
-  mkdir -p "$work"
+checked=()
 
-  # Take a lane from its own RTL and a unit from the top netlist
-  if [[ " ${lanes[*]} " == *" $run "* ]]; then
-    settings=(HGM_UNIT="$run" HGM_UNIT_LIST=rtl/dp.f)
-    cells="$(flow "$work" "${settings[@]}" synth > "$work/synth.log" 2>&1 &&
-      awk '$NF == "cells" {count = $1} END {print count + 0}' \
-        "$work/reports/asap7/$run/base/synth_stat.txt")" || cells=0
-  else
-    netlist="$pnr_dir/netlist/$run.v"
-    if bash "$root/syn/pnr_netlist.sh" "$top_netlist" "$run" "u_${run#hgm_}" > "$netlist.new"; then
-      cmp -s "$netlist.new" "$netlist" || mv "$netlist.new" "$netlist"
-      cells="$(grep -c "_ASAP7_75t_R \|fakeregfile_" "$netlist" || true)"
-    else
-      cells=0
-    fi
-    rm -f "$netlist.new"
-    settings=(HGM_UNIT="$run" HGM_PNR_NETLIST="$netlist")
-    if [ -n "${macros[$run]:-}" ]; then
-      settings+=(HGM_PNR_MACROS="${macros[$run]}" HGM_PNR_ABSTRACTS="$abstracts")
-    fi
+# Lay out one run, and write its abstract when another run places it
+lay_out() {
+  local run="$1" cells="$2" abstract="$3"
+  shift 3
+  local work="$pnr_dir/$run"
+  mkdir -p "$work"
+  printf '%s\n' "$@" > "$work/settings"
+  checked+=("$run")
+  if [ "$abstract" = 1 ]; then
+    rm -f "$abstracts/$run".lef "$abstracts/$run"_*.lib
   fi
-  printf '%s\n' "${settings[@]}" > "$work/settings"
 
   # Refuse a run that this machine cannot hold in memory. About 60,000 cells
   # already take 18 GB on ASAP7.
@@ -79,31 +68,79 @@ for run in "${runs[@]}"; do
   if [ "$cells" -eq 0 ] || [ "$cells" -gt "$cell_limit" ]; then
     echo "pnr: $run is not laid out (no netlist, or over the $cell_limit-cell limit)"
     failed+=("$run")
-    continue
+    return 1
   fi
 
   echo "pnr: laying out $run"
-  if ! flow "$work" "${settings[@]}" > "$work/flow.log" 2>&1; then
+  if ! flow "$work" "$@" > "$work/flow.log" 2>&1; then
     grep -m3 "ERROR" "$work/flow.log" || true
     echo "pnr: $run layout FAILED (see $work/flow.log)"
     failed+=("$run")
-    continue
+    return 1
   fi
 
-  # Write the abstract of a lane for the units that place it
-  if [[ " ${lanes[*]} " == *" $run "* ]]; then
-    if flow "$work" "${settings[@]}" generate_abstract > "$work/abstract.log" 2>&1; then
+  if [ "$abstract" = 1 ]; then
+    if flow "$work" "$@" generate_abstract > "$work/abstract.log" 2>&1; then
       cp "$work/results/asap7/$run/base/$run"{.lef,_WC.lib,_BC.lib} "$abstracts/"
     else
       echo "pnr: $run abstract FAILED (see $work/abstract.log)"
       failed+=("$run")
+      return 1
     fi
   fi
+}
+
+for run in "${runs[@]}"; do
+  # Take a lane from its own RTL. It keeps to M6 like every run that is placed
+  # as a macro.
+  if [[ " ${lanes[*]} " == *" $run "* ]]; then
+    settings=(HGM_UNIT="$run" HGM_UNIT_LIST="${lane_lists[$run]}" HGM_PNR_MACRO_RUN=1)
+    mkdir -p "$pnr_dir/$run"
+    cells="$(flow "$pnr_dir/$run" "${settings[@]}" synth > "$pnr_dir/$run/synth.log" 2>&1 &&
+      awk '$NF == "cells" {count = $1} END {print count + 0}' \
+        "$pnr_dir/$run/reports/asap7/$run/base/synth_stat.txt")" || cells=0
+    lay_out "$run" "$cells" 1 "${settings[@]}" || true
+    continue
+  fi
+
+  # Cut a unit from the top netlist. A unit over the limit comes back as one run
+  # per large part and a glue run that places the parts as macros.
+  netlists="$pnr_dir/netlist/$run"
+  rm -rf "$netlists.new"
+  if ! plan="$(python3 "$root/syn/pnr_netlist.py" "$top_netlist" "$run" "u_${run#hgm_}" \
+    "$netlists.new" --limit "$cell_limit" --part-min "$part_min" --lanes "${lanes[*]}")"; then
+    lay_out "$run" 0 0 || true
+    continue
+  fi
+  mkdir -p "$netlists"
+  for netlist in "$netlists.new"/*.v; do
+    cmp -s "$netlist" "$netlists/${netlist##*/}" || mv "$netlist" "$netlists/"
+  done
+  rm -rf "$netlists.new"
+
+  while read -r name cells role macros; do
+    settings=(HGM_UNIT="$name" HGM_PNR_NETLIST="$netlists/$name.v")
+    [ "$role" = part ] && settings+=(HGM_PNR_MACRO_RUN=1)
+    missing=()
+    for macro in $macros; do
+      [ -f "$abstracts/$macro.lef" ] || missing+=("$macro")
+    done
+    if [ -n "$macros" ]; then
+      settings+=(HGM_PNR_MACROS="$macros" HGM_PNR_ABSTRACTS="$abstracts")
+    fi
+    if [ "${#missing[@]}" -gt 0 ]; then
+      echo "pnr: $name needs the abstracts of ${missing[*]}"
+      checked+=("$name")
+      failed+=("$name")
+      continue
+    fi
+    lay_out "$name" "$cells" "$([ "$role" = part ] && echo 1 || echo 0)" "${settings[@]}" || true
+  done <<< "$plan"
 done
 
 echo "pnr: checking the routed runs"
 status=0
-bash "$root/syn/check_pnr.sh" "$pnr_dir" "${runs[@]}" || status=1
+bash "$root/syn/check_pnr.sh" "$pnr_dir" "${checked[@]}" || status=1
 if [ "${#failed[@]}" -gt 0 ]; then
   echo "pnr: FAILED ${failed[*]}"
   status=1

@@ -9,16 +9,17 @@ through the OpenROAD flow on its own, from the one ``syn/config.mk`` and
 
 You start it with ``make pnr``. It runs these steps:
 
-#. The reduced top is synthesized once with its hierarchy kept and the two
-   lanes (``hgm_fma32`` and ``hgm_dequant``) as black boxes. The nets between
-   the units are cut in this netlist, because an interface signal that several
-   units drive in part (``fault.valid``, for example) fails the flow's
-   multiple-driver check once each unit ties its undriven bits.
+#. The reduced top is synthesized once with its hierarchy kept and the three
+   lanes (``hgm_fma32``, ``hgm_dequant`` and ``hgm_out_fmul``) as black boxes.
+   The nets between the units are cut in this netlist, because an interface
+   signal that several units drive in part (``fault.valid``, for example) fails
+   the flow's multiple-driver check once each unit ties its undriven bits.
 #. Each lane is laid out once from its RTL, and the flow writes its abstract (a
    LEF view and a timing model at each corner).
-#. Each unit is cut out of the top netlist with the modules below it and laid
-   out. ``hgm_reduce`` places its 32 FMA lanes and ``hgm_align_conv`` its 32
-   dequantization lanes as macros from those abstracts.
+#. Each unit is cut out of the top netlist with the modules below it
+   (``syn/pnr_netlist.py``) and laid out. A unit places its lanes as macros
+   from their abstracts. A unit over the cell limit is split into parts first,
+   as described below.
 #. ``syn/check_pnr.sh`` reads back every routed run and prints one results row
    per run.
 
@@ -26,14 +27,59 @@ Taking the units from the top netlist keeps their ports at the widths of the
 reduced build. A unit synthesized alone would get its interface ports at the
 full-build default of 16 queues.
 
+Port constraints
+~~~~~~~~~~~~~~~~
+
 Every run is constrained by the same SDC, so a unit's ports carry the budget of
 the block's own ports: 30% of the period as maximum input and output delay and
 20 ps as minimum. Paths between two units are therefore checked as two halves
-against this split, not end to end. Note that input delays start at the ideal
-clock edge while the flops that capture them see the propagated clock, so an
-input that feeds a flop directly needs hold buffers worth the whole insertion
-delay of the unit's clock tree. In these runs the insertion delay is 80 to
-130 ps at the fast corner and 160 to 220 ps at the slow corner.
+against this split, not end to end.
+
+The port delays are given against a virtual clock, ``clk_io``, which stands for
+the clock at the flops of the neighbouring unit. Its source latency is 80 ps
+early and 180 ps late, which spans the insertion delay of a unit's own clock
+tree in these runs (60 to 150 ps at the fast corner, 115 to 245 ps at the slow
+corner). An input that feeds a flop directly therefore needs hold buffers only
+for the difference between the two trees, not for the whole tree. The SDC
+cannot give a latency per corner, so the spread is pessimistic in two places:
+an input-to-flop hold check at the slow corner and an output hold check at the
+fast corner each lose up to about 100 ps, and so does a path that runs straight
+from an input to an output.
+
+Before clock-tree synthesis the clock is ideal, and the SDC gives it 180 ps of
+latency as the expected slow-corner tree. Input paths then see the same budget
+as before the virtual clock was introduced, and output paths see 100 ps less,
+as they will after clock-tree synthesis. The unit timing of ``syn/unit_timing.sh``
+reads the same SDC, so its figures for paths that end at an output are 100 ps
+lower than under the earlier constraints.
+
+Macros and the power grid
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run whose abstract is placed by another run (a lane or a part) routes only up
+to M6, because its abstract blocks every layer that it uses. A run that places
+such macros takes its power grid from ``syn/pdn_macros.tcl``. It is the
+platform's grid with M7 straps added, and the M7 straps cross the macros and
+connect to their M6 power pins. The register-file macros keep the platform's
+connection from M4 to M5.
+
+Split units
+~~~~~~~~~~~
+
+A unit above the cell limit (``HGM_PNR_CELL_LIMIT``, 60,000 cells) is laid out
+as several runs:
+
+* Each direct child of the unit with at least ``HGM_PNR_PART_MIN`` cells (2,000
+  by default) and no lane below it is a part with its own run. Instances that
+  are equal after elaboration (same module and parameters) share one part run.
+* The glue run, ``<unit>_glue``, holds the unit's own logic, its small
+  children and every child that places lanes, with the parts and the lanes as
+  macros.
+
+A part is named after the unit and its module (``hgm_out_writer_out_jobs``, for
+example), or after its instance when two parts share a module. The parts are
+laid out before the glue, and the glue run needs the abstract of every part. A
+part that is still over the limit is not split again, and the run is refused.
 
 Runs
 ~~~~
@@ -48,12 +94,17 @@ Runs
      - One FMA lane, placed 32 times in ``hgm_reduce``
    * - ``hgm_dequant``
      - One dequantization lane, placed 32 times in ``hgm_align_conv``
+   * - ``hgm_out_fmul``
+     - One output scale multiplier, placed 16 times in the glue run of
+       ``hgm_out_writer``
    * - ``hgm_reduce``
      - Accumulator, skids and interlock, with 16 ``fakeregfile_64x64`` macros
        and the 32 lane macros
    * - ``hgm_align_conv``
      - Aligner, widening and dequantization preparation, with the 32 lane
        macros
+   * - Parts and glue of a split unit
+     - As described under split units
    * - Each other unit
      - The unit with every module below it
 
@@ -68,8 +119,8 @@ A run passes when every signal net is routed, the router reports no DRC
 violation, and the worst setup and hold slack at both the slow (``WC``) and the
 fast (``BC``) corner is zero or more, with the parasitics extracted from the
 routed design. A run that was not laid out, or whose report is missing, fails.
-``make pnr`` refuses a run above 60,000 cells (``HGM_PNR_CELL_LIMIT``).
 
 You can lay out a subset with ``HGM_PNR_RUNS``, for example
 ``make pnr HGM_PNR_RUNS="hgm_fma32 hgm_reduce"``. A unit that places a lane needs
-the lane's run, either in the same call or from an earlier one.
+the lane's run, either in the same call or from an earlier one. A run whose
+netlist and settings are unchanged resumes from the steps that it has finished.
