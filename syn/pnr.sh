@@ -6,7 +6,7 @@ pnr_dir="$1"
 jobs="$2"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 cell_limit="${HGM_PNR_CELL_LIMIT:-60000}"
-part_min="${HGM_PNR_PART_MIN:-2000}"
+part_min="${HGM_PNR_PART_MIN:-4000}"
 export TMPDIR=/tmp
 
 # Lanes first, because their abstracts are placed in the units, then units

@@ -119,7 +119,7 @@ def main():
     parser.add_argument("instance")
     parser.add_argument("out_dir")
     parser.add_argument("--limit", type=int, default=60000)
-    parser.add_argument("--part-min", type=int, default=2000)
+    parser.add_argument("--part-min", type=int, default=4000)
     parser.add_argument("--lanes", default="")
     args = parser.parse_args()
 

@@ -35,23 +35,20 @@ the block's own ports: 30% of the period as maximum input and output delay and
 20 ps as minimum. Paths between two units are therefore checked as two halves
 against this split, not end to end.
 
-The port delays are given against a virtual clock, ``clk_io``, which stands for
-the clock at the flops of the neighbouring unit. Its source latency is 80 ps
-early and 180 ps late, which spans the insertion delay of a unit's own clock
-tree in these runs (60 to 150 ps at the fast corner, 115 to 245 ps at the slow
-corner). An input that feeds a flop directly therefore needs hold buffers only
-for the difference between the two trees, not for the whole tree. The SDC
-cannot give a latency per corner, so the spread is pessimistic in two places:
-an input-to-flop hold check at the slow corner and an output hold check at the
-fast corner each lose up to about 100 ps, and so does a path that runs straight
-from an input to an output.
+The port delays are taken from the clock at one flop of the unit
+(``-reference_pin`` in the SDC), which stands for the flops of the neighbouring
+unit once the top-level clock tree balances the units. An input that feeds a
+flop directly therefore needs hold buffers only for the skew inside the unit's
+own tree, not for its whole insertion delay. Before clock-tree synthesis the
+clock is ideal and the reference adds nothing, so the unit timing of
+``syn/unit_timing.sh`` is the same as with delays from the clock edge. Note that
+the model holds only if the top-level tree delivers the clock to every unit's
+flops at the same time, to within the 20 ps minimum delay.
 
-Before clock-tree synthesis the clock is ideal, and the SDC gives it 180 ps of
-latency as the expected slow-corner tree. Input paths then see the same budget
-as before the virtual clock was introduced, and output paths see 100 ps less,
-as they will after clock-tree synthesis. The unit timing of ``syn/unit_timing.sh``
-reads the same SDC, so its figures for paths that end at an output are 100 ps
-lower than under the earlier constraints.
+A virtual port clock with a fixed source latency (80 ps early, 180 ps late) was
+tried first. It did not close hold in ``hgm_fault_mgr``, whose die is set by its
+pins and whose tree is 230 to 290 ps deep at the slow corner, and it left the
+resizer 164 ps of hold to repair there after clock-tree synthesis.
 
 Macros and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~
