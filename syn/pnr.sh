@@ -27,20 +27,26 @@ flow() {
 }
 
 # Synthesize the reduced top with its hierarchy kept and the lanes as black boxes.
-# Only the units of this pass are kept, so a new selection needs a new synthesis.
+# Only the units of this pass are kept, so a selection that the last synthesis
+# does not hold needs a new one. HGM_PNR_KEEP adds units to keep for later passes.
 selected=()
 for run in "${runs[@]}"; do
   [[ " ${units[*]} " == *" $run "* ]] && selected+=("$run")
 done
 if [ "${#selected[@]}" -gt 0 ]; then
-  if [ "$(cat "$pnr_dir/top/units" 2>/dev/null)" != "${selected[*]}" ]; then
-    rm -rf "$pnr_dir/top"
-    mkdir -p "$pnr_dir/top"
-    echo "${selected[*]}" > "$pnr_dir/top/units"
-  fi
-  echo "pnr: synthesizing the reduced top for ${selected[*]}"
+  kept="$(cat "$pnr_dir/top/units" 2>/dev/null || true)"
+  for unit in "${selected[@]}" ${HGM_PNR_KEEP:-}; do
+    if [[ " $kept " != *" $unit "* ]]; then
+      kept="$(printf '%s\n' "${selected[@]}" ${HGM_PNR_KEEP:-} | sort -u | xargs)"
+      rm -rf "$pnr_dir/top"
+      mkdir -p "$pnr_dir/top"
+      echo "$kept" > "$pnr_dir/top/units"
+      break
+    fi
+  done
+  echo "pnr: synthesizing the reduced top for $kept"
   flow "$pnr_dir/top" HGM_BUILD=reduced HGM_PNR_BLACKBOXES="${lanes[*]}" \
-    HGM_PNR_UNITS="${selected[*]}" "$top_netlist" > "$pnr_dir/top.log" 2>&1 || {
+    HGM_PNR_UNITS="$kept" "$top_netlist" > "$pnr_dir/top.log" 2>&1 || {
     tail -20 "$pnr_dir/top.log"
     echo "pnr: synthesis FAILED (see $pnr_dir/top.log)"
     exit 1
