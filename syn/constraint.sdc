@@ -8,20 +8,20 @@ set io_max [expr {$clk_period * 0.3}]
 set io_min 20
 set data_inputs [all_inputs -no_clocks]
 
-# Port reference flop
-# Port delays are taken from the clock at one flop of this unit, which stands
-# for the flops of the neighbouring unit once the top-level tree balances the
-# units. Timed from the ideal clock edge instead, every input that feeds a flop
-# needs hold buffers worth the whole insertion delay (160 to 290 ps at the slow
-# corner), which ran out the resizer's buffer limit in hgm_fault_mgr. A fixed
-# virtual clock latency (80 ps early, 180 ps late) left 164 ps of hold there,
-# because a pin-limited die has a deeper tree than the latency covers.
+# Pick the port reference flop
+# Port delays are timed from the clock at one flop of the unit, which stands for
+# the neighbouring unit's flops once the top-level tree balances the units.
+# Timed from the ideal edge, every input-to-flop path of a layout run would need
+# hold buffers for the whole insertion delay of its tree. While the clock is
+# ideal (make synth, unit timing, placement) the reference flop sees the clock
+# at its edge, so the delays are exactly those of an unreferenced constraint.
 set flops [get_cells -quiet -hierarchical -filter "ref_name =~ DFF*"]
 set reference {}
 if {[llength $flops] > 0} {
   set reference [list -reference_pin [get_pins -of_objects [lindex $flops 0] -filter "name == CLK"]]
 }
 
+# Budget every port
 set_input_delay -max $io_max -clock clk {*}$reference $data_inputs
 set_input_delay -min $io_min -clock clk {*}$reference $data_inputs
 set_output_delay -max $io_max -clock clk {*}$reference [all_outputs]
