@@ -39,16 +39,12 @@ The port delays are taken from the clock at one flop of the unit
 (``-reference_pin`` in the SDC), which stands for the flops of the neighbouring
 unit once the top-level clock tree balances the units. An input that feeds a
 flop directly therefore needs hold buffers only for the skew inside the unit's
-own tree, not for its whole insertion delay. Before clock-tree synthesis the
-clock is ideal and the reference adds nothing, so the unit timing of
-``syn/unit_timing.sh`` is the same as with delays from the clock edge. Note that
-the model holds only if the top-level tree delivers the clock to every unit's
-flops at the same time, to within the 20 ps minimum delay.
-
-A virtual port clock with a fixed source latency (80 ps early, 180 ps late) was
-tried first. It did not close hold in ``hgm_fault_mgr``, whose die is set by its
-pins and whose tree is 230 to 290 ps deep at the slow corner, and it left the
-resizer 164 ps of hold to repair there after clock-tree synthesis.
+own tree, not for its whole insertion delay (230 to 260 ps at the slow corner
+in ``hgm_fault_mgr``). Before clock-tree synthesis the clock is ideal and the
+reference flop sees it at the edge, so placement and the unit timing of
+``syn/unit_timing.sh`` and ``make synth`` see the same delays as from the clock
+edge. Note that the model holds only if the top-level tree delivers the clock to
+every unit's flops at the same time, to within the 20 ps minimum delay.
 
 Macros and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -66,7 +62,7 @@ Split units
 A unit above the cell limit (``HGM_PNR_CELL_LIMIT``, 60,000 cells) is laid out
 as several runs:
 
-* Each direct child of the unit with at least ``HGM_PNR_PART_MIN`` cells (2,000
+* Each direct child of the unit with at least ``HGM_PNR_PART_MIN`` cells (4,000
   by default) and no lane below it is a part with its own run. Instances that
   are equal after elaboration (same module and parameters) share one part run.
 * The glue run, ``<unit>_glue``, holds the unit's own logic, its small
@@ -121,3 +117,8 @@ You can lay out a subset with ``HGM_PNR_RUNS``, for example
 ``make pnr HGM_PNR_RUNS="hgm_fma32 hgm_reduce"``. A unit that places a lane needs
 the lane's run, either in the same call or from an earlier one. A run whose
 netlist and settings are unchanged resumes from the steps that it has finished.
+
+The reduced top is synthesized again whenever a call selects a unit that the
+last synthesis did not keep. To lay out several units in separate calls from one
+synthesis, name them all in ``HGM_PNR_KEEP`` on the first call, for example
+``make pnr HGM_PNR_RUNS=hgm_fault_mgr HGM_PNR_KEEP="hgm_fault_mgr hgm_mem_port"``.
