@@ -39,8 +39,8 @@ The port delays are taken from the clock at one flop of the unit
 (``-reference_pin`` in the SDC), which stands for the flops of the neighbouring
 unit once the top-level clock tree balances the units. An input that feeds a
 flop directly therefore needs hold buffers only for the skew inside the unit's
-own tree, not for its whole insertion delay (230 to 260 ps at the slow corner
-in ``hgm_fault_mgr``). Before clock-tree synthesis the clock is ideal and the
+own tree, not for its whole insertion delay (190 to 260 ps at the slow corner
+in ``hgm_fault_mgr`` and ``hgm_mem_port``). Before clock-tree synthesis the clock is ideal and the
 reference flop sees it at the edge, so placement and the unit timing of
 ``syn/unit_timing.sh`` and ``make synth`` see the same delays as from the clock
 edge. Note that the model holds only if the top-level tree delivers the clock to
@@ -104,6 +104,8 @@ Runs
 A unit with many ports and few cells gets its die from the pin count, because
 each pin takes about 0.1 um of die edge. Its core utilization is lowered in the
 unit's block of ``syn/config.mk``.
+Such a die is slow to route for its size. ``hgm_fault_mgr``, at 8% utilization,
+took about two hours and 7 GB for 8,740 cells, most of it in detailed routing.
 
 Checks
 ~~~~~~

@@ -172,22 +172,23 @@ fail `make test`.
   tried. The Verilator gate-level run of one top-level test (`dv/gls/run_top.sh`)
   has never run on a netlist. Only the register-file models are checked.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
-  section of the Hingham-SpMM Architecture). 4 of its 13 runs have passed, two
-  of them on an earlier version of their unit, and they are in the results table.
-  `hgm_fault_mgr` and `hgm_mem_port` stop in clock-tree synthesis at the
-  resizer's buffer limit with -66 ps and -130 ps of hold left, on the second
-  attempt each. The SDC starts input delays at the ideal clock
-  edge while the capturing flops see the propagated clock, so every input-to-flop
-  path lacks hold by the whole insertion delay (80 to 220 ps). Timing the ports
-  against a virtual clock with that source latency closed hold through clock-tree
-  synthesis for both units in a trial, but the SDC is not changed yet.
-  `hgm_reduce` and `hgm_align_conv` with their lane macros stop at the power grid
-  (PDN-0006), because the lane abstract blocks M7. `hgm_csr_stream` (252,163
-  cells reduced) and `hgm_out_writer` (133,147) are over the 60,000-cell limit of
-  one run and are not yet split, and `hgm_fair_arb`, `hgm_desc_fetch` and
-  `hgm_return_buf` have not been laid out. The `hgm_dequant` and `hgm_regs`
-  layouts predate their last RTL change. Paths between units are checked only
-  as two halves against the block's port budget.
+  section of the Hingham-SpMM Architecture), and the runs in the results table
+  have passed. The `hgm_dequant` and `hgm_regs` layouts predate their last RTL
+  change, and the `hgm_fma32`, `hgm_dequant`, `hgm_gather_issue` and `hgm_regs`
+  layouts predate the SDC that takes port delays from a flop of the unit.
+  `hgm_mem_port` (16,400 cells after synthesis) met setup and hold through
+  clock-tree synthesis with that SDC, but its detailed routing had not finished
+  when this list was written.
+  `hgm_reduce` and `hgm_align_conv` with their lane macros stopped at the power
+  grid (PDN-0006), because the lane abstract blocked M7. The lanes now route up
+  to M6 and the units' grid adds M7 straps above them, but neither unit has been
+  laid out since. `hgm_csr_stream` (252,163 cells reduced) and `hgm_out_writer`
+  (133,147) are over the 60,000-cell limit of one run and are split into part
+  and glue runs, none of which has been laid out. `hgm_fair_arb`,
+  `hgm_desc_fetch` and `hgm_return_buf` have not been laid out. Paths between
+  units are checked only as two halves against the block's port budget, and the
+  port delays hold only if the top-level tree clocks every unit's flops within
+  20 ps of each other.
 - The CSR streamer supplies 0.931 requests per cycle in target 2's shape. One-beat
   rows of dimension 32 in that shape would need 0.941, and the chunk pool, with
   about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
