@@ -131,10 +131,11 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
 | Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run) |
-| Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr` |
-| Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change |
-| Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr` |
-| Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change |
+| Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
+| Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change and the port reference flop |
+| Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
+| Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop and the page-select fix |
+| Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
 
 ## Known issues
 
@@ -182,22 +183,24 @@ fail `make test`.
   10 minutes without finishing its own part of the build, before any C++ was
   compiled, and the run was stopped for lack of memory.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
-  section of the Hingham-SpMM Architecture). 4 of its 13 runs have passed, two
-  of them on an earlier version of their unit, and they are in the results table.
-  `hgm_fault_mgr` and `hgm_mem_port` stop in clock-tree synthesis at the
-  resizer's buffer limit with -66 ps and -130 ps of hold left, on the second
-  attempt each. The SDC starts input delays at the ideal clock
-  edge while the capturing flops see the propagated clock, so every input-to-flop
-  path lacks hold by the whole insertion delay (80 to 220 ps). Timing the ports
-  against a virtual clock with that source latency closed hold through clock-tree
-  synthesis for both units in a trial, but the SDC is not changed yet.
-  `hgm_reduce` and `hgm_align_conv` with their lane macros stop at the power grid
-  (PDN-0006), because the lane abstract blocks M7. `hgm_csr_stream` (127,762
-  cells reduced in unit synthesis) and `hgm_out_writer` (133,147) are over the 60,000-cell limit of
-  one run and are not yet split, and `hgm_fair_arb`, `hgm_desc_fetch` and
-  `hgm_return_buf` have not been laid out. The `hgm_dequant` and `hgm_regs`
-  layouts predate their last RTL change. Paths between units are checked only
-  as two halves against the block's port budget.
+  section of the Hingham-SpMM Architecture), and the runs in the results table
+  have passed. The `hgm_dequant` and `hgm_regs` layouts predate their last RTL
+  change, and the `hgm_fma32`, `hgm_dequant`, `hgm_gather_issue` and `hgm_regs`
+  layouts predate the SDC that takes port delays from a flop of the unit.
+  `hgm_mem_port` (16,400 cells after synthesis) met setup and hold through
+  clock-tree synthesis with that SDC, but its detailed routing was stopped for
+  lack of memory on the build machine after 52 minutes, with 720 violations
+  left in its third pass.
+  `hgm_reduce` and `hgm_align_conv` with their lane macros stopped at the power
+  grid (PDN-0006), because the lane abstract blocked M7. The lanes now route up
+  to M6 and the units' grid adds M7 straps above them, but neither unit has been
+  laid out since. `hgm_csr_stream` (127,762 cells reduced in unit synthesis) and
+  `hgm_out_writer` are over the 60,000-cell limit of one run and are split into
+  part and glue runs, none of which has been laid out. `hgm_fair_arb`,
+  `hgm_desc_fetch` and `hgm_return_buf` have not been laid out. Paths between
+  units are checked only as two halves against the block's port budget, and the
+  port delays hold only if the top-level tree clocks every unit's flops within
+  20 ps of each other.
 - The CSR streamer supplies 0.931 requests per cycle in target 2's shape. One-beat
   rows of dimension 32 in that shape would need 0.941, and the chunk pool, with
   about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
