@@ -132,8 +132,9 @@ has flat ports.
        it is valid
    * - ``hgm_req_if``
      - csr_stream to fair_arb
-     - Per-stream ``push`` of a ``req_t`` into the arbiter's offer registers,
-       ``take`` and ``drop`` back, ``backlog`` per queue
+     - Per-stream ``push`` of an ``offer_t`` (the arbitration fields) into the
+       arbiter's offer registers, a payload write of the rest of the request
+       into its payload RAM, ``take`` and ``drop`` back, ``backlog`` per queue
    * - ``hgm_grant_if``
      - fair_arb to gather_issue
      - ``grant_t`` with the first tag, first slot and accumulator base

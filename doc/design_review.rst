@@ -312,6 +312,20 @@ Cases C12 to C14 were first listed as known issues and fixed later.
 Other changes to the plan
 -------------------------
 
+The arbiter's offer registers hold only the fields that arbitration reads (job,
+beats, bursts, accumulator class, write beats, flags and a payload slot). The
+rest of each request goes into a payload RAM that the streamer writes when it
+pushes the offer and the arbiter reads on the grant, so the 128 offer registers
+of the full build no longer hold the 165-bit request. The joined grant bypasses
+the grant queue while it is empty, so a grant reaches the gather issuer in the
+same cycle as before, and the queue holds at most two grants, as the skid did.
+``make unit-fair_arb`` checks every granted request whole against the one the
+testbench pushed, and the four target tests gave the same figures as before.
+
+The CSR streamer keeps the row and segment queues of its streams and the
+row-pointer beats in register-file RAMs. ``make unit-csr_stream`` and
+``make unit-csr_stream_full`` cover them, with their own checkers on every store.
+
 The row-context table of the plan is not built. Every burst table entry carries
 the request's metadata (queue, job, row, slice, weight, block, mode and formats),
 and the metadata travels with each beat and vector to the output writer. This
