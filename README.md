@@ -116,6 +116,8 @@ data pins only and 30% of the period as port delay.
 | Formal proofs | 5 of 5 proved | | `make formal` |
 | Largest module | 502 lines of logic (`hgm_out_writer`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
+| Full-size synthesis, whole design (1,820,888 cells, 270,378 um2, 102 register files) | -71.5 ps, 336 failing endpoints, all in `hgm_return_buf` | 0 | `make synth`, before the streamer and arbiter RAMs, the output multiplier cut and the landing-slot register |
+| Reduced build, whole design (1,064,603 cells, 152,870 um2) | +277.0 ps, none failing | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision |
 | Worst slack, `hgm_fair_arb` (116,578 cells, 6 register files) | +44.5 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f`, before the grant queue was cut to two entries |
 | Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced` |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f`, before the stream queues moved into RAMs |
@@ -138,6 +140,26 @@ data pins only and 30% of the period as port delay.
 | Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop and the page-select fix |
 | Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
 
+The full-size run of `make synth` times the stitched netlist of the whole block
+at the slow corner after the same buffering as the unit runs. Its units, from the
+revision named in the table above:
+
+| Unit | Cells | Area (um2) | Worst setup slack |
+|---|---|---|---|
+| `hgm_csr_stream` | 678,393 | 95,255.5 | +239.7 ps |
+| `hgm_reduce` (with 32 FMA lanes) | 388,580 | 60,441.7 | +831.1 ps |
+| `hgm_fair_arb` | 187,791 | 25,588.5 | +223.7 ps |
+| `hgm_align_conv` (with 32 dequant lanes) | 156,455 | 18,829.3 | +627.7 ps |
+| `hgm_out_writer` (with 16 output multipliers) | 137,692 | 24,112.5 | +296.1 ps |
+| `hgm_regs` | 91,671 | 12,402.9 | +524.9 ps |
+| `hgm_return_buf` | 66,463 | 19,044.2 | -71.5 ps |
+| `hgm_gather_issue` | 46,834 | 6,128.4 | +454.3 ps |
+| `hgm_desc_fetch` | 24,277 | 3,325.8 | +249.1 ps |
+| `hgm_fault_mgr` | 23,595 | 2,731.3 | +515.9 ps |
+| `hgm_mem_port` | 18,671 | 2,455.9 | +974.2 ps |
+| top-level glue | 466 | 62.3 | +463.0 ps |
+| ports | | | +1,220.3 ps |
+
 ## Known issues
 
 Each line is a failing test, a missed target, an unbuilt feature or a weakness, with
@@ -151,7 +173,8 @@ fail `make test`.
   rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
   bursts outstanding, so freeing a tag when its beat lands (which needs the burst
   metadata kept per slot) would still stop near 0.44. Every other shape passes.
-- Area is far over the plan's estimate of about 300,000 cells. Unit synthesis gives
+- Area is far over the plan's estimate of about 300,000 cells. The full-size run
+  of `make synth` gave 1,820,888 cells before the cuts below. Unit synthesis gave
   `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
   row-pointer buffers in flops. These now sit in register-file RAMs, and the
   reduced build fell from 252,696 to 127,762 cells, but the full size has not
@@ -160,16 +183,19 @@ fail `make test`.
   of each request sits in register files. The FMA lanes are about 355,000,
   `hgm_out_writer` 83,834 and `hgm_align_conv` 149,774, two thirds of which are
   the 32 dequant lanes that the INT8 rate needs.
-- `make synth` has not yet timed a correct full-size netlist. The one completed run
-  (1,733,795 cells, worst slack -584.5 ps in the old CSR streamer) read the units
-  as separate modules with `--keep-hierarchy`, where every unit drives the whole
-  of a shared interface array such as `fault.info`. Flattening them replaced real
-  logic by constant x in 382 places, so its figures are not used here. The flow
-  now reads the RTL flat through `syn/flat_rtl.sh`, as `make elab` does, keeps the
-  FMA, dequant and output-multiplier lanes as black boxes mapped once each, and
-  `syn/report_timing.sh` fails on any driver conflict. A full-size run of the flat
-  read had not finished when this list was written, so the clock is shown only
-  unit by unit, in the results table.
+- `make synth` misses the clock at full size by 71.5 ps, on 336 endpoints of
+  `hgm_return_buf`, in the one run that has completed (3 h 49 min on this
+  machine, of which 2 h in ABC on 1.05 million gates, peak 6.0 GB in Yosys and
+  12.5 GB in timing). The path runs from the sampled R tag through the tag table
+  and the base-plus-count adder to a landing slot that drives the 32 data RAM
+  write addresses and the slot flags. The landing slot is now read from a per-tag
+  register of the next slot, which takes the adder off the path
+  (`make unit-return_buf` and the four return-buffer proofs pass, and the
+  checker asserts that the register equals base plus count). The full size has
+  not been synthesized again since that change, nor since the streamer and
+  arbiter moved their queues and payloads into RAMs and the output writer went
+  to 8 multipliers, so the full-size cell count above is from before those cuts.
+  The reduced build read whole met the clock by 277.0 ps on the same revision.
 - `make elab` maps no memories, so it does not see an array read whose index has
   more codes than entries. The 718 undriven bits that the flat synthesis read
   reported came from two of them, `page_8` of the gather issuer and the output
