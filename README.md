@@ -173,6 +173,14 @@ fail `make test`.
   rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
   bursts outstanding, so freeing a tag when its beat lands (which needs the burst
   metadata kept per slot) would still stop near 0.44. Every other shape passes.
+- `random_stall_s4` fails. The random test resets the chip at cycle 113,183 with
+  5 gather and 11 memory bursts outstanding, and 18 cycles later the fault
+  manager's checker (`a_jobs_held`) sees queue 1's aborted jobs drop without a
+  release. The test passed before the streamer and arbiter RAMs, the output
+  multiplier cut and the memory-port and return-buffer fixes were merged, so one
+  of them changed the timing that reaches this case. The cause was not found, and
+  it may be a fault in the abort path after a reset or in the checker's reset
+  handling.
 - Area is far over the plan's estimate of about 300,000 cells. The full-size run
   of `make synth` gave 1,820,888 cells before the cuts below. Unit synthesis gave
   `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
