@@ -223,9 +223,10 @@ fail `make test`.
   change, and the `hgm_fma32`, `hgm_dequant`, `hgm_gather_issue` and `hgm_regs`
   layouts predate the SDC that takes port delays from a flop of the unit.
   `hgm_mem_port` (16,400 cells after synthesis) met setup and hold through
-  clock-tree synthesis with that SDC, but its detailed routing was stopped for
-  lack of memory on the build machine after 52 minutes, with 720 violations
-  left in its third pass.
+  clock-tree synthesis with that SDC, but its detailed routing was stopped
+  twice, once for lack of memory on the build machine and once for lack of
+  time, each after about 50 minutes with 720 violations left in its second
+  optimization pass.
   `hgm_reduce` and `hgm_align_conv` with their lane macros stopped at the power
   grid (PDN-0006), because the lane abstract blocked M7. The lanes now route up
   to M6 and the units' grid adds M7 straps above them, but neither unit has been
