@@ -98,14 +98,14 @@ data pins only and 30% of the period as port delay.
 
 | Item | Figure | Limit | Run |
 |---|---|---|---|
-| Target 1, gather utilisation, one queue BF16 dim 128 | 92.51% | at least 90% | `make top-target1_util` |
-| Target 2, worst relative share error | 0.19% | under 5% | `make top-target2_fair` |
-| Target 3, share change with one queue faulting | 0.35%, outputs bit-identical, 23 aborts, worst abort 438 cycles | under 2% | `make top-target3_isolation` |
-| Target 4, loaded over unloaded latency | 2.12 (4,462 over 2,108 cycles) | at most 4 | `make top-target4_latency` |
-| Abort, last gather beat to fault record B | 1,115 cycles worst | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
-| Utilisation, one queue, FP32 dim 64 and 1,024 | 98.04%, 94.95% | full rate | `make top-util_sweep` |
-| Utilisation, one queue, BF16 dim 32, 128 and 1,024 | 32.77%, 96.30%, 97.45% | full rate | `make top-util_sweep` |
-| Utilisation, one queue, INT8 dim 128 and 1,024 | 74.43%, 65.89% | half rate | `make top-util_sweep` |
+| Target 1, gather utilisation, one queue BF16 dim 128 | 91.73% | at least 90% | `make top-target1_util` |
+| Target 2, worst relative share error | 0.39% | under 5% | `make top-target2_fair` |
+| Target 3, share change with one queue faulting | 0.36%, outputs bit-identical, 24 aborts, worst abort 418 cycles | under 2% | `make top-target3_isolation` |
+| Target 4, loaded over unloaded latency | 1.89 (3,940 over 2,083 cycles) | at most 4 | `make top-target4_latency` |
+| Abort, last gather beat to fault record B | 1,072 cycles worst | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
+| Utilisation, one queue, FP32 dim 64 and 1,024 | 97.74%, 96.58% | full rate | `make top-util_sweep` |
+| Utilisation, one queue, BF16 dim 32, 128 and 1,024 | 32.88%, 96.67%, 96.72% | full rate | `make top-util_sweep` |
+| Utilisation, one queue, INT8 dim 128 and 1,024 | 74.56%, 65.79% | half rate | `make top-util_sweep` |
 | Arbiter grant rate, one queue of one-beat requests | 1.000 per cycle | | `make unit-fair_arb` |
 | CSR offer supply, target 2 shape | 0.931 requests per cycle, longest take-to-offer gap 25 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
 | CSR offer rate, one queue BF16 dim 128 | 0.584 per cycle full, 0.301 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
@@ -173,6 +173,12 @@ fail `make test`.
   rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
   bursts outstanding, so freeing a tag when its beat lands (which needs the burst
   metadata kept per slot) would still stop near 0.44. Every other shape passes.
+- Target 1 fell from 92.51% to 91.73% and target 2's error rose from 0.19% to
+  0.39% when the streamer and arbiter RAMs, the output multiplier cut and the
+  memory-port and return-buffer fixes were merged. Each change alone gave 92.51%
+  to 92.73% in its own run, so the drop comes from their combination or from the
+  memory latency draws that the changed timing selects, and it was not isolated.
+  Both stay inside their limits.
 - `random_stall_s4` fails. The random test resets the chip at cycle 113,183 with
   5 gather and 11 memory bursts outstanding, and 18 cycles later the fault
   manager's checker (`a_jobs_held`) sees queue 1's aborted jobs drop without a
