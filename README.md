@@ -167,7 +167,7 @@ its reason. Tests that fail here are listed in `dv/known_failures.txt` and do no
 fail `make test`.
 
 - `util_sweep` fails on one shape. BF16 rows of dimension 32 are one beat each and
-  reach 32.77% of gather-port cycles against the full rate of the requirements.
+  reach 32.88% of gather-port cycles against the full rate of the requirements.
   Each of the 128 tags is held until its beat is released in ring order, behind the
   slowest beat of its window, about 395 cycles at the target latency, so one-beat
   rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
