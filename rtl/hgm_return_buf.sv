@@ -52,6 +52,7 @@ module hgm_return_buf
   logic [NUM_TAGS-1:0] tag_dead;
   logic [NUM_TAGS-1:0] tag_first;
   slot_index_t tag_slot[NUM_TAGS];
+  slot_index_t tag_next[NUM_TAGS];
   logic [BURST_BEATS_W-1:0] tag_beats[NUM_TAGS];
   logic [BURST_BEATS_W-1:0] tag_count[NUM_TAGS];
   job_index_t tag_owner[NUM_TAGS];
@@ -117,7 +118,7 @@ module hgm_return_buf
 
   assign land = in_valid && in_known && tag_count[in_tag] != tag_beats[in_tag];
   assign land_error = in_resp[1];
-  assign land_slot = tag_slot[in_tag] + slot_index_t'(tag_count[in_tag]);
+  assign land_slot = tag_next[in_tag];
   assign land_owner = tag_owner[in_tag];
 
   // Release decision at the ring head
@@ -209,12 +210,16 @@ module hgm_return_buf
   end
 
   always_ff @(posedge clk) begin
+    // Keep each tag's next landing slot in its own register, so that no adder
+    // sits between the tag lookup and the slot decode
     if (land) begin
       tag_count[in_tag] <= tag_count[in_tag] + 1'b1;
+      tag_next[in_tag]  <= land_slot + 1'b1;
     end
     if (burst.valid) begin
       tag_count[write_tag] <= '0;
       tag_slot[write_tag]  <= slot_index_t'(burst.entry.slot);
+      tag_next[write_tag]  <= slot_index_t'(burst.entry.slot);
       tag_beats[write_tag] <= burst.entry.beats;
       tag_first[write_tag] <= burst.entry.first_burst;
       tag_owner[write_tag] <= write_owner;

@@ -497,6 +497,8 @@ module hgm_return_buf_formal
       always_comb begin
         if (rst_n && design_live[t]) begin
           a_live_count : assert (tag_beats[t] != '0 && tag_count[t] <= tag_beats[t]);
+          a_live_next :
+          assert (u_return_buf.tag_next[t] == u_return_buf.tag_slot[t] + slot_index_t'(tag_count[t]));
           a_tag_sent_match : assert (u_return_buf.tag_sent[t] == shadow_sent[t]);
           a_tag_sent_order : assert (shadow_sent[t] == !unsent_tag);
           a_unsent_empty : assert (shadow_sent[t] || tag_count[t] == '0);

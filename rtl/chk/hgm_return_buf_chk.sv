@@ -25,6 +25,8 @@ module hgm_return_buf_chk
     input logic       [     RB_SLOTS-1:0] slot_filled,
     input logic                           land,
     input logic       [    SLOT_BITS-1:0] land_slot,
+    input logic       [    SLOT_BITS-1:0] land_tag_slot,
+    input logic       [BURST_BEATS_W-1:0] land_tag_count,
     input logic       [    SLOT_BITS-1:0] head_slot,
     input logic       [     TAG_BITS-1:0] head_tag,
     input logic       [    SLOT_BITS-1:0] head_tag_slot,
@@ -80,6 +82,11 @@ module hgm_return_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n) !release_go |=> head_slot == $past(
       head_slot
   ));
+
+  // A beat lands at its burst's base slot plus the beats already landed
+  a_land_at_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land |-> land_slot == land_tag_slot + SLOT_BITS'(land_tag_count));
 
   // The filled head slot is the next beat of the head tag's burst
   a_head_in_burst :
@@ -433,6 +440,8 @@ bind hgm_return_buf hgm_return_buf_chk #(
     .slot_filled    (slot_filled),
     .land           (land),
     .land_slot      (land_slot),
+    .land_tag_slot  (tag_slot[in_tag]),
+    .land_tag_count (tag_count[in_tag]),
     .head_slot      (head_slot),
     .head_tag       (head_tag),
     .head_tag_slot  (tag_slot[head_tag]),
