@@ -224,18 +224,19 @@ input and output delay on every port.
      - +758.1 ps
      - ``abort.flush`` to ``abort.drained``
    * - ``hgm_return_buf``
-     - 74,728
-     - +199.8 ps
-     - Registered R tag to the write address of the data RAM
+     - 74,925
+     - +546.2 ps
+     - Head slot to the read address of the data RAM
 
-The return buffer's figure includes 35 register files of 128 x 64. Its worst
-path computes the landing slot (``slot + received`` of the beat's tag), and each
-bit of that slot drives the write address of the 32 data RAM macros and the slot
-flag decoder from one gate, about 160 fF and 1,037 ps. Before the timing script
-resizes three cells, the same kind of path into a slot error flag fails by
-56.4 ps (265 failing endpoints), and 20 slew and 11 capacitance violations are
-left on those nets after it. The return buffer has not been laid out, so no
-buffering of those nets has been timed.
+The return buffer's figure includes 35 register files of 128 x 64. Each tag
+keeps the slot its next beat lands in, so the landing slot is a read of that
+table with no adder behind it. When the slot was summed from the burst's base
+and the beats received, the full-size run of ``make synth`` failed by 71.5 ps
+on that path. Each bit of the landing slot still drives the write address of
+the 32 data RAM macros and the slot flag decoder, and the largest net of the
+unit has a fanout of 2,242. Before the timing script resizes the drivers of such nets the
+unit fails by 499.9 ps on them, and the layout must buffer them. The return
+buffer has not been laid out.
 
 The gather issuer's worst register-to-register path, from the grant register
 to the address product, has +782.9 ps.
