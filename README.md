@@ -127,7 +127,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_return_buf` (74,728 cells, 35 register files) | +199.8 ps, -56.4 ps before the script resizes three cells | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
+| Worst slack, `hgm_return_buf` (74,925 cells, 35 register files) | +546.2 ps, -499.9 ps before the script resizes the drivers of its high-fanout nets | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
 | Worst slack, `hgm_gather_issue` (37,914 cells) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
@@ -203,9 +203,10 @@ fail `make test`.
   12.5 GB in timing). The path runs from the sampled R tag through the tag table
   and the base-plus-count adder to a landing slot that drives the 32 data RAM
   write addresses and the slot flags. The landing slot is now read from a per-tag
-  register of the next slot, which takes the adder off the path
-  (`make unit-return_buf` and the four return-buffer proofs pass, and the
-  checker asserts that the register equals base plus count). The full size has
+  register of the next slot, which takes the adder off the path, and the unit
+  run gives +546.2 ps after buffering (`make unit-return_buf`, the four
+  return-buffer proofs and `make top-target1_util` pass, and the checker asserts
+  that the register equals base plus count). The full size has
   not been synthesized again since that change, nor since the streamer and
   arbiter moved their queues and payloads into RAMs and the output writer went
   to 8 multipliers, so the full-size cell count above is from before those cuts.
