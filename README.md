@@ -205,7 +205,8 @@ fail `make test`.
   write addresses and the slot flags. The landing slot is now read from a per-tag
   register of the next slot, which takes the adder off the path, and the unit
   run gives +546.2 ps after buffering (`make unit-return_buf`, the four
-  return-buffer proofs and `make top-target1_util` pass, and the checker asserts
+  return-buffer proofs, `make top-target1_util`, `make top-random_s1` and
+  `make top-abort_outstanding` pass, and the checker asserts
   that the register equals base plus count). The full size has
   not been synthesized again since that change, nor since the streamer and
   arbiter moved their queues and payloads into RAMs and the output writer went
