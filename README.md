@@ -282,5 +282,7 @@ fail `make test`.
   stalls slow the random loop, so one seed writes a cap once and resets no queue.
 - Coverage instrumentation is on in every test build, which doubles the run time
   of the long top-level tests.
-- `.ci/run` took 9 minutes 51 seconds on a fresh clone on 8 cores (52 CPU minutes).
-  It has not been timed on 2 cores, where the CPU time suggests about half an hour.
+- `.ci/run` took 26 minutes 18 seconds on a fresh clone on 8 cores, 20 minutes
+  of it in `make test`, whose slowest run is `top-reduced_index_wrap` (644 s).
+  It has not been timed on 2 cores, where it would be well over the half hour
+  that CI aims at.
