@@ -7,6 +7,7 @@
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>
+#include <functional>
 #include <string>
 
 #include "harness.h"
@@ -106,6 +107,17 @@ inline CsrSpec csr(uint32_t rows, uint32_t nnz_min, uint32_t nnz_max, uint16_t t
   return spec;
 }
 
+// Add jobs from make until the queue holds depth of them, with one doorbell for the batch
+inline void top_up_queue(Harness& h, unsigned q, unsigned depth, const std::function<CsrSpec()>& make) {
+  QueueSoft& soft = h.queue(q);
+  bool added = false;
+  while (static_cast<uint16_t>(soft.tail - soft.head) < depth) {
+    h.add_job(q, h.make_descriptor(q, make()));
+    added = true;
+  }
+  if (added) h.ring_doorbell(q);
+}
+
 // Tests defined outside tests.cpp
 void test_random(Harness& h);
 void test_random_stall(Harness& h);
@@ -128,5 +140,8 @@ void test_stall_bursts(Harness& h);
 void test_register_stalls(Harness& h);
 void test_register_overlap(Harness& h);
 void test_register_held_b(Harness& h);
+void test_fault_count(Harness& h);
+void test_reset_traffic(Harness& h);
+void test_bf16_short_rows(Harness& h);
 
 #endif

@@ -1054,6 +1054,9 @@ const TestEntry kTests[] = {
     {"register_stalls", test_register_stalls, 300000},
     {"register_overlap", test_register_overlap, 300000},
     {"register_held_b", test_register_held_b, 100000},
+    {"fault_count", test_fault_count, 1500000},
+    {"reset_traffic", test_reset_traffic, 1000000},
+    {"bf16_short_rows", test_bf16_short_rows, 600000},
 };
 
 uint64_t seed_of(const std::string& name) {
