@@ -187,6 +187,17 @@ fail `make test`.
   of them changed the timing that reaches this case. The cause was not found, and
   it may be a fault in the abort path after a reset or in the checker's reset
   handling.
+- `reset_traffic` fails. A chip reset with `rst_n` low for one cycle, while a
+  queue aborts its younger job and its older job still runs, makes the fault
+  manager's checker (`a_jobs_held`) fire in the first cycles after the reset.
+  In the test it fires at cycle 61,711, after queue 0 has aborted a job with a
+  bad descriptor for 68 cycles. Resets of two cycles at the same points pass,
+  and with the checkers allowed to continue (`+hgm_assert_continue`) every job
+  set after the reset matches the model, so the fault lies in how a checker or
+  a unit handles a one-cycle reset, and no wrong output was seen. The CSR
+  streamer's checker (`a_data_follows_grant`) fired once in the same state. It
+  is the state of queue 1 when `random_stall_s4` fails (ABORTING with fetch two
+  ahead of head, and a reset of one cycle).
 - Area is far over the plan's estimate of about 300,000 cells. The full-size run
   of `make synth` gave 1,820,888 cells before the cuts below. Unit synthesis gave
   `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
@@ -261,14 +272,23 @@ fail `make test`.
   and simulation only. The arbiter checker takes waiter membership from the
   design and only the waiter order from its own record.
 - BF16 output rows of one to three nonzeros are written at half the port's BF16
-  rate, because the 8 output multipliers take two cycles for a 16-word beat. No
-  target shape has such rows on average, and no test measures their rate.
-- A trial arbiter with a three-entry grant queue, which let one more grant wait
-  when the gather issuer stalled, made `make top-random_s1` read 10 from the
-  fault counter `CNT_FAULTS` where the model expected 11. The queue that ships
-  holds grants exactly as before and the test passes, but the cause of the
-  count difference was not found and may be a fault-count fault outside the
-  arbiter that other timing would show.
+  rate, because the 8 output multipliers take two cycles for a 16-word beat.
+  `make top-bf16_short_rows` measures 33.1 cycles for each BF16 output row of
+  dimension 256 with one, two or three nonzeros, that is 0.48 write beats per
+  cycle (7.7 elements per cycle against 16). FP32 output rows of the same shape
+  take the same 33.1 cycles, which is 0.97 beats per cycle and the port's rate.
+  No target shape has such rows on average.
+- `fault_count` fails. When a queue reset is written while the queue is ABORTING
+  and the fault record's B returns during the reset, the record is written, but
+  `CNT_FAULTS` does not count it and `FAULT_CODE`, `FAULT_ROW` and `FAULT_NNZ`
+  keep the previous record. The Hingham-SpMM Interface requires both for every
+  record written. In the test, queue 0 gets `RESET` at cycle 68,579 with its
+  `DESC_MODE` record's B outstanding, the B returns at cycle 68,976, and
+  `CNT_FAULTS` then reads 10 where 11 records were written. A trial arbiter with
+  a three-entry grant queue once made `make top-random_s1`, which also resets
+  queues, read 10 where the model expected 11, and this case may be the cause.
+  Faults on eight queues at once, faults while quiescing, and register reads and
+  writes in the cycle of a record's B count correctly in the same test.
 - The gather issuer never selects its third address page for rows of up to 1,024
   elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
   page's register and adder are unused logic that synthesis keeps.
