@@ -126,6 +126,28 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
      - Every register, delayed and overlapped AXI4-Lite channels, writes sent
        while BREADY is held
      - Read values, one response per access in order
+   * - ``fault_count``
+     - full
+     - Every fault kind on eight queues in the same round beside four busy
+       queues, with back-to-back reads of ``CNT_FAULTS`` and writes to the
+       queue pages, faults while quiescing, and 24 queue resets swept across
+       aborts, half of them with the fault record's B outstanding
+     - Every counter read between the records that must be counted and those
+       seen, fault registers after each record and each reset, the other
+       queues' outputs
+   * - ``reset_traffic``
+     - full
+     - Chip resets of one to eight cycles with bursts outstanding on both
+       ports, aborts draining, quiesce and a queue reset in progress, a record
+       B outstanding, and a younger job aborting while its older job runs.
+       Each reset is followed by a job set on six queues
+     - Reset values, outputs, records and counters after each reset, no record
+       or row write from before it, nothing left open
+   * - ``bf16_short_rows``
+     - full
+     - BF16 output rows of dimension 256 with one, two and three nonzeros, and
+       FP32 output rows of one nonzero, on eight queues at the target latency
+     - Outputs against the model. The write rate is printed and has no limit
    * - ``target1_util`` to ``target4_latency``, ``util_sweep``
      - full
      - The four targets of the requirements (see `Targets`_), and gather-port
