@@ -130,8 +130,8 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
      - full
      - Every fault kind on eight queues in the same round beside four busy
        queues, with back-to-back reads of ``CNT_FAULTS`` and writes to the
-       queue pages, faults while quiescing, and 24 queue resets swept across
-       aborts, half of them with the fault record's B outstanding
+       queue pages, faults while quiescing, and 12 queue resets swept across
+       aborts, a third of them with the fault record's B outstanding
      - Every counter read between the records that must be counted and those
        seen, fault registers after each record and each reset, the other
        queues' outputs

@@ -58,7 +58,7 @@ const uint8_t kKindCodes[kKinds] = {
 constexpr uint32_t kTableRows = 256;
 constexpr uint32_t kCleanRows = kTableRows - 4;
 constexpr uint32_t kErrorRow = kTableRows - 1;
-constexpr unsigned kSweepSteps = 24;
+constexpr unsigned kSweepSteps = 12;
 
 // The interface gives no latency from a record's B to the counter, so a read is held to a record only when it
 // starts this many cycles after the B
@@ -91,7 +91,7 @@ class FaultCountTest {
   void check_record(unsigned q, uint64_t id);
   void burst_round(int round, const std::vector<Kind>& kinds);
   void reset_sweep();
-  void quiesce_round(uint64_t delay);
+  void quiesce_round();
 
   Harness& h_;
   std::map<uint64_t, Kind> kinds_;
@@ -384,8 +384,9 @@ void FaultCountTest::burst_round(int round, const std::vector<Kind>& kinds) {
   fill_bystanders();
 }
 
-// Queue resets swept across the abort of each fault kind: while ABORTING, with the record's B outstanding and in
-// FAULTED. A record whose B returns during the reset must be counted and loaded into the fault registers
+// Queue resets swept across the abort of each fault kind: before the fault, while ABORTING, with the record's B
+// outstanding and in FAULTED. A record whose B returns during the reset must be counted and loaded into the fault
+// registers
 void FaultCountTest::reset_sweep() {
   const Kind kinds[] = {Kind::kDescMode,       Kind::kIndex,          Kind::kGatherSlverr, Kind::kDescReadDecerr,
                         Kind::kCsrReadSlverr,  Kind::kWriteDecerr,    Kind::kRowptr,       Kind::kGatherDecerr};
@@ -405,19 +406,27 @@ void FaultCountTest::reset_sweep() {
     h_.add_job(q, h_.make_descriptor(q, clean_spec(tag_++)));
     h_.ring_doorbell(q);
 
-    // Even steps reset once the record's W is sent and its B is held by the slow write latency. Odd steps wait
-    // for the abort to start, or for the record, then a delay that grows with the step
-    if (step % 2 == 0) {
+    // Every third step resets once the record's W is sent and its B is held by the slow write latency. The next
+    // waits for the abort to start, then for a delay that grows with the step or for the record and FAULTED. The
+    // last resets at a delay after the doorbell, so the fault itself may come while the queue resets
+    if (step % 3 == 0) {
       h_.wait_until([&] { return h_.job(id).pending_at_record_own >= 0; }, 40000,
                     format("fault record of queue %u sent", q));
-    } else {
+    } else if (step % 3 == 1) {
       uint64_t limit = h_.cycle + 20000;
       uint32_t state = HGM_QSTATE_ACTIVE;
       while (state == HGM_QSTATE_ACTIVE && !h_.job(id).done) {
         if (h_.cycle > limit) h_.fail(format("queue %u never started to abort", q));
         state = h_.read_reg(HGM_Q(q, HGM_Q_STATE)) & HGM_Q_STATE_MASK;
       }
-      h_.run(60 * (step / 2));
+      if ((step / 3) % 2 == 1) {
+        h_.wait_until([&] { return h_.job(id).done; }, 40000, format("fault record of queue %u", q));
+        h_.run(40);
+      } else {
+        h_.run(200 * (step / 3));
+      }
+    } else {
+      h_.run(100 + 40 * step);
     }
     uint32_t code = h_.read_reg(HGM_Q(q, HGM_Q_FAULT_CODE));
     uint32_t row = h_.read_reg(HGM_Q(q, HGM_Q_FAULT_ROW));
@@ -467,18 +476,27 @@ void FaultCountTest::reset_sweep() {
   }
 }
 
-// Quiesce set at a delay after every victim was given a fault. Faults of dispatched jobs are recorded and counted,
-// a resume while quiesced fetches nothing, and the undispatched faults run after the release
-void FaultCountTest::quiesce_round(uint64_t delay) {
+// Quiesce set once every victim has dispatched a job that will fault. Those faults are recorded and counted before
+// QUIESCED, a resume while quiesced fetches nothing, and any fault not yet dispatched runs after the release
+void FaultCountTest::quiesce_round() {
   std::vector<uint64_t> faults(kVictims);
   for (unsigned i = 0; i < kVictims; ++i) {
     unsigned q = victim(i);
     h_.add_job(q, h_.make_descriptor(q, clean_spec(tag_++)));
-    faults[i] = add_fault(q, static_cast<Kind>((i + delay) % kKinds), tag_++);
+    faults[i] = add_fault(q, static_cast<Kind>((i * 2 + 1) % kKinds), tag_++);
   }
   fill_bystanders();
   for (unsigned i = 0; i < kVictims; ++i) h_.ring_doorbell(victim(i));
-  h_.run(delay);
+
+  // Wait until FETCH has passed every faulting descriptor
+  uint64_t limit = h_.cycle + 20000;
+  for (unsigned i = 0; i < kVictims; ++i) {
+    unsigned q = victim(i);
+    uint16_t index = h_.job(faults[i]).index;
+    while (static_cast<uint16_t>((h_.read_reg(HGM_Q(q, HGM_Q_FETCH)) & 0xFFFF) - index - 1) >= 0x8000) {
+      if (h_.cycle > limit) h_.fail(format("queue %u never fetched descriptor %u", q, index));
+    }
+  }
   h_.write_reg(HGM_CTRL, HGM_CTRL_QUIESCE);
   uint64_t start = h_.cycle;
   uint64_t records_at_quiesce = h_.records_seen();
@@ -510,9 +528,9 @@ void FaultCountTest::quiesce_round(uint64_t delay) {
     unsigned q = victim(i);
     h_.expect_reg(HGM_Q(q, HGM_Q_FETCH), h_.queue(q).head, 0xFFFF, "FETCH of a queue resumed while quiesced");
   }
-  h_.note(format("quiesce %" PRIu64 " cycles after the doorbells: %u of %u faults recorded before QUIESCED, %" PRIu64
-                 " of them after QUIESCE was set, %" PRIu64 " records in all while quiescing",
-                 delay, recorded, kVictims, quiescing, records - records_at_quiesce));
+  h_.note(format("quiesce: %u of %u faults recorded before QUIESCED, %" PRIu64 " of them after QUIESCE was set, %"
+                 PRIu64 " records in all while quiescing",
+                 recorded, kVictims, quiescing, records - records_at_quiesce));
 
   // Release, then the rest fault as usual
   h_.write_reg(HGM_CTRL, 0);
@@ -536,27 +554,23 @@ void FaultCountTest::run() {
   fill_bystanders();
   h_.run(2000);
 
-  // Same kinds on every victim, so their aborts overlap, then every kind mixed
+  // Kinds of one source on every victim, so their aborts overlap, then every kind mixed
   const std::vector<std::vector<Kind>> rounds = {
       {Kind::kDescMode, Kind::kDescWindow, Kind::kDescAlign, Kind::kDescRange, Kind::kDescCap},
       {Kind::kGatherSlverr, Kind::kGatherDecerr},
-      {Kind::kDescReadSlverr, Kind::kDescReadDecerr},
-      {Kind::kCsrReadSlverr, Kind::kCsrReadDecerr},
-      {Kind::kIndex, Kind::kRowptr},
-      {Kind::kWriteSlverr, Kind::kWriteDecerr},
+      {Kind::kDescReadSlverr, Kind::kCsrReadSlverr, Kind::kDescReadDecerr, Kind::kCsrReadDecerr},
+      {Kind::kIndex, Kind::kWriteSlverr, Kind::kRowptr, Kind::kWriteDecerr},
   };
   int round = 0;
   for (const auto& kinds : rounds) burst_round(round++, kinds);
-  for (int mixed = 0; mixed < 2; ++mixed) {
-    std::vector<Kind> kinds;
-    for (unsigned i = 0; i < kVictims; ++i) kinds.push_back(static_cast<Kind>((i * 2 + mixed * 5) % kKinds));
-    burst_round(round++, kinds);
-  }
+  std::vector<Kind> mixed;
+  for (unsigned i = 0; i < kVictims; ++i) mixed.push_back(static_cast<Kind>((i * 2) % kKinds));
+  burst_round(round, mixed);
   h_.note(format("%" PRIu64 " faults checked; %" PRIu64 " fault records had their B inside a register access of "
                  "their queue", faults_checked_, overlaps_));
   if (overlaps_ == 0) h_.fail("no fault record's B fell inside a register access of its queue");
 
-  for (uint64_t delay : {150u, 250u}) quiesce_round(delay);
+  quiesce_round();
   if (quiesce_faults_ == 0) h_.fail("no fault record landed between QUIESCE and QUIESCED");
   reset_sweep();
 

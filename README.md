@@ -282,9 +282,9 @@ fail `make test`.
   and the fault record's B returns during the reset, the record is written, but
   `CNT_FAULTS` does not count it and `FAULT_CODE`, `FAULT_ROW` and `FAULT_NNZ`
   keep the previous record. The Hingham-SpMM Interface requires both for every
-  record written. In the test, queue 0 gets `RESET` at cycle 68,579 with its
-  `DESC_MODE` record's B outstanding, the B returns at cycle 68,976, and
-  `CNT_FAULTS` then reads 10 where 11 records were written. A trial arbiter with
+  record written. In the test, queue 0 gets `RESET` at cycle 46,261 with its
+  `DESC_MODE` record's B outstanding, the B returns at cycle 46,742, and
+  `CNT_FAULTS` then reads 6 where 7 records were written. A trial arbiter with
   a three-entry grant queue once made `make top-random_s1`, which also resets
   queues, read 10 where the model expected 11, and this case may be the cause.
   Faults on eight queues at once, faults while quiescing, and register reads and
