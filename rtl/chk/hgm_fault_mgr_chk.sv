@@ -81,13 +81,23 @@ module hgm_fault_mgr_chk
       end
     end
 
-    // Previous-cycle values, kept here because $past inside a generate loop is not reliable
+    // Previous-cycle values, kept here because $past inside a generate loop is not reliable.
+    // They take the design's reset values in reset, because a one-cycle rst_n pulse would
+    // otherwise compare the first cycle after it with the cycle before it.
     always_ff @(posedge clk) begin
-      all_drained_before <= all_drained;
-      jobs_before <= queue_jobs;
-      flush_before <= flush[q];
-      release_before <= release_q[q];
-      record_before <= fault_valid && fault_record.qid == QUEUE_W'(q);
+      if (!rst_n) begin
+        all_drained_before <= 1'b0;
+        jobs_before <= '0;
+        flush_before <= 1'b0;
+        release_before <= 1'b0;
+        record_before <= 1'b0;
+      end else begin
+        all_drained_before <= all_drained;
+        jobs_before <= queue_jobs;
+        flush_before <= flush[q];
+        release_before <= release_q[q];
+        record_before <= fault_valid && fault_record.qid == QUEUE_W'(q);
+      end
     end
 
     // Release only after every unit has drained, with the jobs still asserted

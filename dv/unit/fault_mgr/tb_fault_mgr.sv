@@ -433,6 +433,26 @@ module tb_fault_mgr;
     expect_state(q, QSTATE_ACTIVE, {what, " (re-enabled)"});
   endtask
 
+  // Chip reset in mid-abort, then a fault in the first cycles after it
+  task automatic reset_mid_abort(int cycles);
+    $display("tb: reset of %0d cycles in mid-abort", cycles);
+    dispatch(1, 0, 70);
+    fault_now(FSRC_CSR, 1, 0, FAULT_INDEX_RANGE, 1, 1);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    for (int q = 0; q < NQ; q++) records_seen[q].delete();
+    rst_n = 1'b1;
+    @(posedge clk);
+    for (int q = 0; q < NQ; q++) begin
+      expect_state(q, QSTATE_DISABLED, "after reset");
+      expect_jobs(q, 2'b00, "after reset");
+    end
+    repeat (2) @(posedge clk);
+    fault_in_younger(3);
+  endtask
+
   initial begin
     job.valid = 1'b0;
     job.bad_valid = 1'b0;
@@ -484,23 +504,8 @@ module tb_fault_mgr;
     reset_queue(2, 0);
     reset_queue(0, 1);
 
-    // Reset in mid-abort, then a fault in the first cycles after it
-    $display("tb: reset in mid-abort");
-    dispatch(1, 0, 70);
-    fault_now(FSRC_CSR, 1, 0, FAULT_INDEX_RANGE, 1, 1);
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    for (int q = 0; q < NQ; q++) records_seen[q].delete();
-    rst_n = 1'b1;
-    @(posedge clk);
-    for (int q = 0; q < NQ; q++) begin
-      expect_state(q, QSTATE_DISABLED, "after reset");
-      expect_jobs(q, 2'b00, "after reset");
-    end
-    repeat (2) @(posedge clk);
-    fault_in_younger(3);
+    reset_mid_abort(3);
+    reset_mid_abort(1);
 
     repeat (50) @(posedge clk);
     if (errors != 0) begin
