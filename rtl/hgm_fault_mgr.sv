@@ -99,6 +99,9 @@ module hgm_fault_mgr
     logic                     done_hit;
     logic                     reset_now;
     logic                     offered;
+    logic                     record_done;
+    logic                     event_deferred;
+    logic                     event_now;
 
     // Dispatch order
     assign dispatch = (job.valid || job.bad_valid) && job.qid == QUEUE_W'(q);
@@ -288,6 +291,16 @@ module hgm_fault_mgr
       end
     end
 
+    // Count every fault record whose write completes. A record that completes while a job
+    // dispatched during the abort still drains is counted when the queue leaves ABORTING, and a
+    // queue reset or a new fault that ends the abort early must not lose that count.
+    assign record_done = done_hit && record.done_fault;
+    assign event_deferred = state == QSTATE_ABORTING && phase == PHASE_WAIT_DONE && record_done
+                          && (mask | dispatch_bit) != '0 && !reset_now && !accept;
+    assign event_now = (record_done && !event_deferred)
+                     || (state == QSTATE_ABORTING && !owed
+                         && (reset_now || accept || (phase == PHASE_RELEASE && !dispatch)));
+
     // Keep the record and its descriptor index for software
     always_ff @(posedge clk) begin
       if (dispatch) begin
@@ -301,17 +314,10 @@ module hgm_fault_mgr
         status.fault_record[q] <= '0;
         status.fault_desc_index[q] <= '0;
       end else begin
-        status.fault_event[q] <= 1'b0;
-        if (state == QSTATE_ABORTING && phase == PHASE_WAIT_DONE && done_hit && record.done_fault
-            && !reset_now && !accept) begin
+        status.fault_event[q] <= event_now;
+        if (record_done) begin
           status.fault_record[q] <= fault_t'(owed_record);
           status.fault_desc_index[q] <= desc_index[owed_record.job];
-        end
-        if (state == QSTATE_ABORTING && !reset_now && !accept
-            && ((phase == PHASE_WAIT_DONE && done_hit && record.done_fault
-                 && (mask | dispatch_bit) == '0)
-                || (phase == PHASE_RELEASE && !dispatch && !owed))) begin
-          status.fault_event[q] <= 1'b1;
         end
       end
     end
@@ -320,7 +326,9 @@ module hgm_fault_mgr
     assign abort.flush[q] = flush;
     assign abort.release_q[q] = release_pulse;
     assign abort.state[q] = state;
-    assign want_record[q] = (state == QSTATE_ABORTING) && (phase == PHASE_REQUEST) && !offer_mask[q];
+    // Withdraw the request in the cycle of a queue reset, because the reset takes over the abort
+    assign want_record[q] = (state == QSTATE_ABORTING) && (phase == PHASE_REQUEST) && !offer_mask[q]
+                          && !cfg.queue_reset[q];
     assign queue_record[q] = owed_record;
   end
 

@@ -24,7 +24,8 @@ module hgm_fault_mgr_chk
     input logic                     job_valid,
     input logic                     job_bad_valid,
     input logic    [   QUEUE_W-1:0] job_qid,
-    input logic    [   JSLOT_W-1:0] job_slot
+    input logic    [   JSLOT_W-1:0] job_slot,
+    input logic    [NUM_QUEUES-1:0] fault_event
 );
 
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -122,6 +123,22 @@ module hgm_fault_mgr_chk
         fault_valid && fault_record.qid == QUEUE_W'(q) && !record_before |->
         !(live[q][~fault_record.job] && !queue_jobs[~fault_record.job]));
 
+    // Every fault record written raises one fault event, held back only while the queue aborts
+    logic [1:0] uncounted;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        uncounted <= '0;
+      end else begin
+        uncounted <= uncounted + 2'(done_valid && done_fault && done_queue == QUEUE_W'(q))
+                   - 2'(fault_event[q]);
+      end
+    end
+
+    a_record_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        uncounted <= 2'(fault_event[q]) + 2'(state[q] == QSTATE_ABORTING));
+
     // Legal states
     a_state_legal :
     assert property (@(posedge clk) disable iff (!rst_n) state[q] <= QSTATE_RESETTING);
@@ -149,5 +166,6 @@ bind hgm_fault_mgr hgm_fault_mgr_chk #(
     .job_valid    (job.valid),
     .job_bad_valid(job.bad_valid),
     .job_qid      (job.qid),
-    .job_slot     (job.slot)
+    .job_slot     (job.slot),
+    .fault_event  (status.fault_event)
 );

@@ -143,6 +143,7 @@ module tb_fault_mgr;
   record_t records_seen[NQ][$];
   int releases[NQ] = '{default: 0};
   int fault_events[NQ] = '{default: 0};
+  int fault_dones[NQ] = '{default: 0};
 
   initial begin
     record.fault_ready = 1'b0;
@@ -211,6 +212,7 @@ module tb_fault_mgr;
       if (rst_n && abort.release_q[q]) releases[q]++;
       if (rst_n && status.fault_event[q]) fault_events[q]++;
     end
+    if (rst_n && record.done_valid && record.done_fault) fault_dones[record.done_queue]++;
   end
 
   // Checks
@@ -408,10 +410,7 @@ module tb_fault_mgr;
       fault_now(FSRC_CSR, q, 0, FAULT_INDEX_RANGE, 1, 1);
       repeat (10) @(posedge clk);
     end
-    @(negedge clk);
-    queue_reset[q] = 1'b1;
-    @(negedge clk);
-    queue_reset[q] = 1'b0;
+    pulse_reset(q);
     repeat (2) @(posedge clk);
     expect_state(q, QSTATE_RESETTING, what);
     expect_jobs(q, 2'b11, what);
@@ -423,6 +422,10 @@ module tb_fault_mgr;
     if (abort.flush[q]) fail({what, ": flush still asserted"});
     if (records_seen[q].size() != 0) fail({what, ": a record was requested"});
     if (fault_events[q] != events) fail({what, ": fault event"});
+    rearm_queue(q, what);
+  endtask
+
+  task automatic rearm_queue(int q, string what);
     repeat (5) @(posedge clk);
     expect_state(q, QSTATE_DISABLED, {what, " (enable still set)"});
     @(negedge clk);
@@ -431,6 +434,72 @@ module tb_fault_mgr;
     enable[q] = 1'b1;
     repeat (3) @(posedge clk);
     expect_state(q, QSTATE_ACTIVE, {what, " (re-enabled)"});
+  endtask
+
+  task automatic pulse_reset(int q);
+    @(negedge clk);
+    queue_reset[q] = 1'b1;
+    @(negedge clk);
+    queue_reset[q] = 1'b0;
+  endtask
+
+  // Queue reset after the record has gone to the output writer. The record is written, so it
+  // counts once and loads the fault registers, also when a job dispatched during the abort
+  // still holds the queue in ABORTING after the record's write
+  task automatic reset_after_record(int q, bit deferred);
+    string what = deferred ? "queue reset after the record, with a later job draining"
+                           : "queue reset with the record in flight";
+    int release_count;
+    int events = fault_events[q];
+    int dones = fault_dones[q];
+    $display("tb: %s, queue %0d", what, q);
+    dispatch(q, 0, 80);
+    fault_now(FSRC_CSR, q, 0, FAULT_INDEX_RANGE, 4, 2);
+    wait (records_seen[q].size() != 0);
+    drain_stuck[q] = 1;
+    if (deferred) begin
+      dispatch(q, 1, 81);
+      wait (fault_dones[q] == dones + 1);
+      repeat (5) @(posedge clk);
+      expect_state(q, QSTATE_ABORTING, what);
+      expect_jobs(q, 2'b10, what);
+      if (fault_events[q] != events) fail({what, ": fault event before the later job drained"});
+    end
+    release_count = releases[q];
+    pulse_reset(q);
+    repeat (2) @(posedge clk);
+    expect_state(q, QSTATE_RESETTING, what);
+    wait (fault_dones[q] == dones + 1);
+    drain_stuck[q] = 0;
+    wait (releases[q] == release_count + 1);
+    repeat (3) @(posedge clk);
+    expect_state(q, QSTATE_DISABLED, what);
+    if (fault_events[q] != events + 1) begin
+      fail($sformatf("%s: %0d fault events for one record", what, fault_events[q] - events));
+    end
+    expect_record(q, 0, FAULT_INDEX_RANGE, 4, 2, 80, what);
+    rearm_queue(q, what);
+  endtask
+
+  // Queue reset in the first cycle of the record request, with no other record offered
+  task automatic reset_at_request(int q);
+    string what = "queue reset as the record is requested";
+    int release_count;
+    int events = fault_events[q];
+    $display("tb: %s, queue %0d", what, q);
+    dispatch(q, 0, 90);
+    fault_now(FSRC_RETURN, q, 0, FAULT_GATHER_SLVERR, 1, 0);
+    do @(negedge clk); while (!(dut.want_record[q] && !dut.offer_valid));
+    release_count = releases[q];
+    queue_reset[q] = 1'b1;
+    @(negedge clk);
+    queue_reset[q] = 1'b0;
+    wait (releases[q] == release_count + 1);
+    repeat (50) @(posedge clk);
+    expect_state(q, QSTATE_DISABLED, what);
+    if (records_seen[q].size() != 0) fail({what, ": a record was requested"});
+    if (fault_events[q] != events) fail({what, ": fault event"});
+    rearm_queue(q, what);
   endtask
 
   // Chip reset in mid-abort, then a fault in the first cycles after it
@@ -503,6 +572,9 @@ module tb_fault_mgr;
     bad_descriptor(1);
     reset_queue(2, 0);
     reset_queue(0, 1);
+    reset_after_record(1, 0);
+    reset_after_record(2, 1);
+    reset_at_request(0);
 
     reset_mid_abort(3);
     reset_mid_abort(1);
