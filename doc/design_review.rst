@@ -308,6 +308,31 @@ Cases C12 to C14 were first listed as known issues and fixed later.
        index reaches 3.
      - A Yosys read of each unit with its memories mapped to flops and
        ``check`` (outside CI), units ``gather_issue`` and ``return_buf``
+   * - C15
+     - A chip reset holds ``rst_n`` low for one cycle while a queue aborts. The
+       fault manager clears the aborted jobs in reset, as it must, but the
+       checker's copies of the previous cycle were not reset, so it compared the
+       first cycle after the reset with the cycle before it and reported jobs
+       dropped without a release (``a_jobs_held``).
+     - False alarm
+     - The checker's previous-cycle copies take the design's reset values in
+       reset.
+     - Unit ``fault_mgr`` (one-cycle reset in mid-abort), top-level ``random_stall_s4``
+   * - C16
+     - A queue reset takes over an abort after its fault record has gone to the
+       output writer. The record is still written, but no fault event is raised,
+       so ``CNT_FAULTS`` misses it and the fault registers keep the older record.
+       The count is also lost when the reset comes after the record's write while
+       a job dispatched during the abort still drains. A reset in the first cycle
+       of the record request lets the request through while the queue flushes.
+     - Wrong count
+     - Every fault record whose write completes raises one fault event and loads
+       the fault registers, in any queue state. An event held back for a
+       draining job is raised when a queue reset or a new fault ends the abort.
+       The request is withdrawn in the cycle of a queue reset. A checker
+       assertion (``a_record_counted``) matches fault events against written
+       records.
+     - Unit ``fault_mgr`` (three queue-reset cases), top-level ``random_s1``, ``reset_abort`` and ``random_stall_s4``
 
 Other changes to the plan
 -------------------------

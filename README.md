@@ -179,14 +179,15 @@ fail `make test`.
   to 92.73% in its own run, so the drop comes from their combination or from the
   memory latency draws that the changed timing selects, and it was not isolated.
   Both stay inside their limits.
-- `random_stall_s4` fails. The random test resets the chip at cycle 113,183 with
-  5 gather and 11 memory bursts outstanding, and 18 cycles later the fault
-  manager's checker (`a_jobs_held`) sees queue 1's aborted jobs drop without a
-  release. The test passed before the streamer and arbiter RAMs, the output
-  multiplier cut and the memory-port and return-buffer fixes were merged, so one
-  of them changed the timing that reaches this case. The cause was not found, and
-  it may be a fault in the abort path after a reset or in the checker's reset
-  handling.
+- `random_stall_s4` fails at the end of its run with `gather AR: no stall of 200
+  cycles reached the block` (the longest gather AR stall felt was 64 cycles). The
+  test plans 18 stall epochs of 16,000 cycles in a 300,000-cycle run and starts
+  each one only when the random loop next looks, after any quiesce or reset in
+  progress. In this seed five quiesces took 4,050 to 22,544 cycles each, so 17
+  epochs ran and the last one, which stalls gather AR alone, never began. Every
+  check up to that point passes, including the chip reset at cycle 113,183 and the
+  counters after the drain. The abort-time check that follows the stall check
+  does not run.
 - Area is far over the plan's estimate of about 300,000 cells. The full-size run
   of `make synth` gave 1,820,888 cells before the cuts below. Unit synthesis gave
   `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
