@@ -325,6 +325,9 @@ Cases C12 to C14 were first listed as known issues and fixed later.
        The count is also lost when the reset comes after the record's write while
        a job dispatched during the abort still drains. A reset in the first cycle
        of the record request lets the request through while the queue flushes.
+       A trial arbiter with a three-entry grant queue showed it in
+       ``random_s1``, where ``CNT_FAULTS`` of queue 3 read 10 and the model
+       expected 11.
      - Wrong count
      - Every fault record whose write completes raises one fault event and loads
        the fault registers, in any queue state. An event held back for a

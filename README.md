@@ -264,12 +264,6 @@ fail `make test`.
 - BF16 output rows of one to three nonzeros are written at half the port's BF16
   rate, because the 8 output multipliers take two cycles for a 16-word beat. No
   target shape has such rows on average, and no test measures their rate.
-- A trial arbiter with a three-entry grant queue, which let one more grant wait
-  when the gather issuer stalled, made `make top-random_s1` read 10 from the
-  fault counter `CNT_FAULTS` where the model expected 11. The queue that ships
-  holds grants exactly as before and the test passes, but the cause of the
-  count difference was not found and may be a fault-count fault outside the
-  arbiter that other timing would show.
 - The gather issuer never selects its third address page for rows of up to 1,024
   elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
   page's register and adder are unused logic that synthesis keeps.
