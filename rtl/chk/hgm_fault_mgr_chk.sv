@@ -24,7 +24,8 @@ module hgm_fault_mgr_chk
     input logic                     job_valid,
     input logic                     job_bad_valid,
     input logic    [   QUEUE_W-1:0] job_qid,
-    input logic    [   JSLOT_W-1:0] job_slot
+    input logic    [   JSLOT_W-1:0] job_slot,
+    input logic    [NUM_QUEUES-1:0] fault_event
 );
 
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -81,13 +82,23 @@ module hgm_fault_mgr_chk
       end
     end
 
-    // Previous-cycle values, kept here because $past inside a generate loop is not reliable
+    // Previous-cycle values, kept here because $past inside a generate loop is not reliable.
+    // They take the design's reset values in reset, because a one-cycle rst_n pulse would
+    // otherwise compare the first cycle after it with the cycle before it.
     always_ff @(posedge clk) begin
-      all_drained_before <= all_drained;
-      jobs_before <= queue_jobs;
-      flush_before <= flush[q];
-      release_before <= release_q[q];
-      record_before <= fault_valid && fault_record.qid == QUEUE_W'(q);
+      if (!rst_n) begin
+        all_drained_before <= 1'b0;
+        jobs_before <= '0;
+        flush_before <= 1'b0;
+        release_before <= 1'b0;
+        record_before <= 1'b0;
+      end else begin
+        all_drained_before <= all_drained;
+        jobs_before <= queue_jobs;
+        flush_before <= flush[q];
+        release_before <= release_q[q];
+        record_before <= fault_valid && fault_record.qid == QUEUE_W'(q);
+      end
     end
 
     // Release only after every unit has drained, with the jobs still asserted
@@ -111,6 +122,22 @@ module hgm_fault_mgr_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         fault_valid && fault_record.qid == QUEUE_W'(q) && !record_before |->
         !(live[q][~fault_record.job] && !queue_jobs[~fault_record.job]));
+
+    // Every fault record written raises one fault event, held back only while the queue aborts
+    logic [1:0] uncounted;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        uncounted <= '0;
+      end else begin
+        uncounted <= uncounted + 2'(done_valid && done_fault && done_queue == QUEUE_W'(q))
+                   - 2'(fault_event[q]);
+      end
+    end
+
+    a_record_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        uncounted <= 2'(fault_event[q]) + 2'(state[q] == QSTATE_ABORTING));
 
     // Legal states
     a_state_legal :
@@ -139,5 +166,6 @@ bind hgm_fault_mgr hgm_fault_mgr_chk #(
     .job_valid    (job.valid),
     .job_bad_valid(job.bad_valid),
     .job_qid      (job.qid),
-    .job_slot     (job.slot)
+    .job_slot     (job.slot),
+    .fault_event  (status.fault_event)
 );
