@@ -1034,6 +1034,11 @@ record. After the record's own B response returns, head advances by one,
 queue complete in descriptor order. Jobs of different queues complete in any
 order.
 
+A fault record that was already handed to the output writer when a queue reset
+took over its abort is still written. Its B response updates ``CNT_FAULTS``, the
+fault registers and ``INT_STATUS.FAULT`` like any other record, although the
+queue ends DISABLED rather than FAULTED.
+
 When you read a head value of ``h``, every record below ``h`` and every output
 row of those jobs is in memory. You may then reuse the ring slots below ``h``
 and the buffers of their jobs. You must not change a descriptor or the arrays
@@ -1061,7 +1066,8 @@ software clears the cause or its enable. ``ERR_STATUS`` does not raise
      - A completion record with fault code 0 has been written
    * - 1
      - ``FAULT``
-     - A fault record has been written and the queue has entered FAULTED
+     - A fault record has been written. The queue is then FAULTED, or DISABLED
+       when a queue reset took over the abort
    * - 2
      - ``DOORBELL``
      - A doorbell write was dropped
