@@ -173,12 +173,28 @@ fail `make test`.
   rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
   bursts outstanding, so freeing a tag when its beat lands (which needs the burst
   metadata kept per slot) would still stop near 0.44. Every other shape passes.
-- Target 1 fell from 92.51% to 91.73% and target 2's error rose from 0.19% to
-  0.39% when the streamer and arbiter RAMs, the output multiplier cut and the
-  memory-port and return-buffer fixes were merged. Each change alone gave 92.51%
-  to 92.73% in its own run, so the drop comes from their combination or from the
-  memory latency draws that the changed timing selects, and it was not isolated.
-  Both stay inside their limits.
+- Target 1 lost about 0.6 points when the CSR streamer's row and segment
+  queues and row-pointer beats moved into RAMs, and the loss is a real rate
+  loss. To tell it from the memory latency draws, target 1 was run eleven times
+  on each revision, at the stated seed and with the testbench memory models
+  reseeded ten times over the same jobs (a diagnostic harness change that is not
+  in the repository). The revision before the streamer change averaged 92.37%
+  (91.57% to 93.13%) and the streamer change on it 91.71% (91.07% to 92.73%).
+  Its own run at the stated seed, 92.73%, was a favourable draw. With the other
+  merged changes the averages are 92.53% before and 91.99% after. The arbiter
+  payload RAM, the memory-port fixes and the landing-slot register give the same
+  beat count as the revision before them at the stated seed, and the output
+  multiplier cut moves the average by 0.15 points, well inside the spread. In
+  the merged run at the stated seed, a tag is free while the queue has no live
+  offer on 6,630 of the 150,267 measured cycles, against 6,132 before. The
+  extra cycles fall mostly at job boundaries, where the column walker sits idle
+  until the next job is dispatched or waits for its first row pointer, and each
+  stream waits 550 to 670 cycles longer for its next row. The point in the
+  streamer that delays the next job was not found, and the figure is not
+  restored. Target 2's worst share error at the stated seed went from 0.13% to
+  0.39%, but over six draws each it ranged from 0.13% to 0.39% both before and
+  after, so that change is in the draw spread. Both targets stay inside their
+  limits.
 - `random_stall_s4` fails. The random test resets the chip at cycle 113,183 with
   5 gather and 11 memory bursts outstanding, and 18 cycles later the fault
   manager's checker (`a_jobs_held`) sees queue 1's aborted jobs drop without a
