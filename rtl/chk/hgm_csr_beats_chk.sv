@@ -17,6 +17,18 @@ module hgm_csr_beats_chk #(
   a_one_fetch :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fetch_grant));
 
+  // Grants of the last cycle. A grant in a reset cycle comes from the state
+  // before the reset and returns no data, so the copy is cleared in reset.
+  logic [NUM_QUEUES-1:0] grant_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_last <= '0;
+    end else begin
+      grant_last <= fetch_grant;
+    end
+  end
+
   // Every request is granted within one round of the queues
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic [$clog2(NUM_QUEUES+1)-1:0] waited;
@@ -32,7 +44,7 @@ module hgm_csr_beats_chk #(
     a_granted_only_on_request :
     assert property (@(posedge clk) disable iff (!rst_n) fetch_grant[q] |-> fetch_req[q]);
     a_data_follows_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) fetch_valid[q] == $past(fetch_grant[q]));
+    assert property (@(posedge clk) disable iff (!rst_n) fetch_valid[q] == grant_last[q]);
     a_round_robin :
     assert property (@(posedge clk) disable iff (!rst_n) waited < ($clog2(
         NUM_QUEUES + 1

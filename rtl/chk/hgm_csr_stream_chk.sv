@@ -95,7 +95,11 @@ module hgm_csr_stream_chk
     logic [JOB_SLOTS-1:0] drop_last;
 
     always_ff @(posedge clk) begin
-      drop_last <= drop_jobs[q];
+      if (!rst_n) begin
+        drop_last <= '0;
+      end else begin
+        drop_last <= drop_jobs[q];
+      end
     end
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream
