@@ -137,6 +137,7 @@ module tb_csr_stream #(
   bit abort_flush[NQ];
   int abort_rate = 0;
   int flush_rate = 0;
+  longint unsigned release_after[NQ];
 
   // Faults abort their job and the younger one after a random delay, as the
   // fault manager does
@@ -630,6 +631,7 @@ module tb_csr_stream #(
       abort_mask[q] = '0;
       abort_flush[q] = 1'b0;
       release_pending[q] = 1'b0;
+      release_after[q] = 0;
       fault_abort_mask[q] = '0;
       abort.jobs[q] = '0;
       queue_progress[q] = cycle;
@@ -983,7 +985,8 @@ module tb_csr_stream #(
         abort.jobs[q] = '0;
         abort.flush[q] = 1'b0;
         aborts_done++;
-      end else if (abort_active[q] && abort.drained[DRAIN_CSR][q]) begin
+      end else if (abort_active[q] && abort.drained[DRAIN_CSR][q]
+          && cycle >= release_after[q]) begin
         foreach (reads[i]) begin
           if (reads[i].qid == q && abort_mask[q][reads[i].job]) begin
             fail($sformatf("q%0d drained with a read of job %0d outstanding", q, reads[i].job));
@@ -1221,6 +1224,18 @@ module tb_csr_stream #(
     tb_run = 1'b1;
   endtask
 
+  // Stop faults and aborts, lift the chunk cap and set the blocks of every queue
+  function automatic void calm_traffic(int blocks);
+    fault_pct  = 0;
+    flush_rate = 0;
+    abort_rate = 0;
+    cap_value  = 16'hffff;
+    for (int q = 0; q < NQ; q++) begin
+      block_limit[q] = blocks;
+      blocks_free[q] = blocks;
+    end
+  endfunction
+
   // Target 2 jobs on every queue, all kept backlogged: queue 0 with FP32
   // dimension-1,024 rows, the others with FP32 dimension-32 rows
   task automatic shape_phase();
@@ -1233,15 +1248,8 @@ module tb_csr_stream #(
     int worst_error;
 
     $display("%s: phase shape, target 2 jobs on %0d queues, 600 ns memory", NAME, NQ);
-    fault_pct  = 0;
-    flush_rate = 0;
-    abort_rate = 0;
-    cap_value  = 16'hffff;
-    for (int q = 0; q < NQ; q++) begin
-      block_limit[q] = 64;
-      blocks_free[q] = 64;
-      deficit[q] = 0;
-    end
+    calm_traffic(64);
+    for (int q = 0; q < NQ; q++) deficit[q] = 0;
     queue_limit = NQ;
     fixed_format = 1'b0;
     shape_jobs = 1'b1;
@@ -1314,6 +1322,95 @@ module tb_csr_stream #(
     shape_jobs = 1'b0;
     keep_fed = 1'b0;
     model = MODEL_RANDOM;
+  endtask
+
+  // Reset for one cycle while queue 0 runs an older job just after the abort of a
+  // younger one, which never reached the streamer as a bad descriptor does not.
+  // The reset cycle grants a row-pointer fetch of queue 0.
+  task automatic short_reset_phase();
+    int tries;
+    bit reached;
+    longint unsigned abort_start;
+
+    $display("%s: phase short reset, one-cycle reset during a younger job's abort", NAME);
+    calm_traffic(2);
+    queue_limit = NQ;
+    big_rows = 24;
+    take_pct = 60;
+    lat_min = 10;
+    lat_max = 200;
+    reached = 1'b0;
+    for (tries = 0; tries < 20 && !reached; tries++) begin
+      int older;
+      longint unsigned start;
+      jobs_left = 3 * NQ;
+
+      // Wait for a new job on an idle queue 0, then abort the free slot
+      start = cycle;
+      while (!(slot_busy[0][0] ^ slot_busy[0][1]) || abort_active[0]
+          || slot_order[0][slot_busy[0][0] ? 0 : 1] != dispatch_count) begin
+        @(posedge clk);
+        if (cycle - start > 100000) begin
+          $display("FAIL: %s queue 0 never ran a single job", NAME);
+          $fatal(1);
+        end
+      end
+      older = slot_busy[0][0] ? 0 : 1;
+      release_after[0] = cycle + longint'(rand_range(0, 150));
+      start_abort(0, JOB_SLOTS'(1) << (1 - older), 1'b0);
+      abort_start = cycle;
+
+      // Reset in a cycle that grants a row-pointer fetch of queue 0
+      start = cycle;
+      while (slot_busy[0][older] && cycle - start < 4000 && !reached) begin
+        @(posedge clk);
+        #4;
+        reached = u_dut.u_beats.fetch_grant[0];
+      end
+      if (!reached) begin
+        wait_idle("short reset try");
+      end
+    end
+    if (!reached) begin
+      $display("FAIL: %s no row-pointer fetch of queue 0 during the abort in %0d tries", NAME,
+               tries);
+      $fatal(1);
+    end
+    begin
+      int busy_slots;
+      busy_slots = 0;
+      foreach (slot_busy[q, j]) busy_slots += int'(slot_busy[q][j]);
+      $display("%s: one-cycle reset at cycle %0d, %0d cycles after the abort, %0d jobs running",
+               NAME, cycle, cycle - abort_start, busy_slots);
+      $display("%s: abort still held %0b, %0d reads out, attempt %0d", NAME, abort_active[0],
+               reads.size(), tries);
+    end
+    jobs_left = 0;
+    apply_reset(1);
+
+    // Check that nothing of the old jobs comes out while no job is dispatched
+    #3;
+    repeat (64) begin
+      if (mem.ar_valid || req.push != '0 || req.payload_valid || req.backlog != '0
+          || fault.valid[FSRC_CSR] || abort.drained[DRAIN_CSR] != '1) begin
+        fail($sformatf(
+             "after the one-cycle reset: ar %0b push %0h payload %0b backlog %0h fault %0b drained %0h",
+             mem.ar_valid,
+             req.push,
+             req.payload_valid,
+             req.backlog,
+             fault.valid[FSRC_CSR],
+             abort.drained[DRAIN_CSR]
+             ));
+      end
+      @(posedge clk);
+      #4;
+    end
+
+    // Run new jobs on every queue
+    jobs_left = 4 * NQ;
+    wait_idle("short reset");
+    big_rows = 0;
   endtask
 
   initial begin
@@ -1399,16 +1496,11 @@ module tb_csr_stream #(
     // Dispatch in the first cycle after reset
     wait_idle("resets");
 
+    short_reset_phase();
+
     // Offer rate of one queue with BF16 dimension-128 rows, every offer taken
     $display("%s: phase rate, one queue BF16 dim 128, 600 ns memory", NAME);
-    fault_pct  = 0;
-    flush_rate = 0;
-    abort_rate = 0;
-    cap_value  = 16'hffff;
-    for (int q = 0; q < NQ; q++) begin
-      block_limit[q] = 64;
-      blocks_free[q] = 64;
-    end
+    calm_traffic(64);
     queue_limit = 1;
     fixed_format = 1'b1;
     rows_max = 64;
