@@ -1335,8 +1335,10 @@ module tb_csr_stream #(
     $display("%s: phase short reset, one-cycle reset during a younger job's abort", NAME);
     calm_traffic(2);
     queue_limit = NQ;
+    fixed_format = 1'b0;
     big_rows = 24;
     take_pct = 60;
+    ar_ready_pct = 75;
     lat_min = 10;
     lat_max = 200;
     reached = 1'b0;
@@ -1496,8 +1498,6 @@ module tb_csr_stream #(
     // Dispatch in the first cycle after reset
     wait_idle("resets");
 
-    short_reset_phase();
-
     // Offer rate of one queue with BF16 dimension-128 rows, every offer taken
     $display("%s: phase rate, one queue BF16 dim 128, 600 ns memory", NAME);
     calm_traffic(64);
@@ -1527,6 +1527,8 @@ module tb_csr_stream #(
     end
 
     if (SHAPE) shape_phase();
+
+    short_reset_phase();
 
     $display("%s: %0d CSR reads checked against the job arrays", NAME, reads_checked);
     $display("%s: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d", NAME,
