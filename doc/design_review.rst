@@ -308,6 +308,18 @@ Cases C12 to C14 were first listed as known issues and fixed later.
        index reaches 3.
      - A Yosys read of each unit with its memories mapped to flops and
        ``check`` (outside CI), units ``gather_issue`` and ``return_buf``
+   * - C17
+     - A chip reset holds ``rst_n`` low for one cycle while the CSR streamer's
+       row-pointer RAM grants a fetch. The grant comes from the state before the
+       reset and the fetch valid is cleared in reset, as it must be, but the
+       checker compared that valid in the first cycle after the reset with the
+       grant of the reset cycle and reported a lost fetch
+       (``a_data_follows_grant``).
+     - False alarm
+     - The checker compares the valid with its own copy of the last cycle's
+       grants, which is cleared in reset. The streamer checker's copy of the
+       abort mask is cleared in reset as well.
+     - Unit ``csr_stream`` (one-cycle reset with a row-pointer fetch granted), top-level ``reset_traffic``
 
 Other changes to the plan
 -------------------------

@@ -194,10 +194,9 @@ fail `make test`.
   bad descriptor for 68 cycles. Resets of two cycles at the same points pass,
   and with the checkers allowed to continue (`+hgm_assert_continue`) every job
   set after the reset matches the model, so the fault lies in how a checker or
-  a unit handles a one-cycle reset, and no wrong output was seen. The CSR
-  streamer's checker (`a_data_follows_grant`) fired once in the same state. It
-  is the state of queue 1 when `random_stall_s4` fails (ABORTING with fetch two
-  ahead of head, and a reset of one cycle).
+  a unit handles a one-cycle reset, and no wrong output was seen. It is the
+  state of queue 1 when `random_stall_s4` fails (ABORTING with fetch two ahead
+  of head, and a reset of one cycle).
 - Area is far over the plan's estimate of about 300,000 cells. The full-size run
   of `make synth` gave 1,820,888 cells before the cuts below. Unit synthesis gave
   `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
