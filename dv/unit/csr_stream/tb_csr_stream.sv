@@ -1324,15 +1324,15 @@ module tb_csr_stream #(
     model = MODEL_RANDOM;
   endtask
 
-  // Reset for one cycle while queue 0 runs an older job just after the abort of a
-  // younger one, which never reached the streamer as a bad descriptor does not.
-  // The reset cycle grants a row-pointer fetch of queue 0.
+  // Reset for one cycle while queue 0 runs an older job after the abort of a
+  // younger slot that, like a bad descriptor, never reached the streamer. The
+  // reset cycle grants a row-pointer fetch of queue 0.
   task automatic short_reset_phase();
     int tries;
     bit reached;
     longint unsigned abort_start;
 
-    $display("%s: phase short reset, one-cycle reset during a younger job's abort", NAME);
+    $display("%s: phase short reset, one-cycle reset after a younger job's abort", NAME);
     calm_traffic(2);
     queue_limit = NQ;
     fixed_format = 1'b0;
@@ -1374,8 +1374,7 @@ module tb_csr_stream #(
       end
     end
     if (!reached) begin
-      $display("FAIL: %s no row-pointer fetch of queue 0 during the abort in %0d tries", NAME,
-               tries);
+      $display("FAIL: %s no row-pointer fetch of queue 0 after an abort in %0d tries", NAME, tries);
       $fatal(1);
     end
     begin
