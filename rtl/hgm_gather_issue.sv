@@ -54,16 +54,16 @@ module hgm_gather_issue
     logic [10:0] length;
   } range_t;
 
-  // One burst: start within its page, page offset from the row start, beats
+  // One burst: start within its page, page of the row start or the next, beats
   typedef struct packed {
     logic [11:0] start;
-    logic [1:0] page;
+    logic page;
     logic [BURST_BEATS_W-1:0] beats;
   } piece_t;
 
   typedef struct packed {
     logic [11:0] start;
-    logic [1:0] page;
+    logic page;
     logic [BURST_BEATS_W-1:0] beats;
     logic [BEATS_W-1:0] offset;
   } burst_plan_t;
@@ -244,22 +244,18 @@ module hgm_gather_issue
     return
     '{
         start: start[11:0],
-        page: {1'b0, start[12]},
+        page: start[12],
         beats: BURST_BEATS_W'((13'(start[5:0]) + size + 13'd63) >> 6)
     }
     ;
   endfunction
 
-  function automatic piece_t second_piece(logic [12:0] start, logic [10:0] length);
+  // A row is at most 4 KB, so it ends in the page after its start. Only a range
+  // that starts in the row's own page can cross, which the checker asserts.
+  function automatic piece_t second_piece(logic [11:0] start, logic [10:0] length);
     logic [11:0] stop;
-    stop = start[11:0] + 12'(length);
-    return
-    '{
-        start: 12'd0,
-        page: {1'b0, start[12]} + 2'd1,
-        beats: BURST_BEATS_W'(({1'b0, stop} + 13'd63) >> 6)
-    }
-    ;
+    stop = start + 12'(length);
+    return '{start: 12'd0, page: 1'b1, beats: BURST_BEATS_W'(({1'b0, stop} + 13'd63) >> 6)};
   endfunction
 
   function automatic logic crosses(range_t range);
@@ -281,9 +277,9 @@ module hgm_gather_issue
       row_low_3 <= row_low_2;
       bursts_3 <= bursts_2;
       piece_3[0] <= first_piece(range_a_2.start, range_a_2.length);
-      piece_3[1] <= second_piece(range_a_2.start, range_a_2.length);
+      piece_3[1] <= second_piece(range_a_2.start[11:0], range_a_2.length);
       piece_3[2] <= first_piece(range_b_2.start, range_b_2.length);
-      piece_3[3] <= second_piece(range_b_2.start, range_b_2.length);
+      piece_3[3] <= second_piece(range_b_2.start[11:0], range_b_2.length);
       piece_valid_3 <= {crosses(range_b_2), range_b_2.valid, crosses(range_a_2), 1'b1};
     end
   end
@@ -388,11 +384,10 @@ module hgm_gather_issue
     end
   end
 
-  // Stage 7: high half, the address check and the low page increments
+  // Stage 7: high half, the address check and the low page increment
   logic [31:0] addr_high_7;
   logic [19:0] page_low_7;
   logic [20:0] page_low_plus_1_7;
-  logic [20:0] page_low_plus_2_7;
   meta_t meta_7;
   burst_plan_t [MAX_BURSTS-1:0] plan_7;
   logic [BURSTS_W-1:0] bursts_7;
@@ -406,7 +401,6 @@ module hgm_gather_issue
       addr_high_7 <= base_high_6 + 32'(product_high_6) + 32'(addr_low_sum_6[32]);
       page_low_7 <= addr_low_sum_6[31:12];
       page_low_plus_1_7 <= {1'b0, addr_low_sum_6[31:12]} + 21'd1;
-      page_low_plus_2_7 <= {1'b0, addr_low_sum_6[31:12]} + 21'd2;
       addr_mismatch_7 <= !empty_6 && addr_low_sum_6[11:0] != row_low_6;
       meta_7 <= meta_6;
       plan_7 <= plan_6;
@@ -417,8 +411,8 @@ module hgm_gather_issue
     end
   end
 
-  // Stage 8: the three pages a request can touch
-  logic [PAGE_W-1:0] page_8[3];
+  // Stage 8: the row's page and the next
+  logic [PAGE_W-1:0] page_8[2];
   meta_t meta_8;
   burst_plan_t [MAX_BURSTS-1:0] plan_8;
   logic [BURSTS_W-1:0] bursts_8;
@@ -430,7 +424,6 @@ module hgm_gather_issue
     if (advance) begin
       page_8[0] <= {addr_high_7, page_low_7};
       page_8[1] <= {addr_high_7 + 32'(page_low_plus_1_7[20]), page_low_plus_1_7[19:0]};
-      page_8[2] <= {addr_high_7 + 32'(page_low_plus_2_7[20]), page_low_plus_2_7[19:0]};
       meta_8 <= meta_7;
       plan_8 <= plan_7;
       bursts_8 <= bursts_7;
@@ -489,12 +482,6 @@ module hgm_gather_issue
     end
   end
 
-  // Select the burst's page. A burst touches at most three pages, so code 3
-  // never occurs, and it reads page 2 rather than a missing entry.
-  logic [PAGE_W-1:0] burst_page;
-
-  assign burst_page = current.page[1] ? page_8[2] : current.page[0] ? page_8[1] : page_8[0];
-
   // Table entry goes out with the burst, a cycle ahead of its AR
   assign burst.valid = emit;
   assign burst.tag = TAG_W'(current_tag);
@@ -508,7 +495,7 @@ module hgm_gather_issue
 
   assign ar_in = '{
           tag: current_tag,
-          addr: {burst_page, current.start},
+          addr: {page_8[current.page], current.start},
           beats: current.beats,
           last: last_burst,
           owner: {meta_8.qid[QUEUE_BITS-1:0], meta_8.job}

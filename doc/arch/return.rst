@@ -35,9 +35,9 @@ on registers alone.
    * - 6
      - Low half of ``base + product``
    * - 7
-     - High half of the address, the address check and the low page increments
+     - High half of the address, the address check and the low page increment
    * - 8
-     - The row's page and the next two pages
+     - The row's page and the next
 
 No adder in the pipeline is wider than 33 bits.
 
@@ -48,10 +48,11 @@ The split uses only ``req.addr_low``, the low 12 bits of the first byte of the
 first range, so the beat and burst counts always match the slots and tags the
 arbiter reserved. For 32-bit and 16-bit tables the first range starts past the
 slice offset, and it lies in the page after the row start when ``addr_low`` is
-below that offset. Each burst address is one of the three pages from stage 8
-joined with its 12-bit start. The full row address is only used for its page
-and for the check. The page select is two bits wide and code 3 never occurs.
-It selects the third page, so that no code reads a missing entry.
+below that offset. Each burst address is the row's page or the next one from
+stage 8, joined with its 12-bit start. The full row address is only used for
+these two pages and for the check. A row is at most 4,096 bytes (FP32 at
+dimension 1,024) and a slice ends inside its row, so no request reaches a
+third page, whatever the row's start.
 
 When the low 12 bits of ``base + column x stride`` (plus the slice offset for
 32-bit and 16-bit tables) differ from ``addr_low``, the issuer raises
@@ -362,8 +363,10 @@ Verification
        ``addr_low``, AR and empty backpressure, aborts, a reset in mid-traffic
        and a grant in the first cycle after reset. Every burst-table entry,
        AR and empty slice is compared with an independent split, and bursts
-       are counted by their page from the row start. One burst per cycle is
-       checked with ready AR
+       are counted by their page from the row start. The largest row of every
+       format is issued slice by slice 4 bytes after and 4 bytes before a page
+       boundary, and a burst that would need a third page fails the test. One
+       burst per cycle is checked with ready AR
      - Pass
    * - ``make model``
      - Both protocol models
@@ -374,8 +377,8 @@ both tests. They assert that every slot is filled once and consumed once in
 ring order, that no tag is rewritten before its last beat is released, that
 dead beats and beats of jobs under abort never enter the output path, that
 every AR follows its table write, that the split matches the reserved beats
-and bursts, that every burst selects one of the three pages, that the output
-FIFO indices stay below its depth, and the handshake rules.
+and bursts, that no range starting in the row's second page crosses 4 KB,
+that the output FIFO indices stay below its depth, and the handshake rules.
 
 SymbiYosys proofs (``make formal``) check the return buffer at 8 slots, 4 tags
 and 2 queues by k-induction, without a depth bound. They show that every

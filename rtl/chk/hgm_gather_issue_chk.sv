@@ -14,7 +14,6 @@ module hgm_gather_issue_chk
     input logic                       burst_valid,
     input logic   [        TAG_W-1:0] burst_tag,
     input logic   [BURST_BEATS_W-1:0] burst_beats,
-    input logic   [              1:0] burst_page,
     input logic                       arvalid,
     input logic                       arready,
     input logic   [  GATHER_ID_W-1:0] arid,
@@ -24,6 +23,7 @@ module hgm_gather_issue_chk
     input logic                       empty_ready,
     input meta_t                      empty_meta,
     input logic                       plan_check,
+    input logic                       third_page,
     input logic   [     BURSTS_W-1:0] plan_bursts,
     input logic   [     BURSTS_W-1:0] req_bursts,
     input logic   [      BEATS_W+1:0] plan_beats,
@@ -75,9 +75,10 @@ module hgm_gather_issue_chk
       burst_valid |->
       {1'b0, burst_tag} < (TAG_W + 1)'(NUM_TAGS) && !written[TAG_BITS'(burst_tag)] && burst_beats != '0);
 
-  // A burst reads one of the three pages held for its request
-  a_page_code :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> burst_page != 2'd3);
+  // No range that starts in the page after the row start crosses 4 KB, which
+  // would put a burst on a third page that the issuer does not hold
+  a_two_pages :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_check |-> !third_page);
 
   // AR handshake and burst shape
   a_ar_held :
@@ -116,7 +117,6 @@ bind hgm_gather_issue hgm_gather_issue_chk #(
     .burst_valid(burst.valid),
     .burst_tag(burst.tag),
     .burst_beats(burst.entry.beats),
-    .burst_page(current.page),
     .arvalid(m_gather_arvalid),
     .arready(m_gather_arready),
     .arid(m_gather_arid),
@@ -126,6 +126,7 @@ bind hgm_gather_issue hgm_gather_issue_chk #(
     .empty_ready(empty.ready),
     .empty_meta(empty.meta),
     .plan_check(stage_valid[3] && !empty_3),
+    .third_page(piece_valid_3[1] && piece_3[0].page || piece_valid_3[3] && piece_3[2].page),
     .plan_bursts(BURSTS_W'(piece_valid_3[0]) + BURSTS_W'(piece_valid_3[1])
                  + BURSTS_W'(piece_valid_3[2]) + BURSTS_W'(piece_valid_3[3])),
     .req_bursts(bursts_3),

@@ -91,7 +91,7 @@ module tb_gather_issue;
   int empties_seen;
   int faults_seen;
   int crossings;
-  int page_bursts[3];
+  int page_bursts[2];
   int ar_cycles;
   int resets;
 
@@ -178,6 +178,18 @@ module tb_gather_issue;
     meta.beats = BEATS_W'(beats);
   endtask
 
+  // Dispatch one job
+  task automatic send_job(int q, int j, job_t f);
+    jobs[q][j] = f;
+    @(negedge clk);
+    job.valid = 1'b1;
+    job.qid = QUEUE_W'(q);
+    job.slot = JSLOT_W'(j);
+    job.fields = f;
+    @(negedge clk);
+    job.valid = 1'b0;
+  endtask
+
   // Dispatch one job with a random window
   task automatic dispatch(int q, int j, int kind);
     job_t f;
@@ -207,18 +219,12 @@ module tb_gather_issue;
       3: f.window.stride = STRIDE_W'(4096 * $urandom_range(1, 4) + 4 * $urandom_range(0, 3));
       default: ;
     endcase
-    jobs[q][j] = f;
-    @(negedge clk);
-    job.valid = 1'b1;
-    job.qid = QUEUE_W'(q);
-    job.slot = JSLOT_W'(j);
-    job.fields = f;
-    @(negedge clk);
-    job.valid = 1'b0;
+    send_job(q, j, f);
   endtask
 
-  // Build one grant and its expected bursts
-  task automatic make_grant(int q, int j, bit force_empty, bit bad_low, bit column_zero);
+  // Build one grant and its expected bursts, for a random slice unless one is given
+  task automatic make_grant(int q, int j, bit force_empty, bit bad_low, bit column_zero,
+                            int slice = -1);
     grant_t g;
     job_t jf;
     logic [ADDR_W-1:0] row;
@@ -231,7 +237,8 @@ module tb_gather_issue;
     g = grant_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     g.qid = QUEUE_W'(q);
     g.req.job = JSLOT_W'(j);
-    g.req.slice = SLICE_W'($urandom_range(0, (int'(jf.window.dim) - 1) / 256));
+    g.req.slice =
+        SLICE_W'((slice >= 0) ? slice : $urandom_range(0, (int'(jf.window.dim) - 1) / 256));
     g.req.stream = STREAM_W'(g.req.row);
     g.req.column = column_zero ? '0 : $urandom;
     g.req.empty = force_empty;
@@ -262,14 +269,17 @@ module tb_gather_issue;
       if (bursts > 1) crossings++;
       for (int i = 0; i < bursts; i++) begin
         exp_burst_t b;
+        int page;
         b = list[i];
+        page = int'(b.addr[ADDR_W-1:12] - row[ADDR_W-1:12]);
+        if (page > 1) fail($sformatf("request needs page %0d of its row", page));
         b.tag = (tag_tail + i) % TAGS;
         b.slot = (slot_tail + b.slot) % (1 << SLOT_W);
         b.first = (i == 0);
         b.last = (i == bursts - 1);
         b.meta = meta;
         b.owner = q * JOB_SLOTS + j;
-        page_bursts[int'(b.addr[ADDR_W-1:12] - row[ADDR_W-1:12])]++;
+        page_bursts[page]++;
         exp_writes.push_back(b);
         exp_ars.push_back(b);
       end
@@ -470,6 +480,32 @@ module tb_gather_issue;
     for (int i = 0; i < 40; i++) make_grant(i % NQ, (i / NQ) % 2, 0, 0, 1);
     wait_idle();
 
+    // Place the largest rows of every format 4 bytes after a page start and
+    // 4 bytes before a page end, and issue every slice
+    begin
+      int count;
+      $display("gather_issue: largest rows at both page edges");
+      count = page_bursts[1];
+      for (int edge_index = 0; edge_index < 2; edge_index++) begin
+        for (int q = 0; q < NQ; q++) begin
+          job_t f;
+          f = jobs[q][1];
+          f.window.fmt = elem_fmt_e'(q % 4);
+          f.window.dim = DIM_W'(MAX_DIM);
+          f.window.base[11:0] = (edge_index == 0) ? 12'd4 : 12'd4092;
+          f.window.stride = STRIDE_W'(4096 * $urandom_range(1, 8));
+          send_job(q, 1, f);
+        end
+        for (int q = 0; q < NQ; q++) begin
+          for (int s = 0; s < MAX_DIM / 256; s++) make_grant(q, 1, 0, 0, 0, s);
+        end
+        wait_idle();
+      end
+      $display("gather_issue: %0d bursts of the largest rows on the page after the row start",
+               page_bursts[1] - count);
+      if (page_bursts[1] == count) fail("largest rows never reached the next page");
+    end
+
     // Full-rate single bursts with AR always ready
     begin
       int start;
@@ -535,8 +571,8 @@ module tb_gather_issue;
     wait_idle();
     $display("gather_issue: %0d bursts, %0d requests crossing 4 KB or split, %0d resets",
              bursts_seen, crossings, resets);
-    $display("gather_issue: bursts on the row's first, second and third page: %0d, %0d, %0d",
-             page_bursts[0], page_bursts[1], page_bursts[2]);
+    $display("gather_issue: bursts on the row's first and second page: %0d, %0d",
+             page_bursts[0], page_bursts[1]);
     if (faults_seen == 0 || empties_seen == 0 || crossings == 0) fail("a stimulus class never ran");
     if (page_bursts[1] == 0) fail("no burst on the page after the row start");
     $display("PASS: gather_issue");

@@ -269,9 +269,6 @@ fail `make test`.
   holds grants exactly as before and the test passes, but the cause of the
   count difference was not found and may be a fault-count fault outside the
   arbiter that other timing would show.
-- The gather issuer never selects its third address page for rows of up to 1,024
-  elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
-  page's register and adder are unused logic that synthesis keeps.
 - The Murphi release-pipeline model has no flag for an R beat that arrives before
   its AR is accepted, and its memory never sends one.
 - The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
