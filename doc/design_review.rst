@@ -304,8 +304,11 @@ Cases C12 to C14 were first listed as known issues and fixed later.
        fourth code of each undriven (718 bits), so the netlist may read
        anything there.
      - Undriven nets
-     - Code 3 selects the last entry in both. The checkers assert that neither
-       index reaches 3.
+     - The page array now holds two pages, because no row of at most 4 KB
+       reaches a third, and the checker asserts that no request needs one.
+       The output FIFO is an ``hgm_fifo``, which reads its last entry for an
+       unused code when its depth is not a power of two. The checker asserts
+       that its indices stay below 3.
      - A Yosys read of each unit with its memories mapped to flops and
        ``check`` (outside CI), units ``gather_issue`` and ``return_buf``
 

@@ -36,7 +36,6 @@ module hgm_return_buf
   localparam int JOBS = 1 << JOB_BITS;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_BITS = $clog2(OUT_DEPTH + 1);
-  localparam int OUT_INDEX_BITS = $clog2(OUT_DEPTH);
   localparam int PATH_BITS = $clog2(OUT_DEPTH + 2);
   localparam int PENDING_BITS = SLOT_BITS + 1;
   localparam int META_BITS = $bits(meta_t);
@@ -300,55 +299,32 @@ module hgm_return_buf
   end
 
   // Output FIFO
-  // The FIFO is built here rather than from hgm_fifo so that no read index
-  // selects a missing entry. The release credit keeps a free entry for every
-  // beat in flight, so a beat from the read stage is always taken.
-  logic [OUT_DEPTH-1:0][OUT_BITS-1:0] out_entries;
-  logic [OUT_INDEX_BITS-1:0] out_write;
-  logic [OUT_INDEX_BITS-1:0] out_read;
+  // The release credit keeps a free entry for every beat in the read stage, so
+  // the FIFO always takes it. The checker asserts that it is ready.
   beat_info_t read_info;
   beat_info_t out_info;
+  logic out_in_ready;
   logic out_valid;
   logic out_take;
   logic [OUT_BITS-1:0] out_data;
 
   assign read_info = '{meta: read_meta, index: read_index, err: 1'b0};
-  assign out_valid = out_count != '0;
   assign out_take  = out_valid && beat.ready;
 
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < OUT_DEPTH; e++) begin
-      if (read_valid && out_write == OUT_INDEX_BITS'(e)) begin
-        out_entries[e] <= {read_info, read_data};
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_write <= '0;
-      out_read  <= '0;
-      out_count <= '0;
-    end else begin
-      if (read_valid) begin
-        out_write <= (out_write == OUT_INDEX_BITS'(OUT_DEPTH - 1)) ? '0 : out_write + 1'b1;
-      end
-      if (out_take) begin
-        out_read <= (out_read == OUT_INDEX_BITS'(OUT_DEPTH - 1)) ? '0 : out_read + 1'b1;
-      end
-      out_count <= out_count + OUT_COUNT_BITS'(read_valid) - OUT_COUNT_BITS'(out_take);
-    end
-  end
-
-  // Read the head entry, the last entry also for the unused index codes
-  always_comb begin
-    out_data = out_entries[OUT_DEPTH-1];
-    for (int e = 0; e < OUT_DEPTH - 1; e++) begin
-      if (out_read == OUT_INDEX_BITS'(e)) begin
-        out_data = out_entries[e];
-      end
-    end
-  end
+  hgm_fifo #(
+      .WIDTH(OUT_BITS),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_valid),
+      .in_ready (out_in_ready),
+      .in_data  ({read_info, read_data}),
+      .out_valid(out_valid),
+      .out_ready(beat.ready),
+      .out_data (out_data),
+      .count    (out_count)
+  );
 
   assign beat.valid = out_valid && rst_n;
   assign {out_info, beat.data} = out_data;

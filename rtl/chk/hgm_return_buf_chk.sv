@@ -38,6 +38,7 @@ module hgm_return_buf_chk
     input logic       [     JOB_BITS-1:0] head_owner,
     input logic                           read_valid,
     input logic       [              1:0] out_count,
+    input logic                           out_in_ready,
     input logic       [              1:0] out_read,
     input logic       [              1:0] out_write,
     input logic                           beat_valid,
@@ -118,7 +119,8 @@ module hgm_return_buf_chk
 
   // Output FIFO never overflows
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> out_count < 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid |-> out_count < 2'd3 && out_in_ready);
 
   // Output FIFO indices stay below its depth
   a_out_index :
@@ -453,8 +455,9 @@ bind hgm_return_buf hgm_return_buf_chk #(
     .head_owner     (head_owner),
     .read_valid     (read_valid),
     .out_count      (out_count),
-    .out_read       (out_read),
-    .out_write      (out_write),
+    .out_in_ready   (out_in_ready),
+    .out_read       (u_out_fifo.read_index),
+    .out_write      (u_out_fifo.write_index),
     .beat_valid     (beat.valid),
     .beat_ready     (beat.ready),
     .beat_info      (beat.info),

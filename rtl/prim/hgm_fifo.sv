@@ -25,7 +25,6 @@ module hgm_fifo #(
 
   assign in_ready = (count != COUNT_BITS'(DEPTH));
   assign out_valid = (count != '0);
-  assign out_data = entries[read_index];
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
 
@@ -33,6 +32,21 @@ module hgm_fifo #(
   always_ff @(posedge clk) begin
     if (push) begin
       entries[write_index] <= in_data;
+    end
+  end
+
+  // Read the head entry. At a depth that is not a power of two the unused
+  // index codes read the last entry, so that no code selects a missing one.
+  if (DEPTH == (1 << INDEX_BITS)) begin : g_read_full
+    assign out_data = entries[read_index];
+  end else begin : g_read_last
+    always_comb begin
+      out_data = entries[DEPTH-1];
+      for (int e = 0; e < DEPTH - 1; e++) begin
+        if (read_index == INDEX_BITS'(e)) begin
+          out_data = entries[e];
+        end
+      end
     end
   end
 

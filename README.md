@@ -215,10 +215,13 @@ fail `make test`.
 - `make elab` maps no memories, so it does not see an array read whose index has
   more codes than entries. The 718 undriven bits that the flat synthesis read
   reported came from two of them, `page_8` of the gather issuer and the output
-  FIFO of the return buffer. Both now select their last entry for the unused
-  code, and a Yosys read of each of the two units with memories mapped to flops
-  finds no undriven bit. The full flat read has not been repeated, and no CI
-  target checks for such reads.
+  FIFO of the return buffer. The page array now holds two pages behind a one-bit
+  select. The return buffer's FIFO is an `hgm_fifo`, which reads its last entry
+  for the unused codes when its depth is not a power of two. A Yosys read of
+  each of the two units at the reduced size with memories mapped to flops finds
+  no undriven bit, where the same read of the former `hgm_fifo` at depth 3 finds
+  one per data bit. The full flat read has not been repeated, and no CI target
+  checks for such reads.
 - `make gls` has not passed. The checks run on a netlist of the reduced build
   (1,064,603 cells), because Icarus needs more than 18 GB to compile the
   full-size netlist. The reset check from X passes on it, but the top-level
