@@ -68,6 +68,14 @@ module hgm_gather_issue
     logic [BEATS_W-1:0] offset;
   } burst_plan_t;
 
+  // Request fields that ride the pipeline unchanged
+  typedef struct packed {
+    meta_t meta;
+    logic [TAG_BITS-1:0] tag;
+    logic [SLOT_W-1:0] slot;
+    logic [BURSTS_W-1:0] bursts;
+  } request_t;
+
   // AR channel payload
   typedef struct packed {
     logic [TAG_BITS-1:0] tag;
@@ -124,19 +132,16 @@ module hgm_gather_issue
   end
 
   // Stage 2: partial products and byte ranges
+  request_t request_2;
   logic [31:0] product_ll_2;
   logic [31:0] product_hl_2;
   logic [23:0] product_lh_2;
   logic [23:0] product_hh_2;
   logic [ADDR_W-1:0] base_2;
-  meta_t meta_2;
   range_t range_a_2;
   range_t range_b_2;
   logic empty_2;
-  logic [TAG_BITS-1:0] tag_2;
-  logic [SLOT_W-1:0] slot_2;
   logic [11:0] row_low_2;
-  logic [BURSTS_W-1:0] bursts_2;
 
   logic [DIM_W-1:0] slice_start_1;
   logic [DIM_W-1:0] elems_left_1;
@@ -166,9 +171,9 @@ module hgm_gather_issue
       product_hh_2 <= grant_1.req.column[31:16] * job_1.stride[23:16];
       base_2 <= job_1.base;
       empty_2 <= grant_1.req.empty;
-      tag_2 <= TAG_BITS'(grant_1.tag);
-      slot_2 <= grant_1.slot;
-      bursts_2 <= grant_1.req.bursts;
+      request_2.tag <= TAG_BITS'(grant_1.tag);
+      request_2.slot <= grant_1.slot;
+      request_2.bursts <= grant_1.req.bursts;
 
       // The first range starts at addr_low. For 32 and 16-bit tables it starts past the slice
       // offset, which moves it to the next page when addr_low is below that offset
@@ -189,7 +194,7 @@ module hgm_gather_issue
       range_b_2.start <= int8_elem_start_1;
       range_b_2.length <= 11'(elems_1);
 
-      meta_2 <= '{
+      request_2.meta <= '{
           qid: grant_1.qid,
           job: grant_1.req.job,
           row: grant_1.req.row,
@@ -223,18 +228,15 @@ module hgm_gather_issue
   end
 
   // Stage 3: split each range at 4 KB
+  request_t request_3;
   logic [32:0] product_mid_3;
   logic [31:0] product_ll_3;
   logic [23:0] product_hh_3;
   logic [ADDR_W-1:0] base_3;
-  meta_t meta_3;
   piece_t [3:0] piece_3;
   logic [3:0] piece_valid_3;
   logic empty_3;
-  logic [TAG_BITS-1:0] tag_3;
-  logic [SLOT_W-1:0] slot_3;
   logic [11:0] row_low_3;
-  logic [BURSTS_W-1:0] bursts_3;
 
   function automatic piece_t first_piece(logic [12:0] start, logic [10:0] length);
     logic [12:0] room;
@@ -270,12 +272,9 @@ module hgm_gather_issue
       product_ll_3 <= product_ll_2;
       product_hh_3 <= product_hh_2;
       base_3 <= base_2;
-      meta_3 <= meta_2;
+      request_3 <= request_2;
       empty_3 <= empty_2;
-      tag_3 <= tag_2;
-      slot_3 <= slot_2;
       row_low_3 <= row_low_2;
-      bursts_3 <= bursts_2;
       piece_3[0] <= first_piece(range_a_2.start, range_a_2.length);
       piece_3[1] <= second_piece(range_a_2.start[11:0], range_a_2.length);
       piece_3[2] <= first_piece(range_b_2.start, range_b_2.length);
@@ -285,16 +284,13 @@ module hgm_gather_issue
   end
 
   // Stage 4: pack the pieces into bursts and place them in the slot run
+  request_t request_4;
   logic [32:0] product_low_4;
   logic [16:0] product_mid_4;
   logic [23:0] product_hh_4;
   logic [ADDR_W-1:0] base_4;
-  meta_t meta_4;
   burst_plan_t [MAX_BURSTS-1:0] plan_4;
-  logic [BURSTS_W-1:0] bursts_4;
   logic empty_4;
-  logic [TAG_BITS-1:0] tag_4;
-  logic [SLOT_W-1:0] slot_4;
   logic [11:0] row_low_4;
 
   piece_t [MAX_BURSTS-1:0] packed_3;
@@ -312,11 +308,8 @@ module hgm_gather_issue
       product_mid_4 <= product_mid_3[32:16];
       product_hh_4 <= product_hh_3;
       base_4 <= base_3;
-      meta_4 <= meta_3;
-      bursts_4 <= bursts_3;
+      request_4 <= request_3;
       empty_4 <= empty_3;
-      tag_4 <= tag_3;
-      slot_4 <= slot_3;
       row_low_4 <= row_low_3;
       for (int i = 0; i < MAX_BURSTS; i++) begin
         plan_4[i].start <= packed_3[i].start;
@@ -332,14 +325,11 @@ module hgm_gather_issue
   end
 
   // Stage 5: finish the product
+  request_t request_5;
   logic [55:0] product_5;
   logic [ADDR_W-1:0] base_5;
-  meta_t meta_5;
   burst_plan_t [MAX_BURSTS-1:0] plan_5;
-  logic [BURSTS_W-1:0] bursts_5;
   logic empty_5;
-  logic [TAG_BITS-1:0] tag_5;
-  logic [SLOT_W-1:0] slot_5;
   logic [11:0] row_low_5;
 
   always_ff @(posedge clk) begin
@@ -347,26 +337,20 @@ module hgm_gather_issue
       product_5[31:0] <= product_low_4[31:0];
       product_5[55:32] <= product_hh_4 + 24'(product_mid_4) + 24'(product_low_4[32]);
       base_5 <= base_4;
-      meta_5 <= meta_4;
+      request_5 <= request_4;
       plan_5 <= plan_4;
-      bursts_5 <= bursts_4;
       empty_5 <= empty_4;
-      tag_5 <= tag_4;
-      slot_5 <= slot_4;
       row_low_5 <= row_low_4;
     end
   end
 
   // Stage 6: low half of the row address
+  request_t request_6;
   logic [32:0] addr_low_sum_6;
   logic [31:0] base_high_6;
   logic [23:0] product_high_6;
-  meta_t meta_6;
   burst_plan_t [MAX_BURSTS-1:0] plan_6;
-  logic [BURSTS_W-1:0] bursts_6;
   logic empty_6;
-  logic [TAG_BITS-1:0] tag_6;
-  logic [SLOT_W-1:0] slot_6;
   logic [11:0] row_low_6;
 
   always_ff @(posedge clk) begin
@@ -374,26 +358,20 @@ module hgm_gather_issue
       addr_low_sum_6 <= {1'b0, base_5[31:0]} + {1'b0, product_5[31:0]};
       base_high_6 <= base_5[63:32];
       product_high_6 <= product_5[55:32];
-      meta_6 <= meta_5;
+      request_6 <= request_5;
       plan_6 <= plan_5;
-      bursts_6 <= bursts_5;
       empty_6 <= empty_5;
-      tag_6 <= tag_5;
-      slot_6 <= slot_5;
       row_low_6 <= row_low_5;
     end
   end
 
   // Stage 7: high half, the address check and the low page increment
+  request_t request_7;
   logic [31:0] addr_high_7;
   logic [19:0] page_low_7;
   logic [20:0] page_low_plus_1_7;
-  meta_t meta_7;
   burst_plan_t [MAX_BURSTS-1:0] plan_7;
-  logic [BURSTS_W-1:0] bursts_7;
   logic empty_7;
-  logic [TAG_BITS-1:0] tag_7;
-  logic [SLOT_W-1:0] slot_7;
   logic addr_mismatch_7;
 
   always_ff @(posedge clk) begin
@@ -402,34 +380,25 @@ module hgm_gather_issue
       page_low_7 <= addr_low_sum_6[31:12];
       page_low_plus_1_7 <= {1'b0, addr_low_sum_6[31:12]} + 21'd1;
       addr_mismatch_7 <= !empty_6 && addr_low_sum_6[11:0] != row_low_6;
-      meta_7 <= meta_6;
+      request_7 <= request_6;
       plan_7 <= plan_6;
-      bursts_7 <= bursts_6;
       empty_7 <= empty_6;
-      tag_7 <= tag_6;
-      slot_7 <= slot_6;
     end
   end
 
   // Stage 8: the row's page and the next
+  request_t request_8;
   logic [PAGE_W-1:0] page_8[2];
-  meta_t meta_8;
   burst_plan_t [MAX_BURSTS-1:0] plan_8;
-  logic [BURSTS_W-1:0] bursts_8;
   logic empty_8;
-  logic [TAG_BITS-1:0] tag_8;
-  logic [SLOT_W-1:0] slot_8;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       page_8[0] <= {addr_high_7, page_low_7};
       page_8[1] <= {addr_high_7 + 32'(page_low_plus_1_7[20]), page_low_plus_1_7[19:0]};
-      meta_8 <= meta_7;
+      request_8 <= request_7;
       plan_8 <= plan_7;
-      bursts_8 <= bursts_7;
       empty_8 <= empty_7;
-      tag_8 <= tag_7;
-      slot_8 <= slot_7;
     end
   end
 
@@ -447,10 +416,10 @@ module hgm_gather_issue
 
   always_ff @(posedge clk) begin
     addr_fault_info <= '{
-        qid: meta_7.qid,
-        job: meta_7.job,
+        qid: request_7.meta.qid,
+        job: request_7.meta.job,
         code: FAULT_ADDR_CHECK,
-        row: meta_7.row,
+        row: request_7.meta.row,
         nnz: '0
     };
   end
@@ -469,8 +438,8 @@ module hgm_gather_issue
   ar_t ar_in;
 
   assign current = plan_8[burst_index[1:0]];
-  assign current_tag = tag_8 + TAG_BITS'(burst_index);
-  assign last_burst = burst_index == bursts_8 - 1'b1;
+  assign current_tag = request_8.tag + TAG_BITS'(burst_index);
+  assign last_burst = burst_index == request_8.bursts - 1'b1;
   assign emit = stage_valid[8] && !empty_8 && ar_in_ready;
   assign final_take = stage_valid[8] && (empty_8 ? empty_in_ready : ar_in_ready && last_burst);
 
@@ -486,11 +455,11 @@ module hgm_gather_issue
   assign burst.valid = emit;
   assign burst.tag = TAG_W'(current_tag);
   assign burst.entry = '{
-          slot: slot_8 + SLOT_W'(current.offset),
+          slot: request_8.slot + SLOT_W'(current.offset),
           beats: current.beats,
           first_burst: burst_index == '0,
           last_burst: last_burst,
-          meta: meta_8
+          meta: request_8.meta
       };
 
   assign ar_in = '{
@@ -498,7 +467,7 @@ module hgm_gather_issue
           addr: {page_8[current.page], current.start},
           beats: current.beats,
           last: last_burst,
-          owner: {meta_8.qid[QUEUE_BITS-1:0], meta_8.job}
+          owner: {request_8.meta.qid[QUEUE_BITS-1:0], request_8.meta.job}
       };
 
   // AR channel
@@ -538,7 +507,7 @@ module hgm_gather_issue
       .rst_n    (rst_n),
       .in_valid (stage_valid[8] && empty_8),
       .in_ready (empty_in_ready),
-      .in_data  (meta_8),
+      .in_data  (request_8.meta),
       .out_valid(empty_valid),
       .out_ready(empty.ready),
       .out_data (empty.meta)

@@ -129,10 +129,10 @@ bind hgm_gather_issue hgm_gather_issue_chk #(
     .third_page(piece_valid_3[1] && piece_3[0].page || piece_valid_3[3] && piece_3[2].page),
     .plan_bursts(BURSTS_W'(piece_valid_3[0]) + BURSTS_W'(piece_valid_3[1])
                  + BURSTS_W'(piece_valid_3[2]) + BURSTS_W'(piece_valid_3[3])),
-    .req_bursts(bursts_3),
+    .req_bursts(request_3.bursts),
     .plan_beats ((BEATS_W + 2)'(piece_3[0].beats)
                  + (piece_valid_3[1] ? (BEATS_W + 2)'(piece_3[1].beats) : '0)
                  + (piece_valid_3[2] ? (BEATS_W + 2)'(piece_3[2].beats) : '0)
                  + (piece_valid_3[3] ? (BEATS_W + 2)'(piece_3[3].beats) : '0)),
-    .req_beats(meta_3.beats)
+    .req_beats(request_3.meta.beats)
 );
