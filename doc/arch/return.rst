@@ -221,7 +221,7 @@ input and output delay on every port.
      - Worst slack
      - Worst path
    * - ``hgm_gather_issue``
-     - 37,914
+     - 37,255
      - +758.1 ps
      - ``abort.flush`` to ``abort.drained``
    * - ``hgm_return_buf``
@@ -239,8 +239,8 @@ unit has a fanout of 2,242. Before the timing script resizes the drivers of such
 unit fails by 499.9 ps on them, and the layout must buffer them. The return
 buffer has not been laid out.
 
-The gather issuer's worst register-to-register path, from the grant register
-to the address product, has +782.9 ps.
+The gather issuer's worst register-to-register path, from the stage 1
+registers to a partial product of the address, has +837.6 ps.
 
 Protocol models
 ~~~~~~~~~~~~~~~

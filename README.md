@@ -128,7 +128,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_return_buf` (74,925 cells, 35 register files) | +546.2 ps, -499.9 ps before the script resizes the drivers of its high-fanout nets | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
-| Worst slack, `hgm_gather_issue` (37,914 cells) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
+| Worst slack, `hgm_gather_issue` (37,255 cells, 37,914 with the third page) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
 | Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
@@ -137,7 +137,7 @@ data pins only and 30% of the period as port delay.
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
 | Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change and the port reference flop |
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
-| Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop and the page-select fix |
+| Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop, the page-select fix and the removal of the third page |
 | Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
 
 The full-size run of `make synth` times the stitched netlist of the whole block
