@@ -225,8 +225,8 @@ input and output delay on every port.
      - +758.1 ps
      - ``abort.flush`` to ``abort.drained``
    * - ``hgm_return_buf``
-     - 74,925
-     - +546.2 ps
+     - 74,508
+     - +544.9 ps
      - Head slot to the read address of the data RAM
 
 The return buffer's figure includes 35 register files of 128 x 64. Each tag
@@ -235,8 +235,9 @@ table with no adder behind it. When the slot was summed from the burst's base
 and the beats received, the full-size run of ``make synth`` failed by 71.5 ps
 on that path. Each bit of the landing slot still drives the write address of
 the 32 data RAM macros and the slot flag decoder, and the largest net of the
-unit has a fanout of 2,242. Before the timing script resizes the drivers of such nets the
-unit fails by 499.9 ps on them, and the layout must buffer them. The return
+unit has a fanout of 2,242. Before the timing script resizes the drivers of
+such nets the unit has +310.5 ps, where the run before the output FIFO became
+an ``hgm_fifo`` failed by 499.9 ps, and the layout must buffer them. The return
 buffer has not been laid out.
 
 The gather issuer's worst register-to-register path, from the stage 1
