@@ -127,8 +127,8 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_return_buf` (74,925 cells, 35 register files) | +546.2 ps, -499.9 ps before the script resizes the drivers of its high-fanout nets | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
-| Worst slack, `hgm_gather_issue` (37,914 cells) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
+| Worst slack, `hgm_return_buf` (74,508 cells, 35 register files, 74,925 with its own FIFO copy) | +544.9 ps, +310.5 ps before the script resizes the drivers of its high-fanout nets | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
+| Worst slack, `hgm_gather_issue` (37,255 cells, 37,914 with the third page) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
 | Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
@@ -137,7 +137,7 @@ data pins only and 30% of the period as port delay.
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
 | Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change and the port reference flop |
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
-| Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop and the page-select fix |
+| Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop, the page-select fix and the removal of the third page |
 | Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
 
 The full-size run of `make synth` times the stitched netlist of the whole block
@@ -242,10 +242,13 @@ fail `make test`.
 - `make elab` maps no memories, so it does not see an array read whose index has
   more codes than entries. The 718 undriven bits that the flat synthesis read
   reported came from two of them, `page_8` of the gather issuer and the output
-  FIFO of the return buffer. Both now select their last entry for the unused
-  code, and a Yosys read of each of the two units with memories mapped to flops
-  finds no undriven bit. The full flat read has not been repeated, and no CI
-  target checks for such reads.
+  FIFO of the return buffer. The page array now holds two pages behind a one-bit
+  select. The return buffer's FIFO is an `hgm_fifo`, which reads its last entry
+  for the unused codes when its depth is not a power of two. A Yosys read of
+  each of the two units at the reduced size with memories mapped to flops finds
+  no undriven bit, where the same read of the former `hgm_fifo` at depth 3 finds
+  one per data bit. The full flat read has not been repeated, and no CI target
+  checks for such reads.
 - `make gls` has not passed. The checks run on a netlist of the reduced build
   (1,064,603 cells), because Icarus needs more than 18 GB to compile the
   full-size netlist. The reset check from X passes on it, but the top-level
@@ -294,20 +297,6 @@ fail `make test`.
   cycle (7.7 elements per cycle against 16). FP32 output rows of the same shape
   take the same 33.1 cycles, which is 0.97 beats per cycle and the port's rate.
   No target shape has such rows on average.
-- `fault_count` fails. When a queue reset is written while the queue is ABORTING
-  and the fault record's B returns during the reset, the record is written, but
-  `CNT_FAULTS` does not count it and `FAULT_CODE`, `FAULT_ROW` and `FAULT_NNZ`
-  keep the previous record. The Hingham-SpMM Interface requires both for every
-  record written. In the test, queue 0 gets `RESET` at cycle 46,261 with its
-  `DESC_MODE` record's B outstanding, the B returns at cycle 46,742, and
-  `CNT_FAULTS` then reads 6 where 7 records were written. A trial arbiter with
-  a three-entry grant queue once made `make top-random_s1`, which also resets
-  queues, read 10 where the model expected 11, and this case may be the cause.
-  Faults on eight queues at once, faults while quiescing, and register reads and
-  writes in the cycle of a record's B count correctly in the same test.
-- The gather issuer never selects its third address page for rows of up to 1,024
-  elements (`make unit-gather_issue` counts bursts on pages 0 and 1 only), so that
-  page's register and adder are unused logic that synthesis keeps.
 - The Murphi release-pipeline model has no flag for an R beat that arrives before
   its AR is accepted, and its memory never sends one.
 - The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
