@@ -37,7 +37,9 @@ done
 } > "$out/lanes.vlt"
 
 # Replace every standard cell by the logic of its Liberty function. The
-# register files stay black boxes and take the models in dv/gls.
+# register files stay black boxes and take the models in dv/gls. Internal
+# names are dropped, because Verilator holds every named net and its alias in
+# memory and the test reads the ports only.
 echo "gls_top: flattening the netlist to Liberty functions"
 step flatten "$out/flatten.log" yosys -p "
   read_liberty -lib $libs/fakeregfile_128x64.lib $libs/fakeregfile_64x64.lib
@@ -50,18 +52,33 @@ step flatten "$out/flatten.log" yosys -p "
   hierarchy -check -top hgm_top
   ${lanes:+setattr -mod -set keep_hierarchy 1 $lanes}
   flatten -noscopeinfo
-  opt_clean
+  rename -hide w:* i:* %d o:* %d
+  opt_clean -purge
   stat
-  write_verilog -noattr $out/netlist_functions.v
+  write_verilog -noattr $out/netlist_gates.v
 " || exit 1
 
-# Build the top-level harness around the netlist
-echo "gls_top: building the harness around the netlist"
-step build "$out/build.log" verilator --cc --exe --build -Wno-fatal -Wno-lint -Wno-style \
-  -j "$jobs" --x-assign unique --x-initial unique --output-split 20000 --top-module hgm_top \
+# Fold every gate net with a single reader into that reader
+echo "gls_top: folding single-reader gate nets"
+step inline "$out/inline.log" python3 dv/gls/inline_nets.py "$out/netlist_gates.v" \
+  "$out/netlist_functions.v" || exit 1
+cat "$out/inline.log"
+
+# Verilate the harness around the netlist. DFG optimization is off, because
+# on this netlist it takes more memory than the rest of Verilator together.
+echo "gls_top: verilating the harness around the netlist"
+rm -rf "$out/obj"
+step verilate "$out/verilate.log" verilator --cc --exe -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
+  --x-assign unique --x-initial unique --output-split 20000 --top-module hgm_top \
   "$out/lanes.vlt" "$out/netlist_functions.v" dv/gls/fakeregfile_128x64.v dv/gls/fakeregfile_64x64.v \
-  -CFLAGS "-O1 -std=c++17 -I$PWD/dv/model -I$PWD/dv/top -I$PWD/sw -DHGM_REDUCED_BUILD" \
+  -CFLAGS "-std=c++17 -I$PWD/dv/model -I$PWD/dv/top -I$PWD/sw -DHGM_REDUCED_BUILD" \
   -Mdir "$out/obj" -o ../Vhgm_top "${sources[@]}" || exit 1
+
+# Compile without optimization. A gate-level cycle costs a few milliseconds
+# either way, and -O1 takes several times longer to compile.
+echo "gls_top: compiling the model with $jobs jobs"
+step compile "$out/compile.log" make -C "$out/obj" -f Vhgm_top.mk -j "$jobs" \
+  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 || exit 1
 
 # Run the test from random flop and memory contents, as the RTL tests do
 echo "gls_top: running $test on the netlist"
