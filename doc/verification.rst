@@ -604,9 +604,11 @@ the models never hide an unknown control.
        and the ID read returns the ID value with OKAY
    * - ``gls_top``
      - Verilator with every cell replaced by its Liberty function, read by
-       Yosys from the slow-corner libraries. The lanes stay modules, so each
-       is compiled once. The harness, model and test are those of the
-       reduced-build RTL tests, with flops and memories started random
+       Yosys from the slow-corner libraries. Internal net names are dropped,
+       and every gate net with a single reader is folded into that reader's
+       expression. The lanes stay modules. The harness, model and test are
+       those of the reduced-build RTL tests, with flops and memories started
+       random
      - The test passes its scoreboard, as ``make top-reduced_<test>`` does on
        the RTL
 
@@ -621,10 +623,11 @@ gls-reset`` and ``make gls-top``. Each step of the checks has a time limit of
 fails or a step that runs out of time prints a ``FAIL:`` line, and ``make
 gls`` ends with the usual ``N passed, N failed`` summary.
 
-The netlist of the reduced build has 1,064,603 cells: 538,219 in the top,
-32 FMA lanes of 11,092, 32 dequant lanes of 3,333 and 16 output multipliers of
-4,049. The steps below were measured on a machine with 23 GB shared with other
-jobs.
+The netlist of the reduced build has 857,303 cells: 363,311 in the top,
+32 FMA lanes of 11,092, 32 dequant lanes of 3,333 and 8 output multipliers of
+4,049. The steps below were measured with ``JOBS=2`` on a machine with 23 GB
+shared with other jobs. The Icarus figures are from the previous netlist of
+1,064,603 cells.
 
 .. list-table::
    :header-rows: 1
@@ -634,13 +637,13 @@ jobs.
      - Time
      - Peak memory
    * - Flat read of the reduced build
-     - 190 s
-     - 4.3 GB
+     - 239 s
+     - 4.1 GB
    * - Top mapped, lanes as black boxes
-     - 3,637 s
-     - 2.4 GB
+     - 3,933 s
+     - 2.0 GB
    * - Each lane mapped once
-     - 35 to 87 s
+     - 42 to 72 s
      - 0.2 GB
    * - Icarus compile of the netlist
      - 146 s
@@ -648,18 +651,73 @@ jobs.
    * - Icarus reset check, 64 cycles of reset, the ID read and 256 idle cycles
      - 229 s
      - 3.7 GB
-   * - Cells reduced to Liberty functions in Yosys
-     - 272 s
-     - 6.0 GB
-   * - Verilator build of the netlist
-     - not completed, stopped after 10 minutes in Verilator itself
-     - over 11.4 GB
+   * - Cells reduced to Liberty functions in Yosys, names dropped
+     - 199 s
+     - 4.2 GB
+   * - Single-reader gate nets folded (528,649 of 667,214 in the top)
+     - 22 s
+     - 0.6 GB
+   * - Verilator, DFG off
+     - 307 s
+     - 3.7 GB
+   * - C++ compile at ``-O0``, two jobs
+     - 809 s
+     - 1.0 GB
+   * - ``formats`` on the netlist, 65,347 cycles
+     - 680 s
+     - 0.1 GB
 
-``gls_reset`` passes on the netlist of the reduced build. Every handshake
-output and ``irq`` is 0 from cycle 33 of reset, every control output is known
-in every cycle after reset to the end of the run, and the ID register reads
-back correctly in the first cycle after reset. ``gls_top`` has not yet completed (see the known
-issues in the README).
+Verilator's memory grows with the number of nets and statements it reads,
+and the Liberty functions give one net per cell pin. On the previous netlist
+the top alone held 3.9 million named nets and 2.5 million assigns, and
+Verilator held 14.7 GB when it was stopped. The changes below were
+measured one at a time on that netlist, Verilator only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Netlist and options
+     - Time
+     - Peak memory
+   * - Pin aliases and unused names removed, DFG on
+     - stopped at an 8.5 GB limit after 275 s
+     - over 8.5 GB
+   * - The same with ``-fno-dfg``
+     - 640 s
+     - 7.2 GB
+   * - Internal names also replaced by short ones
+     - stopped after 631 s for lack of memory on the machine
+     - 7.0 GB when stopped
+   * - Gates mapped again by ABC to complex gates (410,000 cells in the top)
+     - not finished after 900 s
+     - 4.1 GB when stopped
+   * - Single-reader gate nets folded, as ``make gls-top`` does
+     - 430 s
+     - 4.7 GB
+
+Folding is what cuts the memory, because Verilator keeps every declared net
+through elaboration and scoping, where its peak is reached. Hierarchical
+Verilation of the lanes was tried and not kept, because the parent Verilator
+process held 4.1 GB while it ran the lane and top builds as child processes.
+Note that Verilator still writes the code of a lane once per instance, which
+is about half of the C++ (177 of 336 MB on the current netlist).
+The C++ is compiled at ``-O0``. A file of the top compiles in 2.6 s at
+``-O0`` against 12 s at ``-O1``, and an FMA lane on its own runs at 65 us per
+cycle against 33 us, so the whole build is shorter at ``-O0``. The same flow
+on the previous netlist verilated in 430 s, compiled 559 files in 21.6
+minutes with 1.1 GB for both jobs, and passed ``formats`` (65,534 cycles)
+in 14.6 minutes.
+
+``gls_top`` passes on the current netlist. ``formats`` passed its scoreboard
+with all 42 records, and ``make gls-top`` took
+2,018 s with a peak of 4.2 GB, in the Yosys step. ``gls_reset`` passed on
+the previous netlist, where every handshake output and ``irq`` was 0 from
+cycle 33 of reset, every control output was known in every cycle after reset
+and the ID register read back correctly in the first cycle after reset. It
+has not been run on the current netlist, because its Icarus compile needs
+about 10 GB and the machine did not have that much free, so ``make gls`` as
+a whole has not been run (see the known issues in the README).
 
 Continuous integration
 ----------------------

@@ -132,8 +132,9 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
 | Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
-| Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
-| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run) |
+| Gate-level netlist, reduced build | 857,303 cells, 363,311 of them in the top, 0 driver conflicts | | `make gls-netlist` (4,437 s, 4.2 GB peak) |
+| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run), on the previous netlist of 1,064,603 cells |
+| Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
 | Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change and the port reference flop |
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
@@ -219,12 +220,14 @@ fail `make test`.
   code, and a Yosys read of each of the two units with memories mapped to flops
   finds no undriven bit. The full flat read has not been repeated, and no CI
   target checks for such reads.
-- `make gls` has not passed. The checks run on a netlist of the reduced build
-  (1,064,603 cells), because Icarus needs more than 18 GB to compile the
-  full-size netlist. The reset check from X passes on it, but the top-level
-  test in Verilator has not completed. Verilator held more than 11.4 GB for
-  10 minutes without finishing its own part of the build, before any C++ was
-  compiled, and the run was stopped for lack of memory.
+- `make gls` has not been run as a whole on the current netlist of the
+  reduced build (857,303 cells). `make gls-top` passes on it. `make gls-reset`
+  passed on the previous netlist but has not been run on this one, because its
+  Icarus compile needs about 10 GB and the machine did not have that much
+  free. The checks use the reduced build because Icarus needs more than 18 GB
+  to compile the full-size netlist. Verilator writes the code of each lane
+  once per instance, which is about half of the 336 MB of C++ that
+  `make gls-top` compiles.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture), and the runs in the results table
   have passed. The `hgm_dequant` and `hgm_regs` layouts predate their last RTL
