@@ -710,7 +710,9 @@ minutes with 1.1 GB for both jobs, and passed ``formats`` (65,534 cycles)
 in 14.6 minutes.
 
 ``gls_top`` passes on the current netlist. ``formats`` passed its scoreboard
-with all 42 records, and ``make gls-top`` took
+with all 42 records, and its log is the same line for line as that of ``make
+top-reduced_formats`` on the same RTL, every record in the same cycle. ``make
+gls-top`` took
 2,018 s with a peak of 4.2 GB, in the Yosys step. ``gls_reset`` passed on
 the previous netlist, where every handshake output and ``irq`` was 0 from
 cycle 33 of reset, every control output was known in every cycle after reset

@@ -134,7 +134,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
 | Gate-level netlist, reduced build | 857,303 cells, 363,311 of them in the top, 0 driver conflicts | | `make gls-netlist` (4,437 s, 4.2 GB peak) |
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run), on the previous netlist of 1,064,603 cells |
-| Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run) |
+| Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records, each in the same cycle as on the RTL | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
 | Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change and the port reference flop |
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
