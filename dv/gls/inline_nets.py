@@ -7,15 +7,19 @@ import sys
 ASSIGN = re.compile(r"^  assign (_\d+_) = (.*);$")
 WIRE = re.compile(r"^  wire (_\d+_);$")
 NET = re.compile(r"(?<![\w\\.$])_\d+_(?!\w)")
+SELECT = re.compile(r"(?<![\w\\.$])(_\d+_)\[")
 
 
 def inline_module(lines):
     # Collect the gate assigns and count every use of each net. Only a net
-    # read once, by another gate, can be folded into its reader
+    # read once, by another gate, and never by a bit select can be folded
+    # into its reader
     definitions = {}
     uses = {}
     gate_uses = {}
+    selected = set()
     for line in lines:
+        selected.update(SELECT.findall(line))
         match = ASSIGN.match(line)
         if match:
             definitions[match.group(1)] = match.group(2)
@@ -28,7 +32,8 @@ def inline_module(lines):
             text = line
         for net in NET.findall(text):
             uses[net] = uses.get(net, 0) + 1
-    inlined = {net for net in definitions if uses.get(net) == 1 and gate_uses.get(net) == 1}
+    inlined = {net for net in definitions
+               if uses.get(net) == 1 and gate_uses.get(net) == 1 and net not in selected}
 
     # Expand each kept net, folding in the nets read by it alone
     expanded = {}
