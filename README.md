@@ -135,7 +135,7 @@ data pins only and 30% of the period as port delay.
 | Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
-| Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change and the port reference flop |
+| Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
 | Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop and the page-select fix |
 | Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
@@ -227,9 +227,9 @@ fail `make test`.
   compiled, and the run was stopped for lack of memory.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture), and the runs in the results table
-  have passed. The `hgm_dequant` and `hgm_regs` layouts predate their last RTL
-  change, and the `hgm_fma32`, `hgm_dequant`, `hgm_gather_issue` and `hgm_regs`
-  layouts predate the SDC that takes port delays from a flop of the unit.
+  have passed. The `hgm_regs` layout predates its last RTL change, and the
+  `hgm_fma32`, `hgm_gather_issue` and `hgm_regs` layouts predate the SDC that
+  takes port delays from a flop of the unit.
   `hgm_mem_port` (16,400 cells after synthesis) met setup and hold through
   clock-tree synthesis with that SDC, but its detailed routing was stopped
   twice, once for lack of memory on the build machine and once for lack of
