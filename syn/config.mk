@@ -65,6 +65,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Write the router's violations after every pass of detailed routing, so that a
+# run stopped early still shows where its violations are. The other arguments
+# are the flow's defaults.
+export DETAILED_ROUTE_ARGS = -droute_end_iter 64 -verbose 1 -drc_report_iter_step 1
 export GDS_ALLOW_EMPTY = fake.*
 
 # Layout (make pnr), one run per unit from the reduced top netlist
@@ -103,5 +108,12 @@ ifeq ($(HGM_UNIT),hgm_fault_mgr)
 export CORE_UTILIZATION = 8
 endif
 ifeq ($(HGM_UNIT),hgm_regs)
+export CORE_UTILIZATION = 25
+endif
+
+# At 40% the 1,853 pins of hgm_mem_port filled most of three die edges at the
+# placer's minimum pitch, and detailed routing stalled at 720 violations on M1
+# to M3 after its second pass.
+ifeq ($(HGM_UNIT),hgm_mem_port)
 export CORE_UTILIZATION = 25
 endif
