@@ -111,9 +111,23 @@ ifeq ($(HGM_UNIT),hgm_regs)
 export CORE_UTILIZATION = 25
 endif
 
-# At 40% the 1,853 pins of hgm_mem_port filled most of three die edges at the
-# placer's minimum pitch, and detailed routing stalled at 720 violations on M1
-# to M3 after its second pass.
+# The pin placer packs the 1,853 pins of hgm_mem_port at its two-track minimum
+# in long runs beside the skid buffers, and 80% of the router's violations lie
+# within 15 um of the die edge. A die at 25% alone still left 754 after the
+# second pass (720 at 40%), because the runs stay as tight on the longer edge.
+# The pins are kept four tracks apart, and the die at 25% gives them the edge
+# for it (1,853 of 2,096 slots).
 ifeq ($(HGM_UNIT),hgm_mem_port)
 export CORE_UTILIZATION = 25
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+endif
+
+# At 40% the arbiter (4,428 pins, 4,720 um2 of cells) and the descriptor fetcher
+# (4,604 pins, 3,310 um2) would get 0.10 and 0.08 um of edge per pin, less than
+# the 0.12 um on which hgm_regs routed.
+ifeq ($(HGM_UNIT),hgm_fair_arb)
+export CORE_UTILIZATION = 28
+endif
+ifeq ($(HGM_UNIT),hgm_desc_fetch)
+export CORE_UTILIZATION = 18
 endif

@@ -104,6 +104,11 @@ Runs
 A unit with many ports and few cells gets its die from the pin count, because
 each pin takes about 0.1 um of die edge. Its core utilization is lowered in the
 unit's block of ``syn/config.mk``.
+A larger die does not spread the pins by itself. The pin placer still packs
+them at its minimum pitch of two tracks beside the cells that they connect to,
+and the router's violations then gather within about 15 um of those stretches
+of edge. ``hgm_mem_port`` therefore also sets a minimum pin distance of four
+tracks (``PLACE_PINS_ARGS``).
 Such a die is slow to route for its size. ``hgm_fault_mgr``, at 8% utilization,
 took about two hours and 7 GB for 8,740 cells, most of it in detailed routing.
 
@@ -114,6 +119,9 @@ A run passes when every signal net is routed, the router reports no DRC
 violation, and the worst setup and hold slack at both the slow (``WC``) and the
 fast (``BC``) corner is zero or more, with the parasitics extracted from the
 routed design. A run that was not laid out, or whose report is missing, fails.
+The router also writes its violations after every pass
+(``5_route_drc.rpt-N.rpt`` among the run's reports), so a run that is stopped
+early still shows where they lie.
 
 You can lay out a subset with ``HGM_PNR_RUNS``, for example
 ``make pnr HGM_PNR_RUNS="hgm_fma32 hgm_reduce"``. A unit that places a lane needs
