@@ -230,21 +230,26 @@ fail `make test`.
   have passed. The `hgm_regs` layout predates its last RTL change, and the
   `hgm_fma32`, `hgm_gather_issue` and `hgm_regs` layouts predate the SDC that
   takes port delays from a flop of the unit.
-  `hgm_mem_port` (16,400 cells after synthesis) met setup and hold through
-  clock-tree synthesis with that SDC, but its detailed routing was stopped
-  twice, once for lack of memory on the build machine and once for lack of
-  time, each after about 50 minutes with 720 violations left in its second
-  optimization pass.
+  `hgm_mem_port` (18,537 cells after synthesis, 1,853 pins) meets setup and
+  hold after global routing (WC setup +57.2 ps, no hold violation), but its
+  detailed routing has not reached 0 violations. The pin placer packs its pins
+  at the two-track minimum beside the skid buffers, and about 80% of the
+  router's violations lie within 15 um of the die edge. At 40% utilization the
+  router stalled at 720 violations. At 25% it had 555 after its third pass
+  (8.5 GB peak), when the run was stopped for time. The unit now also keeps its
+  pins four tracks apart, which has been checked through pin placement only.
+  A new run of `hgm_fma32` was stopped in detailed routing, and one of
+  `hgm_fair_arb` in global placement, to leave memory for `hgm_mem_port`.
   `hgm_reduce` and `hgm_align_conv` with their lane macros stopped at the power
   grid (PDN-0006), because the lane abstract blocked M7. The lanes now route up
   to M6 and the units' grid adds M7 straps above them, but neither unit has been
-  laid out since. `hgm_csr_stream` (127,762 cells reduced in unit synthesis) and
-  `hgm_out_writer` are over the 60,000-cell limit of one run and are split into
-  part and glue runs, none of which has been laid out. `hgm_fair_arb`,
-  `hgm_desc_fetch` and `hgm_return_buf` have not been laid out. Paths between
-  units are checked only as two halves against the block's port budget, and the
-  port delays hold only if the top-level tree clocks every unit's flops within
-  20 ps of each other.
+  laid out since. `hgm_csr_stream` is over the 60,000-cell limit of one run and
+  is split, but its glue run (71,747 cells) is itself over the limit and is
+  refused. `hgm_out_writer` (51,231 cells) and `hgm_align_conv` (49,505 cells)
+  fit in one run each. `hgm_desc_fetch` and `hgm_return_buf` have not been laid
+  out. Paths between units are checked only as two halves against the block's
+  port budget, and the port delays hold only if the top-level tree clocks every
+  unit's flops within 20 ps of each other.
 - The CSR streamer supplies 0.931 requests per cycle in target 2's shape. One-beat
   rows of dimension 32 in that shape would need 0.941, and the chunk pool, with
   about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
