@@ -111,15 +111,12 @@ ifeq ($(HGM_UNIT),hgm_regs)
 export CORE_UTILIZATION = 25
 endif
 
-# The pin placer packs the 1,853 pins of hgm_mem_port at its two-track minimum
-# in long runs beside the skid buffers, and 80% of the router's violations lie
-# within 15 um of the die edge. A die at 25% alone still left 754 after the
-# second pass (720 at 40%), because the runs stay as tight on the longer edge.
-# The pins are kept four tracks apart, and the die at 25% gives them the edge
-# for it (1,853 of 2,096 slots).
+# At 40% the 1,853 pins of hgm_mem_port were packed at the placer's two-track
+# minimum along most of three die edges, and detailed routing stalled at 720
+# violations. At 25% about 80% of the violations still lay within 15 um of the
+# edge, but they fell to 0 in the fourth pass.
 ifeq ($(HGM_UNIT),hgm_mem_port)
 export CORE_UTILIZATION = 25
-export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
 
 # At 40% the arbiter (4,428 pins, 4,720 um2 of cells) and the descriptor fetcher
