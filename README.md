@@ -135,8 +135,9 @@ data pins only and 30% of the period as port delay.
 | Gate-level netlist, reduced build | 1,064,603 cells, 538,219 of them in the top, 0 driver conflicts | | `make gls-netlist` |
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
-| Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
+| Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB) |
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
+| Layout, `hgm_mem_port` (19,160 cells, 2,624.8 um2) | WC setup +80.9 ps, hold +43.9 ps, BC setup +460.8 ps, hold +25.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (146 min, 8.3 GB) |
 | Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop and the page-select fix |
 | Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
 
@@ -230,14 +231,6 @@ fail `make test`.
   have passed. The `hgm_regs` layout predates its last RTL change, and the
   `hgm_fma32`, `hgm_gather_issue` and `hgm_regs` layouts predate the SDC that
   takes port delays from a flop of the unit.
-  `hgm_mem_port` (18,537 cells after synthesis, 1,853 pins) meets setup and
-  hold after global routing (WC setup +57.2 ps, no hold violation), but its
-  detailed routing has not reached 0 violations. The pin placer packs its pins
-  at the two-track minimum beside the skid buffers, and about 80% of the
-  router's violations lie within 15 um of the die edge. At 40% utilization the
-  router stalled at 720 violations. At 25% it had 555 after its third pass
-  (8.5 GB peak), when the run was stopped for time. The unit now also keeps its
-  pins four tracks apart, which has been checked through pin placement only.
   A new run of `hgm_fma32` was stopped in detailed routing, and one of
   `hgm_fair_arb` in global placement, to leave memory for `hgm_mem_port`.
   `hgm_reduce` and `hgm_align_conv` with their lane macros stopped at the power
