@@ -121,7 +121,7 @@ endif
 
 # At 40% the arbiter (4,428 pins, 4,720 um2 of cells) and the descriptor fetcher
 # (4,604 pins, 3,310 um2) would get 0.10 and 0.08 um of edge per pin, less than
-# the 0.12 um on which hgm_regs routed.
+# the 0.12 um that hgm_regs gets at 25%. Neither has been routed at this size.
 ifeq ($(HGM_UNIT),hgm_fair_arb)
 export CORE_UTILIZATION = 28
 endif

@@ -104,13 +104,14 @@ Runs
 A unit with many ports and few cells gets its die from the pin count, because
 each pin takes about 0.1 um of die edge. Its core utilization is lowered in the
 unit's block of ``syn/config.mk``.
+Such a die is slow to route for its size. ``hgm_fault_mgr``, at 8% utilization,
+took about two hours and 7 GB for 8,740 cells, most of it in detailed routing.
+
 The pin placer packs pins at its minimum pitch of two tracks beside the cells
 that they connect to. On a die that is too small for its pins, detailed routing
 stops converging after a few passes (``hgm_mem_port`` stalled at 720 violations
 at 40%). At 25% the violations of ``hgm_mem_port`` still lay within about 15 um
 of the edge, but they fell to 0 in four passes.
-Such a die is slow to route for its size. ``hgm_fault_mgr``, at 8% utilization,
-took about two hours and 7 GB for 8,740 cells, most of it in detailed routing.
 
 Checks
 ~~~~~~
