@@ -65,6 +65,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Write the router's violations after every pass of detailed routing, so that a
+# run stopped early still shows where its violations are. The other arguments
+# are the flow's defaults.
+export DETAILED_ROUTE_ARGS = -droute_end_iter 64 -verbose 1 -drc_report_iter_step 1
 export GDS_ALLOW_EMPTY = fake.*
 
 # Layout (make pnr), one run per unit from the reduced top netlist
@@ -104,4 +109,22 @@ export CORE_UTILIZATION = 8
 endif
 ifeq ($(HGM_UNIT),hgm_regs)
 export CORE_UTILIZATION = 25
+endif
+
+# At 40% the 1,853 pins of hgm_mem_port were packed at the placer's two-track
+# minimum along most of three die edges, and detailed routing stalled at 720
+# violations. At 25% about 80% of the violations still lay within 15 um of the
+# edge, but they fell to 0 in the fourth pass.
+ifeq ($(HGM_UNIT),hgm_mem_port)
+export CORE_UTILIZATION = 25
+endif
+
+# At 40% the arbiter (4,428 pins, 4,720 um2 of cells) and the descriptor fetcher
+# (4,604 pins, 3,310 um2) would get 0.10 and 0.08 um of edge per pin, less than
+# the 0.12 um that hgm_regs gets at 25%. Neither has been routed at this size.
+ifeq ($(HGM_UNIT),hgm_fair_arb)
+export CORE_UTILIZATION = 28
+endif
+ifeq ($(HGM_UNIT),hgm_desc_fetch)
+export CORE_UTILIZATION = 18
 endif

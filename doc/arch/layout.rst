@@ -107,6 +107,12 @@ unit's block of ``syn/config.mk``.
 Such a die is slow to route for its size. ``hgm_fault_mgr``, at 8% utilization,
 took about two hours and 7 GB for 8,740 cells, most of it in detailed routing.
 
+The pin placer packs pins at its minimum pitch of two tracks beside the cells
+that they connect to. On a die that is too small for its pins, detailed routing
+stops converging after a few passes (``hgm_mem_port`` stalled at 720 violations
+at 40%). At 25% the violations of ``hgm_mem_port`` still lay within about 15 um
+of the edge, but they fell to 0 in four passes.
+
 Checks
 ~~~~~~
 
@@ -114,6 +120,9 @@ A run passes when every signal net is routed, the router reports no DRC
 violation, and the worst setup and hold slack at both the slow (``WC``) and the
 fast (``BC``) corner is zero or more, with the parasitics extracted from the
 routed design. A run that was not laid out, or whose report is missing, fails.
+The router also writes its violations after every pass
+(``5_route_drc.rpt-N.rpt`` among the run's reports), so a run that is stopped
+early still shows where they lie.
 
 You can lay out a subset with ``HGM_PNR_RUNS``, for example
 ``make pnr HGM_PNR_RUNS="hgm_fma32 hgm_reduce"``. A unit that places a lane needs

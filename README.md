@@ -136,8 +136,9 @@ data pins only and 30% of the period as port delay.
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run), on the previous netlist of 1,064,603 cells |
 | Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records, each in the same cycle as on the RTL | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
-| Layout, `hgm_dequant` (3,836 cells) | WC setup +406.3 ps, hold +3.8 ps, BC setup +985.9 ps, hold +5.9 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last dequant change and the port reference flop |
+| Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB) |
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
+| Layout, `hgm_mem_port` (19,160 cells, 2,624.8 um2) | WC setup +80.9 ps, hold +43.9 ps, BC setup +460.8 ps, hold +25.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (146 min, 8.3 GB) |
 | Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop, the page-select fix and the removal of the third page |
 | Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
 
@@ -260,24 +261,21 @@ fail `make test`.
   `make gls-top` compiles.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture), and the runs in the results table
-  have passed. The `hgm_dequant` and `hgm_regs` layouts predate their last RTL
-  change, and the `hgm_fma32`, `hgm_dequant`, `hgm_gather_issue` and `hgm_regs`
-  layouts predate the SDC that takes port delays from a flop of the unit.
-  `hgm_mem_port` (16,400 cells after synthesis) met setup and hold through
-  clock-tree synthesis with that SDC, but its detailed routing was stopped
-  twice, once for lack of memory on the build machine and once for lack of
-  time, each after about 50 minutes with 720 violations left in its second
-  optimization pass.
+  have passed. The `hgm_regs` layout predates its last RTL change, and the
+  `hgm_fma32`, `hgm_gather_issue` and `hgm_regs` layouts predate the SDC that
+  takes port delays from a flop of the unit.
+  A new run of `hgm_fma32` was stopped in detailed routing, and one of
+  `hgm_fair_arb` in global placement, to leave memory for `hgm_mem_port`.
   `hgm_reduce` and `hgm_align_conv` with their lane macros stopped at the power
   grid (PDN-0006), because the lane abstract blocked M7. The lanes now route up
   to M6 and the units' grid adds M7 straps above them, but neither unit has been
-  laid out since. `hgm_csr_stream` (127,762 cells reduced in unit synthesis) and
-  `hgm_out_writer` are over the 60,000-cell limit of one run and are split into
-  part and glue runs, none of which has been laid out. `hgm_fair_arb`,
-  `hgm_desc_fetch` and `hgm_return_buf` have not been laid out. Paths between
-  units are checked only as two halves against the block's port budget, and the
-  port delays hold only if the top-level tree clocks every unit's flops within
-  20 ps of each other.
+  laid out since. `hgm_csr_stream` is over the 60,000-cell limit of one run and
+  is split, but its glue run (71,747 cells) is itself over the limit and is
+  refused. `hgm_out_writer` (51,231 cells) and `hgm_align_conv` (49,505 cells)
+  fit in one run each. `hgm_desc_fetch` and `hgm_return_buf` have not been laid
+  out. Paths between units are checked only as two halves against the block's
+  port budget, and the port delays hold only if the top-level tree clocks every
+  unit's flops within 20 ps of each other.
 - The CSR streamer supplies 0.931 requests per cycle in target 2's shape. One-beat
   rows of dimension 32 in that shape would need 0.941, and the chunk pool, with
   about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
