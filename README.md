@@ -206,16 +206,6 @@ fail `make test`.
   check up to that point passes, including the chip reset at cycle 113,183 and the
   counters after the drain. The abort-time check that follows the stall check
   does not run.
-- `reset_traffic` fails. A chip reset with `rst_n` low for one cycle, while a
-  queue aborts its younger job and its older job still runs, makes the fault
-  manager's checker (`a_jobs_held`) fire in the first cycles after the reset.
-  In the test it fires at cycle 61,711, after queue 0 has aborted a job with a
-  bad descriptor for 68 cycles. Resets of two cycles at the same points pass,
-  and with the checkers allowed to continue (`+hgm_assert_continue`) every job
-  set after the reset matches the model, so the fault lies in how a checker or
-  a unit handles a one-cycle reset, and no wrong output was seen. It is the
-  state of queue 1 when `random_stall_s4` fails (ABORTING with fetch two ahead
-  of head, and a reset of one cycle).
 - Area is far over the plan's estimate of about 300,000 cells. The full-size run
   of `make synth` gave 1,820,888 cells before the cuts below. Unit synthesis gave
   `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
