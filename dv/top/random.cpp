@@ -24,6 +24,9 @@ constexpr unsigned kMaxRows = 6;
 #endif
 constexpr uint64_t kStallEpoch = 16000;
 
+// Quiesces and register stalls delay the plan changes, so the traffic runs on until every plan has had its epoch
+constexpr uint64_t kStallOverrun = kStallRunCycles / 2;
+
 enum class Fault {
   kNone,
   kIndex,
@@ -117,6 +120,7 @@ class RandomTest {
   void progress();
   void plan_stalls();
   void next_stalls();
+  bool plan_done() const;
   void end_stalls();
   void expect_ports_idle(const std::string& when);
   void check_stalls();
@@ -132,6 +136,7 @@ class RandomTest {
   bool adding_ = true;
   std::vector<StallEpoch> epochs_;
   size_t epoch_ = 0;
+  uint64_t next_stall_ = 0;
 
   // Stray responses of the running plan, the counts at the last ERR_STATUS check, and the checks that found a flag
   bool strays_ = false;
@@ -628,6 +633,11 @@ void RandomTest::next_stalls() {
                  names.c_str()));
 }
 
+// Every planned epoch has started and the last of them has had its full length
+bool RandomTest::plan_done() const {
+  return epoch_ > epochs_.size() || (epoch_ == epochs_.size() && h_.cycle >= next_stall_);
+}
+
 // Stray R beats and B responses on both ports. Gather IDs stay below 128, the width of m_gather_rid
 void RandomTest::set_strays(bool on) {
   h_.gather->config().stray_id_limit = 128;
@@ -783,9 +793,19 @@ void RandomTest::run() {
   uint64_t reset_at = start + run_cycles * pick(35, 65) / 100;
   uint64_t next_report = start + 20000;
   uint64_t next_memory = start + pick(20000, 60000);
-  uint64_t next_stall = start + kStallEpoch;
+  if (stalls_) next_stall_ = start + kStallEpoch;
   bool reset_done = false;
-  while (h_.cycle < start + run_cycles) {
+  bool overrun_noted = false;
+  while (h_.cycle < start + run_cycles || (stalls_ && !plan_done())) {
+    if (stalls_ && h_.cycle >= start + run_cycles && !overrun_noted) {
+      h_.note(format("%zu of %zu stall epochs started, traffic goes on until the last has run", epoch_,
+                     epochs_.size()));
+      overrun_noted = true;
+    }
+    if (stalls_ && h_.cycle > start + run_cycles + kStallOverrun) {
+      h_.fail(format("stall plan: %zu of %zu epochs started in %" PRIu64 " cycles, the last one at cycle %" PRIu64,
+                     epoch_, epochs_.size(), h_.cycle - start, next_stall_ - kStallEpoch));
+    }
     for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
       if (!lanes_[q].used) continue;
       handle_faults(q);
@@ -810,10 +830,10 @@ void RandomTest::run() {
     }
 
     // Stall plans change with the memory profile, so a flow plan keeps its open channels
-    if (stalls_ && h_.cycle >= next_stall) {
+    if (stalls_ && h_.cycle >= next_stall_) {
       random_memory();
       next_stalls();
-      next_stall = h_.cycle + kStallEpoch;
+      next_stall_ = h_.cycle + kStallEpoch;
     }
     if (h_.cycle >= next_report) {
       progress();
