@@ -179,15 +179,6 @@ fail `make test`.
   to 92.73% in its own run, so the drop comes from their combination or from the
   memory latency draws that the changed timing selects, and it was not isolated.
   Both stay inside their limits.
-- `random_stall_s4` fails at the end of its run with `gather AR: no stall of 200
-  cycles reached the block` (the longest gather AR stall felt was 64 cycles). The
-  test plans 18 stall epochs of 16,000 cycles in a 300,000-cycle run and starts
-  each one only when the random loop next looks, after any quiesce or reset in
-  progress. In this seed five quiesces took 4,050 to 22,544 cycles each, so 17
-  epochs ran and the last one, which stalls gather AR alone, never began. Every
-  check up to that point passes, including the chip reset at cycle 113,183 and the
-  counters after the drain. The abort-time check that follows the stall check
-  does not run.
 - `reset_traffic` fails. A chip reset with `rst_n` low for one cycle, while a
   queue aborts its younger job and its older job still runs, makes the fault
   manager's checker (`a_jobs_held`) fire in the first cycles after the reset.
@@ -196,9 +187,9 @@ fail `make test`.
   and with the checkers allowed to continue (`+hgm_assert_continue`) every job
   set after the reset matches the model, so the fault lies in how a checker or
   a unit handles a one-cycle reset, and no wrong output was seen. The CSR
-  streamer's checker (`a_data_follows_grant`) fired once in the same state. It
-  is the state of queue 1 when `random_stall_s4` fails (ABORTING with fetch two
-  ahead of head, and a reset of one cycle).
+  streamer's checker (`a_data_follows_grant`) fired once in the same state.
+  `random_stall_s4` once failed with queue 1 in that state (ABORTING with fetch
+  two ahead of head, and a reset of one cycle), and it now passes.
 - Area is far over the plan's estimate of about 300,000 cells. The full-size run
   of `make synth` gave 1,820,888 cells before the cuts below. Unit synthesis gave
   `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
@@ -299,8 +290,21 @@ fail `make test`.
   was stopped after 15 minutes and 6 million states with no error.
 - The random stall tests (`make top-random_stall_s4` and the others of that name)
   check the abort bound loosely, because they subtract every cycle in which any
-  request waits on the memory port, not only the faulting queue's. Their register
-  stalls slow the random loop, so one seed writes a cap once and resets no queue.
+  request is held on `m_mem` AR, AW or W, not only the faulting queue's own. The
+  ports show whose request is held but not what waits behind it inside the block.
+  The fault record's AW and W follow every burst ahead of them on those channels,
+  and the older job of the queue, which completes first, can have its CSR reads
+  wait behind another queue's held read. Subtracting only the queue's own held
+  requests could therefore charge memory stalls to the block. The register
+  stalls of these tests slow the random loop, so one seed writes a cap once and
+  resets no queue.
+- Quiesces and register stalls delay the changes of stall plan, so the random
+  stall tests run their traffic past 300,000 cycles (600,000 in the reduced
+  build) until each of the 18 plans has had its 16,000 cycles. A seed with long
+  quiesces therefore runs longer, and a test fails if the plan needs more than
+  half the run again. In `random_stall_s4` five quiesces of 4,050 to 22,544
+  cycles with their idle time push the last plan (gather AR alone) to cycle
+  317,126, and the traffic stops at cycle 333,132 instead of 305,104.
 - Coverage instrumentation is on in every test build, which doubles the run time
   of the long top-level tests.
 - `.ci/run` took 26 minutes 18 seconds on a fresh clone on 8 cores, 20 minutes
