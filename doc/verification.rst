@@ -183,8 +183,10 @@ the request has been sent. The all-channel and mixed plans also send stray R
 beats on both ports and stray B responses on ``m_mem``, each with a chance of
 0.2% a cycle, on IDs that are not outstanding (gather IDs below 128). The flow
 plans send none, because a stray holds ARREADY or AWREADY low for its cycle.
-The stalls end when the traffic stops, and the drain runs with a latency of 10
-to 60 cycles.
+The traffic runs until every plan has had its 16,000 cycles, past the nominal
+run length if quiesces or resets delayed a change of plan, and the test fails
+if that takes more than half the run again. The stalls end when the traffic
+stops, and the drain runs with a latency of 10 to 60 cycles.
 
 Besides every check of the random tests, these tests check the following.
 
