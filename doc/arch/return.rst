@@ -237,8 +237,9 @@ on that path. Each bit of the landing slot still drives the write address of
 the 32 data RAM macros and the slot flag decoder, and the largest net of the
 unit has a fanout of 2,242. Before the timing script resizes the drivers of
 such nets the unit has +310.5 ps, where the run before the output FIFO became
-an ``hgm_fifo`` failed by 499.9 ps, and the layout must buffer them. The return
-buffer has not been laid out.
+an ``hgm_fifo`` failed by 499.9 ps, and the layout must buffer them. In the
+full-size run with the per-tag slot, the unit has -421.0 ps before resizing and
++548.8 ps after. The return buffer has not been laid out.
 
 The gather issuer's worst register-to-register path, from the stage 1
 registers to a partial product of the address, has +837.6 ps.

@@ -116,7 +116,7 @@ data pins only and 30% of the period as port delay.
 | Formal proofs | 5 of 5 proved | | `make formal` |
 | Largest module | 571 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
-| Full-size synthesis, whole design (1,820,888 cells, 270,378 um2, 102 register files) | -71.5 ps, 336 failing endpoints, all in `hgm_return_buf` | 0 | `make synth`, before the streamer and arbiter RAMs, the output multiplier cut and the landing-slot register |
+| Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix, the gather issuer's two-page change and the return buffer's shared FIFO |
 | Reduced build, whole design (1,064,603 cells, 152,870 um2) | +277.0 ps, none failing | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision |
 | Worst slack, `hgm_fair_arb` (116,578 cells, 6 register files) | +44.5 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f`, before the grant queue was cut to two entries |
 | Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced` |
@@ -143,24 +143,31 @@ data pins only and 30% of the period as port delay.
 | Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
 
 The full-size run of `make synth` times the stitched netlist of the whole block
-at the slow corner after the same buffering as the unit runs. Its units, from the
-revision named in the table above:
+at the slow corner after the same driver resizing as the unit runs. Its units,
+from the revision named in the table above, with the worst slack before that
+resizing where it differs:
 
 | Unit | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|
-| `hgm_csr_stream` | 678,393 | 95,255.5 | +239.7 ps |
-| `hgm_reduce` (with 32 FMA lanes) | 388,580 | 60,441.7 | +831.1 ps |
-| `hgm_fair_arb` | 187,791 | 25,588.5 | +223.7 ps |
-| `hgm_align_conv` (with 32 dequant lanes) | 156,455 | 18,829.3 | +627.7 ps |
-| `hgm_out_writer` (with 16 output multipliers) | 137,692 | 24,112.5 | +296.1 ps |
-| `hgm_regs` | 91,671 | 12,402.9 | +524.9 ps |
-| `hgm_return_buf` | 66,463 | 19,044.2 | -71.5 ps |
-| `hgm_gather_issue` | 46,834 | 6,128.4 | +454.3 ps |
-| `hgm_desc_fetch` | 24,277 | 3,325.8 | +249.1 ps |
-| `hgm_fault_mgr` | 23,595 | 2,731.3 | +515.9 ps |
-| `hgm_mem_port` | 18,671 | 2,455.9 | +974.2 ps |
-| top-level glue | 466 | 62.3 | +463.0 ps |
-| ports | | | +1,220.3 ps |
+| `hgm_csr_stream` | 396,669 | 64,842.1 | +251.0 ps |
+| `hgm_reduce` (with 32 FMA lanes) | 388,679 | 60,448.7 | +831.1 ps, +189.4 ps unresized |
+| `hgm_align_conv` (with 32 dequant lanes) | 156,945 | 18,866.3 | +627.7 ps |
+| `hgm_fair_arb` | 103,467 | 14,808.6 | +244.3 ps |
+| `hgm_regs` | 91,384 | 12,374.4 | +436.5 ps |
+| `hgm_out_writer` (with 8 output multipliers) | 84,984 | 17,406.2 | +273.0 ps |
+| `hgm_return_buf` | 68,721 | 19,318.9 | +548.8 ps, -421.0 ps unresized |
+| `hgm_gather_issue` | 42,429 | 5,766.8 | +508.1 ps |
+| `hgm_desc_fetch` | 24,383 | 3,335.0 | +261.5 ps |
+| `hgm_fault_mgr` | 22,170 | 2,679.8 | +335.5 ps |
+| `hgm_mem_port` | 19,283 | 2,513.7 | +968.8 ps |
+| top-level glue | 471 | 62.7 | +433.8 ps |
+| ports | | | +1,183.0 ps |
+
+The run took 3 h 2 min on this machine, 2 h 39 min of it in the Yosys synthesis
+step (peak 4.9 GB). The flat read before it peaks at 11.5 GB and the timing at
+about 10 GB. The first full-size run, before the streamer and arbiter RAMs, the
+output multiplier cut and the per-tag landing slot, gave 1,820,888 cells,
+270,378 um2 and -71.5 ps on 336 endpoints of `hgm_return_buf`.
 
 ## Known issues
 
@@ -198,30 +205,19 @@ fail `make test`.
   after, so that change is in the draw spread. Both targets stay inside their
   limits.
 - Area is far over the plan's estimate of about 300,000 cells. The full-size run
-  of `make synth` gave 1,820,888 cells before the cuts below. Unit synthesis gave
-  `hgm_csr_stream` 701,921 cells at full size with its stream queues, staging and
-  row-pointer buffers in flops. These now sit in register-file RAMs, and the
-  reduced build fell from 252,696 to 127,762 cells, but the full size has not
-  been synthesized since. `hgm_fair_arb` has 116,578 cells, down from 199,127,
-  because its offer registers now hold only the arbitration fields and the rest
-  of each request sits in register files. The FMA lanes are about 355,000,
-  `hgm_out_writer` 83,834 and `hgm_align_conv` 149,774, two thirds of which are
-  the 32 dequant lanes that the INT8 rate needs.
-- `make synth` misses the clock at full size by 71.5 ps, on 336 endpoints of
-  `hgm_return_buf`, in the one run that has completed (3 h 49 min on this
-  machine, of which 2 h in ABC on 1.05 million gates, peak 6.0 GB in Yosys and
-  12.5 GB in timing). The path runs from the sampled R tag through the tag table
-  and the base-plus-count adder to a landing slot that drives the 32 data RAM
-  write addresses and the slot flags. The landing slot is now read from a per-tag
-  register of the next slot, which takes the adder off the path, and the unit
-  run gives +546.2 ps after buffering (`make unit-return_buf`, the four
-  return-buffer proofs, `make top-target1_util`, `make top-random_s1` and
-  `make top-abort_outstanding` pass, and the checker asserts
-  that the register equals base plus count). The full size has
-  not been synthesized again since that change, nor since the streamer and
-  arbiter moved their queues and payloads into RAMs and the output writer went
-  to 8 multipliers, so the full-size cell count above is from before those cuts.
-  The reduced build read whole met the clock by 277.0 ps on the same revision.
+  of `make synth` gives 1,399,585 cells (222,423 um2), down from 1,820,888 before
+  the streamer and arbiter moved their queues and payloads into register files
+  and the output writer went to 8 multipliers. The largest units are
+  `hgm_csr_stream` (396,669 cells) and the 32 FMA lanes of `hgm_reduce` (about
+  355,000). `hgm_align_conv` (156,945) is two thirds the 32 dequant lanes that
+  the INT8 rate needs.
+- The full-size timing of `make synth` is taken before placement, so no net is
+  buffered and only drivers are resized (23 instances). 13,586 pins stay above
+  the library's 320 ps slew limit, nearly all on the fanout of the scale and
+  control registers of `hgm_align_conv` and `hgm_reduce`, and their paths are
+  timed with those slow edges. The landing-slot register of `hgm_return_buf`
+  needs its driver resized to meet the clock (-421.0 ps before, +548.8 ps
+  after), so the layout must buffer or duplicate it.
 - `make elab` maps no memories, so it does not see an array read whose index has
   more codes than entries. The 718 undriven bits that the flat synthesis read
   reported came from two of them, `page_8` of the gather issuer and the output
