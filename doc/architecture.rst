@@ -415,8 +415,12 @@ and removes the accumulator wait from target 4. Because metadata travels with
 each burst, a CSR chunk can be freed once its nonzeros are granted, so the
 staging budget covers the CSR read latency and not the gather round trip.
 
-The full build is expected at about 300,000 cells, most of them in the 32 FMA
-lanes, the 32 dequantization lanes and the 8 scale multipliers.
+The plan expected the full build at about 300,000 cells. It synthesizes to
+about 1.4 million (``make synth``, see the README's results), because the 32
+FMA lanes alone take about 355,000 and the CSR streamer's per-queue state,
+row-pointer beats and chunk staging take about 400,000 even with their queues
+in register files. The 32 dequantization lanes and the 8 output multipliers
+are a smaller share.
 
 Changes to the plan
 -------------------
