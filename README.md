@@ -117,7 +117,7 @@ data pins only and 30% of the period as port delay.
 | Largest module | 571 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
 | Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix, the gather issuer's two-page change and the return buffer's shared FIFO |
-| Reduced build, whole design (1,064,603 cells, 152,870 um2) | +277.0 ps, none failing | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision |
+| Reduced build, whole design (857,303 cells, 131,150 um2) | +277.7 ps, none failing (worst in `hgm_csr_stream`) | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision as `make synth` |
 | Worst slack, `hgm_fair_arb` (116,578 cells, 6 register files) | +44.5 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f`, before the grant queue was cut to two entries |
 | Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced` |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f`, before the stream queues moved into RAMs |
@@ -133,7 +133,7 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
 | Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
 | Gate-level netlist, reduced build | 857,303 cells, 363,311 of them in the top, 0 driver conflicts | | `make gls-netlist` (4,437 s, 4.2 GB peak) |
-| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 146 s and 10.0 GB to compile, 229 s to run), on the previous netlist of 1,064,603 cells |
+| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 105 s and 8.0 GB to compile, 154 s to run) |
 | Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records, each in the same cycle as on the RTL | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run) |
 | Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
 | Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB) |
@@ -228,14 +228,13 @@ fail `make test`.
   no undriven bit, where the same read of the former `hgm_fifo` at depth 3 finds
   one per data bit. The full flat read has not been repeated, and no CI target
   checks for such reads.
-- `make gls` has not been run as a whole on the current netlist of the
-  reduced build (857,303 cells). `make gls-top` passes on it. `make gls-reset`
-  passed on the previous netlist but has not been run on this one, because its
-  Icarus compile needs about 10 GB and the machine did not have that much
-  free. The checks use the reduced build because Icarus needs more than 18 GB
-  to compile the full-size netlist. Verilator writes the code of each lane
-  once per instance, which is about half of the 336 MB of C++ that
-  `make gls-top` compiles.
+- The gate-level checks of `make gls` run on a netlist of the reduced build
+  (857,303 cells), because Icarus needs more than 18 GB to compile the
+  full-size netlist. Its three steps passed one at a time on the same netlist
+  (`make gls-netlist`, `make gls-reset`, `make gls-top`), from the revision of
+  the full-size synthesis, and `make gls` has not been run in one call.
+  Verilator writes the code of each lane once per instance, which is about half
+  of the 336 MB of C++ that `make gls-top` compiles.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture), and the runs in the results table
   have passed. The `hgm_regs` layout predates its last RTL change, and the
