@@ -98,7 +98,7 @@ data pins only and 30% of the period as port delay.
 
 | Item | Figure | Limit | Run |
 |---|---|---|---|
-| Target 1, gather utilisation, one queue BF16 dim 128 | 91.73% | at least 90% | `make top-target1_util` |
+| Target 1, gather utilisation, one queue BF16 dim 128 | 92.45% | at least 90% | `make top-target1_util` |
 | Target 2, worst relative share error | 0.39% | under 5% | `make top-target2_fair` |
 | Target 3, share change with one queue faulting | 0.36%, outputs bit-identical, 24 aborts, worst abort 418 cycles | under 2% | `make top-target3_isolation` |
 | Target 4, loaded over unloaded latency | 1.89 (3,940 over 2,083 cycles) | at most 4 | `make top-target4_latency` |
@@ -173,28 +173,26 @@ fail `make test`.
   rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
   bursts outstanding, so freeing a tag when its beat lands (which needs the burst
   metadata kept per slot) would still stop near 0.44. Every other shape passes.
-- Target 1 lost about 0.6 points when the CSR streamer's row and segment
-  queues and row-pointer beats moved into RAMs, and the loss is a real rate
-  loss. To tell it from the memory latency draws, target 1 was run eleven times
-  on each revision, at the stated seed and with the testbench memory models
-  reseeded ten times over the same jobs (a diagnostic harness change that is not
-  in the repository). The revision before the streamer change averaged 92.37%
-  (91.57% to 93.13%) and the streamer change on it 91.71% (91.07% to 92.73%).
-  Its own run at the stated seed, 92.73%, was a favourable draw. With the other
-  merged changes the averages are 92.53% before and 91.99% after. The arbiter
-  payload RAM, the memory-port fixes and the landing-slot register give the same
-  beat count as the revision before them at the stated seed, and the output
-  multiplier cut moves the average by 0.15 points, well inside the spread. In
-  the merged run at the stated seed, a tag is free while the queue has no live
-  offer on 6,630 of the 150,267 measured cycles, against 6,132 before. The
-  extra cycles fall mostly at job boundaries, where the column walker sits idle
-  until the next job is dispatched or waits for its first row pointer, and each
-  stream waits 550 to 670 cycles longer for its next row. The point in the
-  streamer that delays the next job was not found, and the figure is not
-  restored. Target 2's worst share error at the stated seed went from 0.13% to
-  0.39%, but over six draws each it ranged from 0.13% to 0.39% both before and
-  after, so that change is in the draw spread. Both targets stay inside their
-  limits.
+- Target 1 depends on how far the four streams of a queue drift apart. With two
+  job slots, a job is dispatched about 310 cycles after the job two back has
+  completed, and that job completes only when its slowest stream has finished
+  its rows. A stream that runs ahead takes grants from the rows of the oldest
+  job, so the next job can arrive after every stream has run dry. When the
+  stream queues moved into RAMs, each stream's front segment moved into a
+  register beside the segment RAM, and a stream held 17 segments instead of 16.
+  Target 1 fell from 92.52% to 92.02% on average over ten and twenty memory
+  latency draws, run with a diagnostic reseeding of the testbench memory models
+  that is not in the repository. A cycle trace of every job boundary found no
+  added latency at a job start. The first row-pointer word still reaches the
+  walker one or two cycles after its beat lands, and a stream still loads its
+  next row one cycle after the last pick of the row before. The streams ran dry
+  about 130 cycles before the next dispatch, where they had run dry about 15
+  cycles after it. The segment RAM now accepts two entries fewer than it holds,
+  so a stream holds 15 segments with its front one. This gives 92.96% on average
+  over twelve draws (92.44% over twenty with one entry fewer) and 92.45% at the
+  stated seed. The limit is tuned on target 1 alone, and nothing bounds the
+  drift itself. Target 2's worst share error at the stated seed ranged from
+  0.13% to 0.39% over six draws both before and after the RAM change.
 - `random_stall_s4` fails at the end of its run with `gather AR: no stall of 200
   cycles reached the block` (the longest gather AR stall felt was 64 cycles). The
   test plans 18 stall epochs of 16,000 cycles in a 300,000-cycle run and starts
