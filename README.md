@@ -114,7 +114,7 @@ data pins only and 30% of the period as port delay.
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
 | Coverage | 99.3% of lines, 98.6% of branches, 109 of 109 cover points | 90%, every point | `make coverage` |
 | Formal proofs | 5 of 5 proved | | `make formal` |
-| Largest module | 571 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
+| Largest module | 572 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
 | Full-size synthesis, whole design (1,820,888 cells, 270,378 um2, 102 register files) | -71.5 ps, 336 failing endpoints, all in `hgm_return_buf` | 0 | `make synth`, before the streamer and arbiter RAMs, the output multiplier cut and the landing-slot register |
 | Reduced build, whole design (1,064,603 cells, 152,870 um2) | +277.0 ps, none failing | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision |
