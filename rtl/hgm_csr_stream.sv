@@ -444,14 +444,10 @@ module hgm_csr_stream
         .holds_job (queue_row_holds)
     );
 
-    // Accept two segments fewer than the RAM holds per stream. A stream that
-    // runs ahead of the others takes grants from the rows of the oldest job, and
-    // the next dispatch waits for that job's completion to free its slot.
     hgm_csr_store #(
         .WIDTH  ($bits(segment_t)),
         .SIDE_W (1),
         .DEPTH  (SEG_FIFO_DEPTH),
-        .LIMIT  (SEG_FIFO_DEPTH - 2),
         .STREAMS(STREAMS),
         .JOBS   (JOB_SLOTS)
     ) u_segments (

@@ -4,7 +4,6 @@ module hgm_csr_store #(
     parameter int WIDTH = 16,
     parameter int SIDE_W = 1,
     parameter int DEPTH = 16,
-    parameter int LIMIT = DEPTH,
     parameter int STREAMS = 4,
     parameter int JOBS = 2,
     localparam int STREAM_BITS = (STREAMS > 1) ? $clog2(STREAMS) : 1,
@@ -115,7 +114,7 @@ module hgm_csr_store #(
   assign read_bypass = read_any && count[read_stream] == '0;
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_status
-    assign full[s] = (count[s] >= COUNT_BITS'(LIMIT)) || drop_now;
+    assign full[s] = (count[s] == COUNT_BITS'(DEPTH)) || drop_now;
     assign has_entry[s] = !drop_now && (count[s] != '0 || (push_any && push_stream == STREAM_BITS'(s)));
   end
 

@@ -98,7 +98,7 @@ data pins only and 30% of the period as port delay.
 
 | Item | Figure | Limit | Run |
 |---|---|---|---|
-| Target 1, gather utilisation, one queue BF16 dim 128 | 92.45% | at least 90% | `make top-target1_util` |
+| Target 1, gather utilisation, one queue BF16 dim 128 | 91.73% | at least 90% | `make top-target1_util` |
 | Target 2, worst relative share error | 0.39% | under 5% | `make top-target2_fair` |
 | Target 3, share change with one queue faulting | 0.36%, outputs bit-identical, 24 aborts, worst abort 418 cycles | under 2% | `make top-target3_isolation` |
 | Target 4, loaded over unloaded latency | 1.89 (3,940 over 2,083 cycles) | at most 4 | `make top-target4_latency` |
@@ -114,7 +114,7 @@ data pins only and 30% of the period as port delay.
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
 | Coverage | 99.3% of lines, 98.6% of branches, 109 of 109 cover points | 90%, every point | `make coverage` |
 | Formal proofs | 5 of 5 proved | | `make formal` |
-| Largest module | 572 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
+| Largest module | 571 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
 | Full-size synthesis, whole design (1,820,888 cells, 270,378 um2, 102 register files) | -71.5 ps, 336 failing endpoints, all in `hgm_return_buf` | 0 | `make synth`, before the streamer and arbiter RAMs, the output multiplier cut and the landing-slot register |
 | Reduced build, whole design (1,064,603 cells, 152,870 um2) | +277.0 ps, none failing | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision |
@@ -177,7 +177,8 @@ fail `make test`.
   job slots, a job is dispatched about 310 cycles after the job two back has
   completed, and that job completes only when its slowest stream has finished
   its rows. A stream that runs ahead takes grants from the rows of the oldest
-  job, so the next job can arrive after every stream has run dry. When the
+  job, so the next job can arrive after every stream has run dry, which is the
+  likely cause of the loss below. When the
   stream queues moved into RAMs, each stream's front segment moved into a
   register beside the segment RAM, and a stream held 17 segments instead of 16.
   Target 1 fell from 92.52% to 92.02% on average over ten and twenty memory
@@ -185,14 +186,18 @@ fail `make test`.
   that is not in the repository. A cycle trace of every job boundary found no
   added latency at a job start. The first row-pointer word still reaches the
   walker one or two cycles after its beat lands, and a stream still loads its
-  next row one cycle after the last pick of the row before. The streams ran dry
+  next row one cycle after the last pick of the row before. At the stated seed
+  the streams ran dry
   about 130 cycles before the next dispatch, where they had run dry about 15
-  cycles after it. The segment RAM now accepts two entries fewer than it holds,
-  so a stream holds 15 segments with its front one. This gives 92.96% on average
-  over twelve draws (92.44% over twenty with one entry fewer) and 92.45% at the
-  stated seed. The limit is tuned on target 1 alone, and nothing bounds the
-  drift itself. Target 2's worst share error at the stated seed ranged from
-  0.13% to 0.39% over six draws both before and after the RAM change.
+  cycles after it. A segment RAM that accepts two entries fewer than it holds,
+  15 segments per stream with the front one, gave 92.96% on average over twelve
+  draws (92.44% over twenty with one entry fewer) and 92.45% at the stated seed,
+  with target 2 and `random_s1` passing. It is not in the repository, because
+  with it `make unit-csr_stream_full` stops in its random phase with queue 15
+  making no progress for 20,000 cycles, and the cause of that hang was not
+  found. Nothing bounds the drift itself. Target 2's worst share error at the
+  stated seed ranged from 0.13% to 0.39% over six draws both before and after
+  the RAM change.
 - `random_stall_s4` fails at the end of its run with `gather AR: no stall of 200
   cycles reached the block` (the longest gather AR stall felt was 64 cycles). The
   test plans 18 stall epochs of 16,000 cycles in a 300,000-cycle run and starts
