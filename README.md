@@ -178,26 +178,25 @@ fail `make test`.
   completed, and that job completes only when its slowest stream has finished
   its rows. A stream that runs ahead takes grants from the rows of the oldest
   job, so the next job can arrive after every stream has run dry, which is the
-  likely cause of the loss below. When the
-  stream queues moved into RAMs, each stream's front segment moved into a
-  register beside the segment RAM, and a stream held 17 segments instead of 16.
-  Target 1 fell from 92.52% to 92.02% on average over ten and twenty memory
-  latency draws, run with a diagnostic reseeding of the testbench memory models
-  that is not in the repository. A cycle trace of every job boundary found no
-  added latency at a job start. The first row-pointer word still reaches the
-  walker one or two cycles after its beat lands, and a stream still loads its
-  next row one cycle after the last pick of the row before. At the stated seed
-  the streams ran dry
-  about 130 cycles before the next dispatch, where they had run dry about 15
-  cycles after it. A segment RAM that accepts two entries fewer than it holds,
-  15 segments per stream with the front one, gave 92.96% on average over twelve
-  draws (92.44% over twenty with one entry fewer) and 92.45% at the stated seed,
-  with target 2 and `random_s1` passing. It is not in the repository, because
-  with it `make unit-csr_stream_full` stops in its random phase with queue 15
-  making no progress for 20,000 cycles, and the cause of that hang was not
-  found. Nothing bounds the drift itself. Target 2's worst share error at the
-  stated seed ranged from 0.13% to 0.39% over six draws both before and after
-  the RAM change.
+  likely cause of the loss below. When the stream queues moved into RAMs, each
+  stream's front segment moved into a register beside the segment RAM, and a
+  stream held 17 segments instead of 16. Target 1 fell from 92.52% to 92.02% on
+  average over ten and twenty memory latency draws, run with a diagnostic
+  reseeding of the testbench memory models that is not in the repository. A
+  cycle trace of every job boundary found no added latency at a job start. The
+  first row-pointer word still reaches the walker one or two cycles after its
+  beat lands, and a stream still loads its next row one cycle after the last
+  pick of the row before. At the stated seed the streams ran dry about 130
+  cycles before the next dispatch, where they had run dry about 15 cycles after
+  it. A segment RAM that accepts two entries fewer than it holds, 15 segments
+  per stream with the front one, gave 92.96% on average over twelve draws
+  (92.44% over twenty with one entry fewer) and 92.45% at the stated seed, with
+  target 2 and `random_s1` passing. It is not in the repository, because with it
+  `make unit-csr_stream_full` stops in its random phase with queue 15 making no
+  progress for 20,000 cycles, and the cause of that hang was not found. Nothing
+  bounds the drift itself. Target 2's worst share error at the stated seed
+  ranged from 0.13% to 0.39% over six draws both before and after the RAM
+  change.
 - `random_stall_s4` fails at the end of its run with `gather AR: no stall of 200
   cycles reached the block` (the longest gather AR stall felt was 64 cycles). The
   test plans 18 stall epochs of 16,000 cycles in a 300,000-cycle run and starts
