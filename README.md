@@ -182,28 +182,32 @@ fail `make test`.
   rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
   bursts outstanding, so freeing a tag when its beat lands (which needs the burst
   metadata kept per slot) would still stop near 0.44. Every other shape passes.
-- Target 1 lost about 0.6 points when the CSR streamer's row and segment
-  queues and row-pointer beats moved into RAMs, and the loss is a real rate
-  loss. To tell it from the memory latency draws, target 1 was run eleven times
-  on each revision, at the stated seed and with the testbench memory models
-  reseeded ten times over the same jobs (a diagnostic harness change that is not
-  in the repository). The revision before the streamer change averaged 92.37%
-  (91.57% to 93.13%) and the streamer change on it 91.71% (91.07% to 92.73%).
-  Its own run at the stated seed, 92.73%, was a favourable draw. With the other
-  merged changes the averages are 92.53% before and 91.99% after. The arbiter
-  payload RAM, the memory-port fixes and the landing-slot register give the same
-  beat count as the revision before them at the stated seed, and the output
-  multiplier cut moves the average by 0.15 points, well inside the spread. In
-  the merged run at the stated seed, a tag is free while the queue has no live
-  offer on 6,630 of the 150,267 measured cycles, against 6,132 before. The
-  extra cycles fall mostly at job boundaries, where the column walker sits idle
-  until the next job is dispatched or waits for its first row pointer, and each
-  stream waits 550 to 670 cycles longer for its next row. The point in the
-  streamer that delays the next job was not found, and the figure is not
-  restored. Target 2's worst share error at the stated seed went from 0.13% to
-  0.39%, but over six draws each it ranged from 0.13% to 0.39% both before and
-  after, so that change is in the draw spread. Both targets stay inside their
-  limits.
+- Target 1 fell from 92.51% to 91.73% at the stated seed when the CSR streamer's
+  stream queues and row-pointer beats moved into RAMs, a real rate loss found by
+  bisecting the merges of the area work. It depends on how far the four streams
+  of a queue drift apart. With two job slots, a job is dispatched about 310
+  cycles after the job two back has completed, and that job completes only when
+  its slowest stream has finished its rows. A stream that runs ahead takes
+  grants from the rows of the oldest job, so the next job can arrive after every
+  stream has run dry, which is the likely cause of the loss below. When the
+  stream queues moved into RAMs, each stream's front segment moved into a
+  register beside the segment RAM, and a stream held 17 segments instead of 16.
+  Target 1 fell from 92.52% to 92.02% on average over ten and twenty memory
+  latency draws, run with a diagnostic reseeding of the testbench memory models
+  that is not in the repository. A cycle trace of every job boundary found no
+  added latency at a job start. The first row-pointer word still reaches the
+  walker one or two cycles after its beat lands, and a stream still loads its
+  next row one cycle after the last pick of the row before. At the stated seed
+  the streams ran dry about 130 cycles before the next dispatch, where they had
+  run dry about 15 cycles after it. A segment RAM that accepts two entries fewer
+  than it holds, 15 segments per stream with the front one, gave 92.96% on
+  average over twelve draws (92.44% over twenty with one entry fewer) and 92.45%
+  at the stated seed, with target 2 and `random_s1` passing. It is not in the
+  repository, because with it `make unit-csr_stream_full` stops in its random
+  phase with queue 15 making no progress for 20,000 cycles, and the cause of
+  that hang was not found. Nothing bounds the drift itself. Target 2's worst
+  share error at the stated seed ranged from 0.13% to 0.39% over six draws both
+  before and after the RAM change.
 - Area is far over the plan's estimate of about 300,000 cells. The full-size run
   of `make synth` gives 1,399,585 cells (222,423 um2), down from 1,820,888 before
   the streamer and arbiter moved their queues and payloads into register files
