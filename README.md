@@ -241,21 +241,27 @@ fail `make test`.
   of the 336 MB of C++ that `make gls-top` compiles.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture), and the runs in the results table
-  have passed. The `hgm_regs` layout predates its last RTL change, and the
-  `hgm_fma32`, `hgm_gather_issue` and `hgm_regs` layouts predate the SDC that
-  takes port delays from a flop of the unit.
-  A new run of `hgm_fma32` was stopped in detailed routing, and one of
-  `hgm_fair_arb` in global placement, to leave memory for `hgm_mem_port`.
+  have passed. The `hgm_fault_mgr` layout predates the fault-count fix, the
+  `hgm_regs` layout its last RTL change, and the `hgm_fma32`,
+  `hgm_gather_issue` and `hgm_regs` layouts predate the SDC that takes port
+  delays from a flop of the unit. `hgm_fair_arb` (32,375 cells, 28% utilization)
+  met setup (+0.4 ps) and hold (+0.6 ps) after global routing with no overflow,
+  and was stopped for time in the second pass of detailed routing, with 8,491
+  violations after the first. `hgm_desc_fetch` (25,307 cells, 18% utilization)
+  had 6,120 violations after the first pass and was stopped by the build
+  machine's memory guard at 12.5 GB. Both detailed routers need 11 to 13 GB, so
+  only one runs at a time on this machine, for about an hour per pass.
   `hgm_reduce` and `hgm_align_conv` with their lane macros stopped at the power
   grid (PDN-0006), because the lane abstract blocked M7. The lanes now route up
   to M6 and the units' grid adds M7 straps above them, but neither unit has been
-  laid out since. `hgm_csr_stream` is over the 60,000-cell limit of one run and
-  is split, but its glue run (71,747 cells) is itself over the limit and is
-  refused. `hgm_out_writer` (51,231 cells) and `hgm_align_conv` (49,505 cells)
-  fit in one run each. `hgm_desc_fetch` and `hgm_return_buf` have not been laid
-  out. Paths between units are checked only as two halves against the block's
-  port budget, and the port delays hold only if the top-level tree clocks every
-  unit's flops within 20 ps of each other.
+  laid out since, and `hgm_reduce` needs a new `hgm_fma32` abstract first.
+  `hgm_csr_stream` is over the 60,000-cell limit of one run and is split, but its
+  glue run (71,747 cells) is itself over the limit and is refused.
+  `hgm_out_writer` (51,231 cells) and `hgm_align_conv` (49,505 cells) fit in one
+  run each. `hgm_return_buf` has not been laid out. Paths between units are
+  checked only as two halves against the block's port budget, and the port
+  delays hold only if the top-level tree clocks every unit's flops within 20 ps
+  of each other.
 - The CSR streamer supplies 0.931 requests per cycle in target 2's shape. One-beat
   rows of dimension 32 in that shape would need 0.941, and the chunk pool, with
   about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
