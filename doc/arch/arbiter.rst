@@ -431,23 +431,23 @@ top-target3_isolation top-target4_latency``.
      - Result
      - Limit
    * - Gather utilisation, one queue BF16 dim 128 (target 1)
-     - 92.49%
+     - 91.73%
      - at least 90%
    * - Beats per 100,000-cycle window (target 2)
-     - 68,282 to 68,441
+     - 67,799 to 68,244
      -
    * - Share range of the sixteen queues (target 2)
-     - 0.0624 to 0.0626
+     - 0.0623 to 0.0626
      - 0.0594 to 0.0656
    * - Worst relative share error (target 2)
-     - 0.17%
+     - 0.39%
      - 5%
-   * - Largest share move of the other queues, 22 aborts (target 3)
-     - 0.25%
+   * - Largest share move of the other queues, 24 aborts (target 3)
+     - 0.36%
      - 2%
    * - Worst abort time from the last gather beat (target 3)
-     - 393 cycles
+     - 418 cycles
      - 2,000 cycles
    * - Loaded over unloaded latency of an eight-nonzero job (target 4)
-     - 1.87
+     - 1.89
      - 4

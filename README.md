@@ -102,7 +102,7 @@ data pins only and 30% of the period as port delay.
 | Target 2, worst relative share error | 0.39% | under 5% | `make top-target2_fair` |
 | Target 3, share change with one queue faulting | 0.36%, outputs bit-identical, 24 aborts, worst abort 418 cycles | under 2% | `make top-target3_isolation` |
 | Target 4, loaded over unloaded latency | 1.89 (3,940 over 2,083 cycles) | at most 4 | `make top-target4_latency` |
-| Abort, last gather beat to fault record B | 1,072 cycles worst | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
+| Abort, last gather beat to fault record B | 1,072 cycles worst in the full build, 1,170 in the reduced build | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
 | Utilisation, one queue, FP32 dim 64 and 1,024 | 97.74%, 96.58% | full rate | `make top-util_sweep` |
 | Utilisation, one queue, BF16 dim 32, 128 and 1,024 | 32.88%, 96.67%, 96.72% | full rate | `make top-util_sweep` |
 | Utilisation, one queue, INT8 dim 128 and 1,024 | 74.56%, 65.79% | half rate | `make top-util_sweep` |
@@ -112,7 +112,7 @@ data pins only and 30% of the period as port delay.
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
 | Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` (interlock and forwarding reached) |
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
-| Coverage | 99.3% of lines, 98.6% of branches, 109 of 109 cover points | 90%, every point | `make coverage` |
+| Coverage | 99.5% of lines, 98.8% of branches, 109 of 109 cover points | 90%, every point | `make coverage` |
 | Formal proofs | 5 of 5 proved | | `make formal` |
 | Largest module | 571 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
