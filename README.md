@@ -309,7 +309,8 @@ fail `make test`.
   317,126, and the traffic stops at cycle 333,132 instead of 305,104.
 - Coverage instrumentation is on in every test build, which doubles the run time
   of the long top-level tests.
-- `.ci/run` took 26 minutes 18 seconds on a fresh clone on 8 cores, 20 minutes
-  of it in `make test`, whose slowest run is `top-reduced_index_wrap` (644 s).
-  It has not been timed on 2 cores, where it would be well over the half hour
-  that CI aims at.
+- `.ci/run` took 47 minutes 38 seconds on a fresh clone on 8 cores, 41 minutes
+  of it in `make test`, while two layout runs used three cores and up to 11 GB
+  beside it. The run before, with the machine otherwise idle, took 26 minutes
+  18 seconds. It has not been timed on 2 cores, where it would be well over the
+  half hour that CI aims at.
