@@ -24,6 +24,9 @@ package hgm_pkg;
   localparam int ACC_W = 8;
   localparam int CHUNK_W = 6;
 
+  // Job-slot generation, advanced by every abort of the slot
+  localparam int GEN_W = 1;
+
   // AXI ports
   localparam int ADDR_W = 64;
   localparam int GATHER_DATA_W = 512;
@@ -249,11 +252,11 @@ package hgm_pkg;
     logic [11:0] addr_low;
   } payload_t;
 
-  // A granted request with the resources it holds
+  // A granted request with the resources it holds. Its gather IDs come from the
+  // issuer's free pool, one per burst.
   typedef struct packed {
     logic [QUEUE_W-1:0] qid;
     req_t req;
-    logic [TAG_W-1:0] tag;
     logic [SLOT_W-1:0] slot;
     logic [ACC_W-1:0] acc_base;
   } grant_t;
@@ -280,7 +283,9 @@ package hgm_pkg;
     logic [BEATS_W-1:0] beats;
   } meta_t;
 
-  // Burst table entry, written by the issuer before its AR leaves
+  // Burst entry, written by the issuer before its AR leaves. The return buffer
+  // keeps the owner and landing state under the ID and the rest as the burst
+  // record of its first slot.
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [BURST_BEATS_W-1:0] beats;

@@ -160,7 +160,7 @@ module hgm_top
       .mem_rd(desc_rd.client),
       .job   (job.src),
       .fault (fault.src),
-      .abort (abort.unit),
+      .abort (abort.fetch),
       .record(record.watch)
   );
 
@@ -206,6 +206,7 @@ module hgm_top
       .job             (job.dst),
       .grant           (grant.issue),
       .burst           (burst.issue),
+      .free            (free.pool),
       .empty           (empty.src),
       .fault           (fault.src),
       .abort           (abort.unit),
@@ -242,7 +243,7 @@ module hgm_top
       .beat            (beat.src),
       .free            (free.ret),
       .fault           (fault.src),
-      .abort           (abort.unit),
+      .abort           (abort.ret),
       .status          (status.return_src)
   );
 

@@ -17,11 +17,17 @@ interface hgm_abort_if #(
   // Queue state as software sees it
   qstate_e state[NUM_QUEUES];
 
+  // Return buffer: the job slot still has burst records in the ring, so no job
+  // may be dispatched into it
+  logic [JOB_SLOTS-1:0] fence[NUM_QUEUES];
+
   // Per unit, per queue: holds nothing of the aborted jobs. Each unit drives
   // its own element with a continuous assignment
   logic [NUM_QUEUES-1:0] drained[DRAIN_UNITS];
 
   modport mgr(output jobs, flush, release_q, state, input drained);
   modport unit(input jobs, flush, release_q, state, output drained);
+  modport ret(input jobs, flush, release_q, state, output drained, fence);
+  modport fetch(input jobs, flush, release_q, state, fence, output drained);
   modport watch(input jobs, flush, release_q, state);
 endinterface
