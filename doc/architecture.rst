@@ -52,8 +52,9 @@ descriptor and broadcasts it to the other units. The CSR streamer reads the
 row pointers, column indices and values and pushes gather requests into the
 fair arbiter's offer registers, one small queue per stream. A request is one
 nonzero of one row slice. The arbiter can grant one request in every cycle,
-with its return buffer slots, burst tags and accumulator block. The gather issuer forms the address and sends one or two
-AXI bursts per range. The return buffer lands the beats in their reserved
+with its return buffer slots, a share of the free gather IDs and its
+accumulator block. The gather issuer forms the address, takes one free ID for
+each burst and sends one or two AXI bursts per range. The return buffer lands the beats in their reserved
 slots in any order and releases them in slot order. The aligner and converter
 turns each released beat into vectors of 32 binary32 elements. The reduction
 datapath runs each element's chain through 32 FMA lanes and an accumulator
@@ -80,14 +81,17 @@ rows and, when a job's last B response has returned, its completion record.
        index checks, low 12 address bits and beat count of every request,
        empty-slice requests
    * - ``hgm_fair_arb``
-     - Deficit-weighted round robin in beats over the queues, caps, tag and
-       slot rings, accumulator block allocation with the waiter FIFO
+     - Deficit-weighted round robin in beats over the queues, caps, slot
+       ring and free-ID count, accumulator block allocation with the waiter FIFO
    * - ``hgm_gather_issue``
      - Full address ``base + column * stride``, address check, 4 KB split,
-       burst table write, AR channel, empty slices to the output writer
+       pool of free gather IDs, burst entry, AR channel, empty slices to the
+       output writer
    * - ``hgm_return_buf``
-     - Slot ring of ``RB_SLOTS`` beats, R landing by tag, in-order release with
-       burst metadata, dead tags on abort, tag and slot freeing
+     - Slot ring of ``RB_SLOTS`` beats, ID table, R landing by ID, burst
+       records per first slot, in-order release, generation drop and dead
+       IDs on abort, ID freeing at landing, slot freeing at release, the
+       dispatch fence
    * - ``hgm_align_conv``
      - Realignment of each table row slice into vectors, BF16 and FP16
        widening, INT8 dequantization in 32 lanes
@@ -137,14 +141,15 @@ has flat ports.
        into its payload RAM, ``take`` and ``drop`` back, ``backlog`` per queue
    * - ``hgm_grant_if``
      - fair_arb to gather_issue
-     - ``grant_t`` with the first tag, first slot and accumulator base
+     - ``grant_t`` with the first slot and accumulator base
    * - ``hgm_burst_if``
      - gather_issue to return_buf
-     - Burst table writes (``burst_t``), at least one cycle before the AR
+     - Burst entries (ID and ``burst_t``), at least one cycle before the AR
        handshake of the burst, never refused
    * - ``hgm_free_if``
-     - return_buf and out_writer to fair_arb
-     - Beat landed, slot passed, tag passed, accumulator block freed
+     - return_buf and out_writer to fair_arb, return_buf to gather_issue
+     - Beat landed, slot passed, gather ID freed (with the ID, for the
+       issuer's pool), accumulator block freed
    * - ``hgm_beat_if``
      - return_buf to align_conv
      - Released beats with ``beat_info_t``
@@ -202,10 +207,11 @@ staged nonzero (a 12 x 12 multiply modulo 4,096), so every offered request
 already carries its beat count and burst count. Every stream pushes its
 requests into its own two-entry offer register queue in the arbiter, and the
 arbiter serves a queue's streams in rotation. It grants a request when the
-queue's deficit, caps, free tags and free slots allow. It then reserves
-``beats`` consecutive slots and ``bursts`` consecutive tags, both allocated in
-grant order and freed in ring order. The gather issuer forms the full address
-after the grant and checks that its low bits agree with the request.
+queue's deficit, caps, free IDs and free slots allow. It then reserves
+``beats`` consecutive slots, allocated in grant order and freed in ring order,
+and ``bursts`` gather IDs, of which it keeps only the count. The gather issuer
+forms the full address after the grant, checks that its low bits agree with
+the request and takes one ID from its pool of free IDs for each burst.
 
 The stream rotation hides the FMA latency. Consecutive nonzeros of one row
 slice are at least ``4 * V`` vectors apart when the four streams are busy,
@@ -213,18 +219,18 @@ with ``V`` the vectors of the slice. The accumulate loop of a lane, from an
 accumulator value entering the lane to a result usable by the next operation
 on the same element, forwarding included, is at most 8 cycles. This covers
 every slice of two or more vectors, and FP32 slices of one vector, which take
-two beats. One-beat requests are tag bound at about 0.32 grants per cycle at the target
-latency spread, so their hits on one slice are about 12 cycles apart on average. When the spacing
+two beats. One-beat requests are ID bound at about 0.43 grants per cycle at the target
+latency, so their hits on one slice are about 9 cycles apart on average. When the spacing
 is shorter, the read-after-write interlock stalls the lanes, which costs
 throughput and never changes a value.
 
 Resources and deadlock
 ----------------------
 
-Four resources are granted: return buffer slots, burst tags, accumulator
+Four resources are granted: return buffer slots, gather IDs, accumulator
 blocks and CSR chunks. The rules below keep every queue live.
 
-* Slots and tags always come back, because every issued burst returns. The
+* Slots and IDs always come back, because every issued burst returns. The
   arbiter waits for them by holding the current grant, so a large request is
   not starved by small ones. The held grant re-checks the queue's caps every
   cycle and is dropped when they no longer allow it.
@@ -249,27 +255,51 @@ blocks and CSR chunks. The rules below keep every queue live.
   with ``DESC_CAP``. A cap lowered while a job runs never acts below that
   job's largest request.
 * A granted request is never dropped. Its bursts are issued even if its job is
-  aborted in the meantime, so slot and tag rings never hold a gap.
+  aborted in the meantime, so the slot ring never holds a gap and every
+  reserved ID is used.
 
 Return buffer and abort
 -----------------------
 
-The return buffer is the only reorder point. R beats land at the slot of their
-tag's burst plus the beats already received for that tag. Release is in slot
-order, at most one beat per cycle, and only once the head slot is filled. At
-release the burst metadata is read and passed along with the beat, and the tag
-is freed only after the burst's last beat, so a reused tag can never change a
-beat already on its way. A beat with an error response fills its slot, raises
-a fault and is dropped at release.
+The return buffer is the only reorder point. A gather burst holds two
+separate things. Its AXI ID is held from the grant until its last beat lands
+and then goes back to the issuer's pool. Its burst record (queue, job slot,
+row, slice, first and last flags, beat count and the rest of ``meta_t``) is
+held from the grant until its last beat is released, in a RAM entry of the
+burst's first slot, so records need no limit of their own. The ID table keeps
+what landing needs: next landing slot, beats left, dead flag and the owner
+(queue and job slot). It is written with the burst entry, armed at the AR
+handshake and checked against RLAST. R beats land at the next slot of their
+ID, and the beat that completes the count frees the ID. Release is in slot
+order, at most one beat per cycle, and only once the head slot is filled. It
+reads the record at each burst's first slot and passes it along with the
+beats. An ID is reused only after its previous burst's last beat has been
+written into its slot, so a reused ID can never change a landed beat or a
+record. A beat with an error response fills its slot, raises a fault for the
+owner read from the ID table at landing and is dropped at release.
 
-On abort the outstanding tags of the aborted jobs are marked dead, and so are
-tags of those jobs written into the burst table while the abort is held. Dead
-beats fill their slots and are dropped at release. The return buffer reports
-drained when no beat of a dead tag is outstanding, without waiting for ring
-order. The dead mark belongs to the tag, so beats of a resumed queue are never
-dropped. The fault manager ends the abort when all eight drain reporters are
-drained, and the output writer writes the fault record ahead of rows of other
-queues.
+Each job slot has a one-bit generation that the record carries from its
+write. An abort advances the generations of the aborted job slots, and the
+release drops every record whose generation is no longer its job slot's, or
+whose job is under abort in that cycle. A record written while its job is
+under abort is written stale. This drops the records of an aborted job whole
+at release, whatever state their beats are in, including a burst that lands
+and frees its ID in the very cycle the abort arrives. On abort the outstanding
+IDs of the aborted jobs are also marked dead. Dead IDs only count the drain
+and keep error beats of an aborted job from raising new faults. The return
+buffer reports drained when no dead ID is outstanding, without waiting for
+ring order. A queue's beat count comes back at landing, and its slot count
+only when the head releases or drops the slots, so a queue that faults
+repeatedly never holds more slots than its cap.
+
+A queue reset keeps the generations. The descriptor fetcher does not dispatch
+into a job slot while the ring holds any slot of it (the fence), so the
+records of an aborted job have all passed the head before a new job of the
+same slot is granted anything, and a one-bit generation never meets a record
+of its own value from an earlier job. A job that completed normally leaves no
+slot behind, so only a job slot after an abort ever waits. The fault manager
+ends the abort when all eight drain reporters are drained, and the output
+writer writes the fault record ahead of rows of other queues.
 
 Pipelining
 ----------
@@ -361,11 +391,13 @@ between 192 and 384 cycles (mean 288 cycles).
        cycles. The slowest beat of a window returns within 384 cycles, which
        leaves 185 cycles for issue, landing and release
    * - Bursts
-     - 128 tags x 4 beats (BF16, ``dim`` 128, aligned) = 512
-     - Target 1 just fits. One-beat requests are bound at 128 / about 395
-       cycles of tag hold time, about 0.32 grants per cycle, because a tag is
-       held until its beat is released in ring order behind the slowest beat
-       of its window
+     - 128 IDs, each held from grant to reuse for one memory round trip (288
+       cycles mean at the target memory) plus about 10 cycles of issue,
+       landing and accounting
+     - Rows of three or more beats are slot bound and run at full rate.
+       Two-beat rows reach about 128 x 2 / 298 = 0.86 and one-beat rows about
+       0.43 beats per cycle. A row of up to 64 bytes that does not start on a
+       64-byte boundary usually takes two beats
    * - Reduction
      - 32 lanes = 1 vector per cycle
      - BF16 and FP16 take one beat per vector, FP32 two and INT8 half a beat,
@@ -403,11 +435,12 @@ between 192 and 384 cycles (mean 288 cycles).
      - Pipeline flush, B responses of issued output bursts and the record's
        own B, about 700 cycles (about 890 at 384-cycle latency)
      - Target 3 allows 2,000 cycles from the last returned beat. Ring drain
-       is not on the path because dead tags drop their beats
+       is not on the path because the abort waits only for the dead IDs to
+       land, and the records are dropped at release by their generation
 
 The design changes the budgets of the original plan in four places. Row slices cap a
 request at 17 beats and a block at 8 vectors, which leaves the interleave and
-tag figures of target 1 as they were (``dim`` 128 is one slice). The default
+burst figures of target 1 as they were (``dim`` 128 is one slice). The default
 quantum drops from 32 to 8 beats, so a round of fifteen other queues is 120
 beats instead of 480 and the wait of target 4 shrinks. The reserve of 8
 vectors per queue takes half of the full accumulator out of the shared pool
@@ -432,10 +465,10 @@ Changes to the plan
    * - Change
      - Reason
    * - A granted request is never dropped. Bursts of an aborted job are
-       still issued, and their tags are marked dead, also for tags granted
+       still issued, and their IDs are marked dead, also for IDs written
        while the abort is held
-     - Dropping a granted request would leave holes in the slot and tag
-       rings, which release in order and would stop
+     - Dropping a granted request would leave holes in the slot ring, which
+       releases in order and would stop
    * - Pre-found accumulator candidates that overlap a granted block are
        invalidated, with search results in flight
      - Otherwise two row slices could be given overlapping blocks
@@ -456,7 +489,7 @@ Changes to the plan
        second one to make progress
    * - No row context table. The request metadata travels with every burst,
        beat and vector
-     - Removes a shared table and its allocation, and a reused tag or block
+     - Removes a shared table and its allocation, and a reused ID or block
        cannot change data already in flight
 
 Decisions taken in the interface

@@ -223,8 +223,9 @@ reads and nothing else.
    * - ``m_gather_arid``
      - out
      - 7
-     - Burst tag, below ``NUM_TAGS``. A tag is never reused while a burst with
-       that tag is outstanding, so every outstanding burst has its own ID
+     - Burst ID, below ``NUM_TAGS``. Every outstanding burst has its own ID.
+       An ID can be issued again in any cycle after the last beat of its
+       previous burst has been accepted on R
    * - ``m_gather_araddr``
      - out
      - 64
@@ -285,6 +286,24 @@ their beats. Beats of one ID return in order, as AXI requires. A burst never
 crosses a 4 KB boundary. At most ``NUM_TAGS`` bursts and ``RB_SLOTS`` beats are
 outstanding. SLVERR and DECERR raise faults (see `Faults`_). EXOKAY must not be
 returned because the block never issues exclusive accesses.
+
+A burst is outstanding from its AR handshake until its last beat is accepted.
+The block counts the beats of each burst against ``m_gather_arlen`` and frees
+the ID with the beat that completes the count, whatever its response. Freed
+IDs are issued again in the order in which they were freed, and an ID can
+appear on AR again a few cycles after its last beat. The IDs are therefore not
+a measure of age, and the memory must not assume that a new burst on an ID
+follows the previous one in time by any margin.
+
+Because an ID is held for one memory round trip and a few cycles of issue and
+landing, ``NUM_TAGS`` bounds the rate of short rows. At the target memory
+(mean round trip 288 cycles) an ID is held about 298 cycles, so rows of one
+beat reach about 0.43 beats per cycle and rows of two beats about 0.86. Rows
+of three or more beats are bound by the return buffer's slots instead and run
+at the full port rate. A row that is not 64-byte aligned takes one beat more
+than an aligned row of the same size whenever it crosses a 64-byte boundary,
+so FP32 rows of dimension 16 and 16-bit rows of dimension 32 take one beat
+when aligned and usually two at a 4-byte offset.
 
 Memory port
 ~~~~~~~~~~~
@@ -462,10 +481,22 @@ write is one beat with 16 bytes enabled.
 Unexpected responses
 ~~~~~~~~~~~~~~~~~~~~
 
-An R beat on ``m_gather`` whose ID has no outstanding beat is dropped and sets
-``ERR_STATUS.GATHER_ID``. An R beat or B response on ``m_mem`` whose ID is not
-outstanding is dropped and sets ``ERR_STATUS.MEM_ID``. Neither raises a fault
-or an interrupt.
+An R beat on ``m_gather`` whose ID is not outstanding is dropped and sets
+``ERR_STATUS.GATHER_ID``. This covers an ID whose AR handshake has not yet
+happened in an earlier cycle and an ID whose burst has already received all its
+beats. An ``m_gather_rlast`` that disagrees with the beat count also sets
+``ERR_STATUS.GATHER_ID``, and the beat is still taken by the count. An R beat or
+B response on ``m_mem`` whose ID is not outstanding is dropped and sets
+``ERR_STATUS.MEM_ID``. None of these raises a fault or an interrupt.
+
+A stray beat can only be detected while its ID is not outstanding. Once a
+freed ID has been issued again, an extra beat of its previous burst cannot be
+told apart from the first beat of the new burst, and it is taken as that beat.
+The data of the job that owns the new burst can then be wrong. Every other job
+is unaffected, every return buffer slot is still filled and released exactly
+once, the later genuine last beat of the new burst finds no beat left and sets
+``ERR_STATUS.GATHER_ID``, and nothing hangs. A memory that follows AXI never
+sends such a beat.
 
 Registers
 ---------
@@ -1234,6 +1265,14 @@ The abort completes within 2,000 cycles of the last returned beat of the
 faulting job. Other queues continue throughout, and their outputs are not
 changed by the abort.
 
+The abort does not wait for the return buffer to release the aborted jobs'
+beats in ring order. Beats of an aborted job that are still in the return
+buffer when the abort ends are dropped when they reach its head. Until they
+have, no job is dispatched into the aborted job's slot of the queue. A job
+resumed, or fetched after a queue reset, can therefore start up to one
+return-buffer drain later (at most the memory latency of the beats ahead of
+them), while the queue's other job slot runs on.
+
 Resume
 ~~~~~~
 
@@ -1310,6 +1349,15 @@ as follows.
      - The values read are not defined
    * - Fault on one queue while others run
      - The other queues' outputs and records are unchanged
+   * - Abort of a job in the cycle one of its gather beats lands, or while
+       one of its granted bursts waits for ``m_gather_arready``
+     - The burst is still issued and its beats still land. None of them
+       reaches the reduction after the abort has begun, and the ID is freed
+       with the last beat as usual
+   * - An ID freed and issued again while beats of its previous burst wait
+       in the return buffer
+     - The waiting beats are released or dropped as their own job decides.
+       The new burst's beats never take their slots
 
 Resource sharing
 ----------------
@@ -1380,5 +1428,8 @@ reorders across IDs.
        other queues
      - It finishes within four times its unloaded latency
 
-At 480 MHz the gather port moves 30.7 GB/s. FP32 and 16-bit rows run at full
-port rate. INT8 rows, at 64 elements per beat, run at half rate.
+At 480 MHz the gather port moves 30.7 GB/s. FP32 and 16-bit rows of three or
+more beats run at full port rate. INT8 rows, at 64 elements per beat, run at
+half rate. Rows of one or two beats are bound by the 128 gather bursts that can
+be outstanding, at about 0.43 and 0.86 beats per cycle at the target memory
+(see `Gather port`_).
