@@ -1,2 +1,3 @@
 rtl/hgm_gather_issue.sv
+rtl/ret/hgm_ret_ids.sv
 rtl/hgm_return_buf.sv
