@@ -351,6 +351,8 @@ void AxiSlave::advance(uint64_t cycle) {
       std::snprintf(text, sizeof text, "ARID %u not below %u", p.arid, config_.id_limit);
       fail(text);
     }
+    // Check the AR before the R beat of the same cycle is counted. An ID may come back from the cycle after its
+    // last beat was accepted, never in that cycle, because the block can only free it once the beat has landed
     if (config_.unique_ids && !reads_[p.arid].empty()) {
       const ReadBurst& old = reads_[p.arid].front();
       std::snprintf(text, sizeof text,
@@ -363,7 +365,10 @@ void AxiSlave::advance(uint64_t cycle) {
     burst.id = p.arid;
     burst.addr = p.araddr;
     burst.len = p.arlen;
-    burst.ready_cycle = cycle + latency(config_.read_latency_min, config_.read_latency_max);
+    bool quick = config_.quick_share > 0 && chance(config_.quick_share);
+    burst.ready_cycle = cycle + (quick ? latency(config_.quick_latency_min, config_.quick_latency_max)
+                                       : latency(config_.read_latency_min, config_.read_latency_max));
+    quick_bursts_ += quick;
     burst.resp = pick_responses(false, p.araddr, end, p.arlen + 1);
     reads_[p.arid].push_back(burst);
     ++read_bursts_;

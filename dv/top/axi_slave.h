@@ -41,6 +41,12 @@ struct PortConfig {
   unsigned read_latency_max = 384;
   unsigned write_latency_min = 20;
   unsigned write_latency_max = 80;
+
+  // Quick reads: this share of read bursts takes quick_latency_min to quick_latency_max cycles instead, so that
+  // an ID can land and be issued again while the other bursts are still on their way
+  double quick_share = 0.0;
+  unsigned quick_latency_min = 2;
+  unsigned quick_latency_max = 6;
   double ar_ready = 0.8;
   double aw_ready = 0.8;
   double w_ready = 0.8;
@@ -150,6 +156,7 @@ class AxiSlave {
 
   uint64_t read_beats() const { return read_beats_; }
   uint64_t read_bursts() const { return read_bursts_; }
+  uint64_t quick_bursts() const { return quick_bursts_; }
   uint64_t write_bursts() const { return write_bursts_; }
   uint64_t stray_reads() const { return stray_reads_; }
   uint64_t stray_writes() const { return stray_writes_; }
@@ -233,6 +240,7 @@ class AxiSlave {
   size_t open_responses_ = 0;
   uint64_t read_beats_ = 0;
   uint64_t read_bursts_ = 0;
+  uint64_t quick_bursts_ = 0;
   uint64_t write_bursts_ = 0;
 };
 

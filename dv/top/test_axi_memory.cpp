@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstring>
 #include <map>
 #include <stdexcept>
 #include <string>
@@ -452,6 +453,133 @@ void test_strays() {
   check(bench.violations.empty(), "no violation with strays");
 }
 
+ReadPins gather_read(uint32_t id, uint64_t addr, uint32_t len) {
+  ReadPins pins;
+  pins.arvalid = true;
+  pins.arid = id;
+  pins.araddr = addr;
+  pins.arlen = len;
+  pins.arsize = 6;
+  pins.arburst = 1;
+  pins.arcache = 2;
+  pins.rready = true;
+  return pins;
+}
+
+PortConfig gather_config() {
+  PortConfig config;
+  config.name = "gather";
+  config.read_latency_min = 5;
+  config.read_latency_max = 5;
+  config.r_gap = 0;
+  config.ar_ready = 1.0;
+  config.rready_always = true;
+  return config;
+}
+
+// Step with RREADY high until the burst's last beat is offered, without taking it
+bool offer_last_beat(Bench& bench, uint32_t id) {
+  ReadPins idle;
+  idle.rready = true;
+  for (int i = 0; i < 40; ++i) {
+    const SlaveOutputs& out = bench.port.outputs();
+    if (out.rvalid && out.rlast && out.rid == id) return true;
+    bench.step(idle, WritePins{});
+  }
+  return false;
+}
+
+void test_id_reuse() {
+  std::printf("reads: an ID issued again in the cycle after its last beat, in the same cycle, and too early\n");
+
+  // Reuse in the cycle after the last beat is accepted
+  {
+    Bench bench(gather_config());
+    for (uint64_t a = 0x10000; a < 0x11000; a += 4) bench.memory.write32(a, static_cast<uint32_t>(a));
+    bench.step(gather_read(4, 0x10040, 1), WritePins{});
+    check(offer_last_beat(bench, 4), "last beat of the first burst offered");
+    ReadPins idle;
+    idle.rready = true;
+    bench.step(idle, WritePins{});
+    bench.step(gather_read(4, 0x10100, 0), WritePins{});
+    int beats = 0;
+    for (int i = 0; i < 20; ++i) {
+      const SlaveOutputs& out = bench.port.outputs();
+      if (out.rvalid && out.rid == 4) {
+        ++beats;
+        uint32_t word;
+        std::memcpy(&word, out.rdata, 4);
+        check(out.rlast && word == 0x10100, "second burst is one beat of its own address");
+      }
+      bench.step(idle, WritePins{});
+    }
+    check(beats == 1, "second burst returned once");
+    check(bench.violations.empty(), "reuse in the cycle after the last beat accepted");
+  }
+
+  // Reuse in the cycle the last beat is accepted
+  {
+    Bench bench(gather_config());
+    bench.step(gather_read(9, 0x10000, 0), WritePins{});
+    check(offer_last_beat(bench, 9), "last beat offered");
+    bench.step(gather_read(9, 0x10200, 0), WritePins{});
+    check(bench.violations.size() == 1, "reuse in the cycle of the last beat flagged");
+  }
+
+  // Reuse with a beat still to come
+  {
+    Bench bench(gather_config());
+    bench.step(gather_read(2, 0x10000, 2), WritePins{});
+    ReadPins idle;
+    idle.rready = true;
+    for (int i = 0; i < 20 && !bench.port.outputs().rvalid; ++i) bench.step(idle, WritePins{});
+    bench.step(idle, WritePins{});
+    bench.step(gather_read(2, 0x10400, 0), WritePins{});
+    check(bench.violations.size() == 1, "reuse with beats left flagged");
+  }
+}
+
+void test_quick_reads() {
+  std::printf("reads: a third of 60 bursts on quick latency\n");
+  PortConfig config = gather_config();
+  config.read_latency_min = 200;
+  config.read_latency_max = 300;
+  config.quick_share = 0.33;
+  config.quick_latency_min = 2;
+  config.quick_latency_max = 6;
+  Bench bench(config);
+
+  // Issue one burst a cycle on its own ID, then collect first-beat latencies
+  std::vector<uint64_t> issued(60), first(60, 0);
+  ReadPins idle;
+  idle.rready = true;
+  for (uint32_t id = 0; id < 60; ++id) {
+    issued[id] = bench.cycle;
+    const SlaveOutputs& out = bench.port.outputs();
+    if (out.rvalid && first[out.rid] == 0) first[out.rid] = bench.cycle;
+    bench.step(gather_read(id, 0x10000 + 64 * id, 0), WritePins{});
+  }
+  for (int i = 0; i < 400; ++i) {
+    const SlaveOutputs& out = bench.port.outputs();
+    if (out.rvalid && first[out.rid] == 0) first[out.rid] = bench.cycle;
+    bench.step(idle, WritePins{});
+  }
+  uint64_t quick = 0, slow = 0, missing = 0;
+  for (uint32_t id = 0; id < 60; ++id) {
+    if (first[id] == 0) {
+      ++missing;
+      continue;
+    }
+    uint64_t wait = first[id] - issued[id];
+    quick += wait <= 6 + 60;
+    slow += wait >= 200;
+  }
+  check(missing == 0, "every burst returned");
+  check(quick == bench.port.quick_bursts() && quick + slow == 60, "quick bursts back early, the rest late");
+  check(quick >= 10 && quick <= 30, "about a third of the bursts quick");
+  check(bench.violations.empty(), "no violation with quick reads");
+}
+
 }  // namespace
 
 int main() {
@@ -461,6 +589,8 @@ int main() {
   test_stalls();
   test_stall_mask();
   test_strays();
+  test_id_reuse();
+  test_quick_reads();
   if (failures) {
     std::printf("FAIL: axi_memory_selftest %d mismatches\n", failures);
     return 1;
