@@ -12,6 +12,7 @@ module hgm_gather_issue
     hgm_job_if.dst     job,
     hgm_grant_if.issue grant,
     hgm_burst_if.issue burst,
+    hgm_free_if.pool   free,
     hgm_empty_if.src   empty,
     hgm_fault_if.src   fault,
     hgm_abort_if.unit  abort,
@@ -71,7 +72,6 @@ module hgm_gather_issue
   // Request fields that ride the pipeline unchanged
   typedef struct packed {
     meta_t meta;
-    logic [TAG_BITS-1:0] tag;
     logic [SLOT_W-1:0] slot;
     logic [BURSTS_W-1:0] bursts;
   } request_t;
@@ -171,7 +171,6 @@ module hgm_gather_issue
       product_hh_2 <= grant_1.req.column[31:16] * job_1.stride[23:16];
       base_2 <= job_1.base;
       empty_2 <= grant_1.req.empty;
-      request_2.tag <= TAG_BITS'(grant_1.tag);
       request_2.slot <= grant_1.slot;
       request_2.bursts <= grant_1.req.bursts;
 
@@ -435,10 +434,24 @@ module hgm_gather_issue
   logic empty_in_ready;
   burst_plan_t current;
   logic [TAG_BITS-1:0] current_tag;
+  logic pool_valid;
   ar_t ar_in;
 
+  // Take one free ID per burst as it leaves. The arbiter reserved an ID for
+  // every burst of the grant, so the pool is never empty here
+  hgm_id_pool #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_id_pool (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .id_valid  (pool_valid),
+      .id        (current_tag),
+      .take      (emit),
+      .free_valid(free.tag_valid),
+      .free_id   (TAG_BITS'(free.tag))
+  );
+
   assign current = plan_8[burst_index[1:0]];
-  assign current_tag = request_8.tag + TAG_BITS'(burst_index);
   assign last_burst = burst_index == request_8.bursts - 1'b1;
   assign emit = stage_valid[8] && !empty_8 && ar_in_ready;
   assign final_take = stage_valid[8] && (empty_8 ? empty_in_ready : ar_in_ready && last_burst);

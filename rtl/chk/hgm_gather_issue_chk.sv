@@ -14,6 +14,9 @@ module hgm_gather_issue_chk
     input logic                       burst_valid,
     input logic   [        TAG_W-1:0] burst_tag,
     input logic   [BURST_BEATS_W-1:0] burst_beats,
+    input logic                       pool_valid,
+    input logic                       free_valid,
+    input logic   [        TAG_W-1:0] free_tag,
     input logic                       arvalid,
     input logic                       arready,
     input logic   [  GATHER_ID_W-1:0] arid,
@@ -75,6 +78,35 @@ module hgm_gather_issue_chk
       burst_valid |->
       {1'b0, burst_tag} < (TAG_W + 1)'(NUM_TAGS) && !written[TAG_BITS'(burst_tag)] && burst_beats != '0);
 
+  // Shadow the IDs out of the pool, from the burst entry to the free
+  logic [NUM_TAGS-1:0] taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= '0;
+    end else begin
+      if (free_valid) begin
+        taken[TAG_BITS'(free_tag)] <= 1'b0;
+      end
+      if (burst_valid) begin
+        taken[TAG_BITS'(burst_tag)] <= 1'b1;
+      end
+    end
+  end
+
+  // The arbiter reserved an ID for the burst, so the pool has one
+  a_pool_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> pool_valid);
+
+  // An ID leaves the pool only after its last use was freed
+  a_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> !taken[TAG_BITS'(burst_tag)]);
+
+  // A freed ID is in use, so it is never pushed while already in the pool
+  a_free_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> {1'b0, free_tag} < (TAG_W + 1)'(NUM_TAGS) && taken[TAG_BITS'(free_tag)]);
+
   // No range that starts in the page after the row start crosses 4 KB, which
   // would put a burst on a third page that the issuer does not hold
   a_two_pages :
@@ -117,6 +149,9 @@ bind hgm_gather_issue hgm_gather_issue_chk #(
     .burst_valid(burst.valid),
     .burst_tag(burst.tag),
     .burst_beats(burst.entry.beats),
+    .pool_valid(pool_valid),
+    .free_valid(free.tag_valid),
+    .free_tag(free.tag),
     .arvalid(m_gather_arvalid),
     .arready(m_gather_arready),
     .arid(m_gather_arid),

@@ -17,6 +17,7 @@ module tb_gather_issue;
   hgm_job_if job ();
   hgm_grant_if grant ();
   hgm_burst_if burst ();
+  hgm_free_if free ();
   hgm_empty_if empty ();
   hgm_fault_if fault ();
   hgm_abort_if #(.NUM_QUEUES(NQ)) abort ();
@@ -41,6 +42,7 @@ module tb_gather_issue;
       .job             (job.dst),
       .grant           (grant.issue),
       .burst           (burst.issue),
+      .free            (free.pool),
       .empty           (empty.src),
       .fault           (fault.src),
       .abort           (abort.unit),
@@ -58,7 +60,6 @@ module tb_gather_issue;
 
   // Expected bursts in issue order
   typedef struct {
-    int tag;
     logic [ADDR_W-1:0] addr;
     int beats;
     int slot;
@@ -76,9 +77,25 @@ module tb_gather_issue;
   int write_cycle[TAGS];
   int held[NQ][JOB_SLOTS];
 
+  // Return buffer side of the ID pool: IDs in use, their free times, and the
+  // order the pool must hand them out again
+  int issued_tags[$];
+  bit in_use[TAGS];
+  bit free_armed[TAGS];
+  int free_due[TAGS];
+  int ar_cycle[TAGS];
+  int fresh_next;
+  int freed_order[$];
+  int free_delay_max;
+  int ids_free;
+  int in_flight;
+  int most_in_flight;
+  int reused;
+  int quick_frees;
+  int pool_waits;
+
   // Grant source
   grant_t pending[$];
-  int tag_tail;
   int slot_tail;
   int ready_percent;
   int empty_percent;
@@ -264,7 +281,6 @@ module tb_gather_issue;
       g.req.addr_low = addr_low;
       g.req.beats = BEATS_W'(beats);
       g.req.bursts = BURSTS_W'(bursts);
-      g.tag = TAG_W'(tag_tail);
       g.slot = SLOT_W'(slot_tail);
       if (bursts > 1) crossings++;
       for (int i = 0; i < bursts; i++) begin
@@ -273,17 +289,15 @@ module tb_gather_issue;
         b = list[i];
         page = int'(b.addr[ADDR_W-1:12] - row[ADDR_W-1:12]);
         if (page > 1) fail($sformatf("request needs page %0d of its row", page));
-        b.tag = (tag_tail + i) % TAGS;
-        b.slot = (slot_tail + b.slot) % (1 << SLOT_W);
+        b.slot  = (slot_tail + b.slot) % (1 << SLOT_W);
         b.first = (i == 0);
-        b.last = (i == bursts - 1);
-        b.meta = meta;
+        b.last  = (i == bursts - 1);
+        b.meta  = meta;
         b.owner = q * JOB_SLOTS + j;
         page_bursts[page]++;
         exp_writes.push_back(b);
         exp_ars.push_back(b);
       end
-      tag_tail  = (tag_tail + bursts) % TAGS;
       slot_tail = (slot_tail + beats) % (1 << SLOT_W);
     end
     pending.push_back(g);
@@ -294,8 +308,19 @@ module tb_gather_issue;
     cycle++;
     if (!rst_n) begin
       grant.valid <= 1'b0;
+      free.tag_valid <= 1'b0;
       last_progress = cycle;
     end else begin
+      // Freed IDs go back to the arbiter count and to the end of the pool order
+      if (free.tag_valid) begin
+        int t;
+        t = int'(free.tag);
+        in_use[t] = 0;
+        freed_order.push_back(t);
+        ids_free++;
+        in_flight--;
+      end
+
       // Drain report follows what the issuer still holds
       for (int q = 0; q < NQ; q++) begin
         bit busy;
@@ -313,13 +338,26 @@ module tb_gather_issue;
         end
       end
 
-      // Burst-table writes
+      // Burst-table writes take the next ID of the pool, fresh ones first
       if (burst.valid) begin
         exp_burst_t b;
+        int expected_tag;
         if (exp_writes.size() == 0) fail("unexpected burst-table write");
         b = exp_writes.pop_front();
-        if (int'(burst.tag) != b.tag)
-          fail($sformatf("write tag %0d, expected %0d", burst.tag, b.tag));
+        if (fresh_next < TAGS) begin
+          expected_tag = fresh_next++;
+        end else begin
+          if (freed_order.size() == 0) fail("burst issued with no free ID");
+          expected_tag = freed_order.pop_front();
+          reused++;
+        end
+        if (int'(burst.tag) != expected_tag)
+          fail($sformatf("write tag %0d, expected %0d", burst.tag, expected_tag));
+        if (in_use[expected_tag]) fail($sformatf("ID %0d issued while in use", expected_tag));
+        in_use[expected_tag] = 1;
+        in_flight++;
+        if (in_flight > most_in_flight) most_in_flight = in_flight;
+        issued_tags.push_back(expected_tag);
         if (int'(burst.entry.slot) != b.slot || int'(burst.entry.beats) != b.beats
             || burst.entry.first_burst != b.first || burst.entry.last_burst != b.last) begin
           fail($sformatf(
@@ -335,22 +373,24 @@ module tb_gather_issue;
           $display("gather_issue: expected %p", b.meta);
           fail("burst metadata");
         end
-        write_cycle[b.tag] = cycle;
+        write_cycle[expected_tag] = cycle;
       end
 
       // AR handshakes
       if (arvalid) ar_cycles++;
       if (arvalid && arready) begin
         exp_burst_t b;
+        int tag;
         if (exp_ars.size() == 0) fail("unexpected AR");
-        b = exp_ars.pop_front();
-        if (int'(arid) != b.tag || araddr != b.addr || int'(arlen) != b.beats - 1) begin
+        b   = exp_ars.pop_front();
+        tag = issued_tags.pop_front();
+        if (int'(arid) != tag || araddr != b.addr || int'(arlen) != b.beats - 1) begin
           fail($sformatf(
                "AR id %0d addr %h len %0d, expected id %0d addr %h len %0d",
                arid,
                araddr,
                arlen,
-               b.tag,
+               tag,
                b.addr,
                b.beats - 1
                ));
@@ -359,7 +399,10 @@ module tb_gather_issue;
             || arlock != 1'b0) begin
           fail("AR attributes");
         end
-        if (write_cycle[b.tag] >= cycle) fail("AR in the cycle of its table write");
+        if (write_cycle[tag] >= cycle) fail("AR in the cycle of its table write");
+        free_armed[tag] = 1;
+        ar_cycle[tag]   = cycle;
+        free_due[tag]   = cycle + $urandom_range(0, free_delay_max);
         if (b.last) held[b.owner/JOB_SLOTS][b.owner%JOB_SLOTS]--;
         bursts_seen++;
         last_progress = cycle;
@@ -383,17 +426,38 @@ module tb_gather_issue;
         faults_seen++;
       end
 
-      // Grant handshake
+      // Free one due ID, chosen at random, as early as the cycle after its AR
+      begin
+        int due[$];
+        due = {};
+        for (int t = 0; t < TAGS; t++) begin
+          if (free_armed[t] && free_due[t] <= cycle) due.push_back(t);
+        end
+        free.tag_valid <= 1'b0;
+        if (due.size() != 0) begin
+          int t;
+          t = due[$urandom_range(0, due.size()-1)];
+          free_armed[t] = 0;
+          if (ar_cycle[t] == cycle) quick_frees++;
+          free.tag_valid <= 1'b1;
+          free.tag <= TAG_W'(t);
+        end
+      end
+
+      // Grant handshake. Like the arbiter, grant only with an ID free for every burst
       if (grant.valid && grant.ready) begin
         grant_t g;
         g = pending.pop_front();
         held[g.qid][g.req.job]++;
+        ids_free -= int'(g.req.bursts);
         grants_sent++;
       end
-      if (pending.size() != 0 && !hold_traffic) begin
+      if (pending.size() != 0 && !hold_traffic
+          && (grant.valid && !grant.ready || int'(pending[0].req.bursts) <= ids_free)) begin
         grant.valid <= 1'b1;
         grant.info  <= pending[0];
       end else begin
+        if (pending.size() != 0 && !hold_traffic) pool_waits++;
         grant.valid <= 1'b0;
       end
 
@@ -429,8 +493,16 @@ module tb_gather_issue;
     for (int q = 0; q < NQ; q++) begin
       for (int j = 0; j < JOB_SLOTS; j++) held[q][j] = 0;
     end
-    tag_tail = 0;
     slot_tail = 0;
+    issued_tags.delete();
+    freed_order.delete();
+    for (int t = 0; t < TAGS; t++) begin
+      in_use[t] = 0;
+      free_armed[t] = 0;
+    end
+    fresh_next = 0;
+    ids_free = TAGS;
+    in_flight = 0;
     rst_n = 1'b1;
     resets++;
   endtask
@@ -455,6 +527,9 @@ module tb_gather_issue;
     job.fields = '0;
     grant.valid = 1'b0;
     grant.info = '0;
+    free.tag_valid = 1'b0;
+    free.tag = '0;
+    free_delay_max = 8;
     arready = 1'b0;
     empty.ready = 1'b0;
     for (int q = 0; q < NQ; q++) begin
@@ -513,6 +588,7 @@ module tb_gather_issue;
       $display("gather_issue: back-to-back bursts");
       ready_percent = 100;
       hold_traffic = 1;
+      free_delay_max = 0;
       count = bursts_seen;
       for (int q = 0; q < NQ; q++) begin
         jobs[q][0].window.fmt = ELEM_BF16;
@@ -537,9 +613,22 @@ module tb_gather_issue;
       if (cycle - start > 200 + 30) fail("issue rate below one burst per cycle");
     end
 
+    // Hold every ID a long time, so grants wait for the pool
+    begin
+      int count;
+      $display("gather_issue: IDs held up to 300 cycles");
+      free_delay_max = 300;
+      count = pool_waits;
+      for (int i = 0; i < 120; i++) make_grant(i % NQ, 0, 0, 0, 0);
+      wait_idle();
+      $display("gather_issue: %0d cycles with a grant waiting for free IDs", pool_waits - count);
+      if (pool_waits == count) fail("grants never waited for a free ID");
+    end
+
     // Random traffic with backpressure, aborts and a reset
     for (int phase = 0; phase < 12; phase++) begin
-      ready_percent = (phase % 3 == 0) ? 100 : (phase % 3 == 1) ? 50 : 10;
+      ready_percent  = (phase % 3 == 0) ? 100 : (phase % 3 == 1) ? 50 : 10;
+      free_delay_max = (phase % 4 == 0) ? 0 : (phase % 4 == 1) ? 4 : (phase % 4 == 2) ? 30 : 120;
 
       // A job slot is dispatched again only once its earlier job has left
       wait_idle();
@@ -571,9 +660,14 @@ module tb_gather_issue;
     wait_idle();
     $display("gather_issue: %0d bursts, %0d requests crossing 4 KB or split, %0d resets",
              bursts_seen, crossings, resets);
-    $display("gather_issue: bursts on the row's first and second page: %0d, %0d",
-             page_bursts[0], page_bursts[1]);
+    $display("gather_issue: bursts on the row's first and second page: %0d, %0d", page_bursts[0],
+             page_bursts[1]);
+    $display(
+        "gather_issue: %0d IDs reused from the pool, %0d freed in the cycle after their AR, at most %0d in use",
+        reused, quick_frees, most_in_flight);
     if (faults_seen == 0 || empties_seen == 0 || crossings == 0) fail("a stimulus class never ran");
+    if (reused == 0 || quick_frees == 0 || most_in_flight != TAGS)
+      fail("an ID pool case never ran");
     if (page_bursts[1] == 0) fail("no burst on the page after the row start");
     $display("PASS: gather_issue");
     $finish;
