@@ -105,104 +105,152 @@ Return buffer
 ~~~~~~~~~~~~~
 
 ``hgm_return_buf`` holds ``RB_SLOTS`` beats of 64 bytes in a data RAM behind
-``hgm_ram_1r1w``. Slots and tags are two rings that the arbiter allocates in
-grant order and the return buffer frees in ring order. The head slot always
-belongs to the burst of the head tag, so release needs no slot-to-tag table.
+``hgm_ram_1r1w``. The arbiter allocates slots as a ring in grant order, and the
+return buffer frees them in ring order. A gather ID is held only from the AR
+handshake of its burst until the burst's last beat lands, and is then returned
+to the gather issuer's pool. The burst's record stays in the ring at the
+burst's first slot until the head has passed every slot of the burst. The ID
+table and the landing lookup are in ``hgm_ret_ids``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 22 50
+   :widths: 28 24 48
 
    * - State
      - Size
      - Use
-   * - Data RAM
-     - ``RB_SLOTS`` x 512
-     - Beat data, written on landing and read on release
-   * - Metadata RAM
-     - ``NUM_TAGS`` x ``meta_t``
-     - Written with the burst entry, read on release
+   * - ID table (flops)
+     - per ID
+     - Live, armed and dead flags, next landing slot, beats left, queue and
+       job slot
    * - Row RAM
      - ``NUM_TAGS`` x 32
      - Row of each burst, read when an error beat lands
-   * - Tag table (flops)
-     - per tag
-     - Live, dead and sent flags, first-burst flag, slot base, beat count,
-       received count, queue and job slot
+   * - Record RAM
+     - ``RB_SLOTS`` x 150
+     - ``meta_t``, first-burst flag and generation of each burst, at its first
+       slot
+   * - Data RAM
+     - ``RB_SLOTS`` x 512
+     - Beat data, written on landing and read on release
    * - Slot flags (flops)
      - per slot
-     - Filled and error
-   * - Job counters
+     - First slot of a burst, filled, error
+   * - Job-slot state (flops)
      - per queue and job slot
-     - Beats not yet landed, and beats between release and the ``beat``
-       handshake
+     - Generation, stale flag, slots in the ring, IDs live, released beats not
+       yet taken
 
 Landing
 ^^^^^^^
 
-``m_gather_rready`` is high whenever ``rst_n`` is high. An R beat is
-registered, and in the next cycle it lands at ``slot + received`` of its tag,
-sets the slot's filled flag (and its error flag for SLVERR or DECERR) and
-increments the received count. ``free.beat_valid`` and ``status.beat_event``
-follow with the queue one cycle later, for every landed beat including dead
-and error beats. ``m_gather_rlast`` is not used, because the received count
-already marks the last beat.
+The burst entry writes the ID's table entry and the record at the burst's first
+slot in the same cycle, and sets the first-slot flag. The entry is live from
+then on. The return buffer watches the AR handshake on the gather port
+(``m_gather_arvalid``, ``m_gather_arready`` and ``m_gather_arid``), which arms
+the entry. The write clears the armed flag, so the AR must follow the write by
+at least one cycle, as the issuer guarantees.
 
-The return buffer also watches the AR handshake of the gather port
-(``m_gather_arvalid``, ``m_gather_arready`` and ``m_gather_arid``). Each tag
-has a sent flag, which is cleared by the burst-table write and set by the AR
-handshake of the tag. A beat is dropped and pulses ``status.gather_id_error``
-when any of these holds in the cycle it arrives:
+``m_gather_rready`` is high whenever ``rst_n`` is high. A beat passes three
+stages.
 
-- its ID is not below ``NUM_TAGS``,
-- its tag is not live, which includes a tag written in that same cycle,
-- the AR of its tag has not been accepted in an earlier cycle,
-- its burst has already received all its beats.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
 
-Only a slave that breaks AXI can send the third kind, for example a beat on a
-tag whose AR still waits for ``m_gather_arready``. Such a beat leaves every
-count, flag and slot of the buffer unchanged.
+   * - Stage
+     - Work
+   * - 1
+     - Register the beat, its ID, ``m_gather_rresp`` and ``m_gather_rlast``,
+       and sample the ID's armed flag
+   * - 2
+     - Read the ID table. The beat lands when the ID was armed in stage 1 and
+       is still live. Write back the next slot and the beats left, so
+       back-to-back beats of one ID land in consecutive slots, and register
+       the landing slot
+   * - 3
+     - Write the data RAM, the filled flag and the error flag at the
+       registered slot. Drive the free, status and fault outputs
 
-An error beat that is not dead raises ``FAULT_GATHER_SLVERR`` or
-``FAULT_GATHER_DECERR`` on ``FSRC_RETURN`` two cycles after it arrives, with
-the row from the row RAM and ``nnz`` 0. The fault is raised on landing rather
-than at release so that the abort does not wait for the ring head.
+In stage 3, ``free.beat_valid`` and ``status.beat_event`` pulse with the queue
+for every landed beat, dead and error beats included. When the beat was the
+burst's last (beats left reaching zero), ``free.tag_valid`` pulses with the ID
+in the same cycle, and the issuer may write the ID again in the next cycle.
+
+A beat that does not land pulses ``status.gather_id_error`` in stage 3 and
+changes nothing else. It does not land when its ID is not below ``NUM_TAGS``,
+is not live, or had no AR handshake in a cycle before the beat arrived. An
+``m_gather_rlast`` that disagrees with the beats left also pulses
+``status.gather_id_error``, and the beat still lands by the count. A stray beat
+on an ID that has already been freed and armed again lands as a beat of the new
+burst, as Hingham-SpMM Interface, Unexpected responses, describes.
+
+An error beat (SLVERR or DECERR) fills its slot with the error flag set. Unless
+its ID is dead or its job is under abort in stage 2, it raises
+``FAULT_GATHER_SLVERR`` or ``FAULT_GATHER_DECERR`` on ``FSRC_RETURN`` in
+stage 3, with the queue and job slot from the ID table, the row from the row
+RAM and ``nnz`` 0. The owner is read with the beat, so a fault never names the
+next owner of a reused ID.
 
 Release
 ^^^^^^^
 
-Release decides one slot per cycle at the head. The head slot goes when it is
-filled and it is either dropped or the output path has room. It is dropped
-when it holds an error beat, when its tag is dead or when its job is under
-abort in that same cycle. A released beat reads the data RAM and the metadata
-RAM and enters a three-entry output FIFO one cycle later with its
-``beat_info_t``. A beat is released only while the FIFO occupancy plus the beat
-in the read stage is below three, which keeps full rate while ``beat.ready``
-stays high. The index in ``beat_info_t`` counts the slots passed since the first
-beat of the request's first burst, so it is the beat's position in the
-request. ``err`` is always 0 in a released beat.
+Release walks the ring one slot per cycle in two stages. In the head stage the
+head slot advances when it is filled and the output path has room. It reads the
+data RAM and the record RAM, and registers the slot's first-slot and error
+flags. In the decision stage the record comes from the RAM at a burst's first
+slot and from a holding register at its other slots. The slot is dropped when
+it holds an error beat, when its job slot is under abort in that cycle, or when
+the record's generation differs from the job slot's current one. Otherwise the
+beat enters a three-entry output FIFO with its ``beat_info_t``. Whether
+released or dropped, the slot is returned on ``free.slot_valid`` with its
+queue in the next cycle.
 
-The cycle after a slot passes the head, ``free.slot_valid`` pulses with its
-queue, and ``free.tag_valid`` pulses as well when it was the burst's last slot.
-The metadata read for that beat has then already been made, so the arbiter can
-hand the tag out again at once.
+The head advances only while the FIFO count plus the slot in the decision
+stage is below three. A slot that is then dropped has also taken this credit,
+which keeps the decision off the path to the RAM read. With ``beat.ready``
+high, one slot is still released every cycle. The index in ``beat_info_t``
+counts the slots passed since the first beat of the request's first burst, so
+it is the beat's position in the request. ``err`` is always 0 in a released
+beat.
+
+Generations
+^^^^^^^^^^^
+
+Each job slot has a one-bit generation. The first cycle of an abort (rising
+edge of ``abort.jobs[q][j]``, or of ``abort.flush[q]`` for both job slots)
+advances it. The burst entry stamps the record with the generation that the job
+slot will have after that cycle, or with its complement while the job is under
+abort. Every record written before an abort then differs from its job slot's
+generation and is dropped whole at release, whatever its beats did in the
+cycle of the abort. A queue reset does not reset the generations.
+
+An abort that begins while every record of its job slot in the ring is already
+stale keeps the generation. A stale flag per job slot is set in the first cycle
+of an abort and cleared once the abort has ended and the job slot has no slot
+left in the ring. Without it, a queue reset right after a fault would turn the
+one-bit generation back and release the faulted job's records once the reset
+ends. This relies on the fence below, because only a dispatch could put a
+current record next to stale ones.
 
 Abort and drain
 ^^^^^^^^^^^^^^^
 
-Every cycle, each live tag (written and not yet freed) whose job is under
-abort, or whose queue has ``abort.flush`` set, is marked dead. A tag written
-while its job's abort is held is marked dead at the write. Dead beats land
-normally and are dropped at the head. The dead flag stays with the tag until
-it is freed, so beats that land after the abort has been released are still
-dropped, and a resumed queue's new tags are never affected.
+Every cycle, each live ID whose job slot is under abort is marked dead. An ID
+written while its job is under abort is dead at the write. Dead IDs land and
+are freed as usual, and their error beats raise no fault.
 
-``abort.drained[DRAIN_RETURN][q]`` is high when, for every aborted job of queue
-``q``, no beat is still to land and no released beat is waiting between the
-read stage and the ``beat`` handshake. Up to four beats of a job that were
-released before its abort began can therefore still be offered on ``beat``
-while the abort is held. They are never offered after the abort ends, and the
-consumer must keep ``beat.ready`` independent of the abort.
+``abort.drained[DRAIN_RETURN][q]`` is high when, for every aborted job slot of
+queue ``q``, no ID is live and no released beat waits between the decision
+stage and the ``beat`` handshake. The drain never waits for the ring head. Up
+to three beats of a job that were released before its abort began can still be
+offered on ``beat`` while the abort is held, never after the drain is
+reported. You must keep ``beat.ready`` independent of the abort.
+
+``abort.fence[q][j]`` is high while the ring holds any slot of job slot
+(``q``, ``j``). It rises in the cycle after the burst entry and falls in the
+cycle in which the last such slot is returned on ``free.slot_valid``. The
+descriptor fetcher must not dispatch a job into a fenced job slot.
 
 Timing
 ^^^^^^
@@ -225,21 +273,36 @@ input and output delay on every port.
      - +758.1 ps
      - ``abort.flush`` to ``abort.drained``
    * - ``hgm_return_buf``
-     - 74,508
-     - +544.9 ps
-     - Head slot to the read address of the data RAM
+     - 77,566
+     - +369.9 ps
+     - Head slot through the filled flag to the read enable of a data RAM
+       macro
 
-The return buffer's figure includes 35 register files of 128 x 64. Each tag
-keeps the slot its next beat lands in, so the landing slot is a read of that
-table with no adder behind it. When the slot was summed from the burst's base
-and the beats received, the full-size run of ``make synth`` failed by 71.5 ps
-on that path. Each bit of the landing slot still drives the write address of
-the 32 data RAM macros and the slot flag decoder, and the largest net of the
-unit has a fanout of 2,242. Before the timing script resizes the drivers of
-such nets the unit has +310.5 ps, where the run before the output FIFO became
-an ``hgm_fifo`` failed by 499.9 ps, and the layout must buffer them. In the
-full-size run with the per-tag slot, the unit has -421.0 ps before resizing and
-+548.8 ps after. The return buffer has not been laid out.
+The return buffer's figure includes 44 register files of 128 x 64, 32 for the
+data RAM and 12 for the record RAM. Its worst slack is +369.9 ps both before
+and after the script resizes the drivers of high-fanout nets. The landing slot
+is a register, so its decode to the slot flags and the 32 data RAM macros
+starts a cycle of its own. The table gives the worst path of each stage before
+any resizing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Slack before resizing
+   * - Head slot to the data RAM read enable
+     - +369.9 ps
+   * - Landing slot register to the slot flags and data RAM
+     - +1,288.1 ps
+   * - ID lookup of landing stage 2
+     - +1,209.3 ps
+   * - Release decision to the slot counts
+     - +1,246.6 ps
+
+The head slot and landing slot registers still drive more load than the
+library allows after the resizing, so the layout must buffer them. The return
+buffer has not been laid out.
 
 The gather issuer's worst register-to-register path, from the stage 1
 registers to a partial product of the address, has +837.6 ps.
