@@ -93,7 +93,8 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
   gather_hooks.fail = fail_hook;
   gather_hooks.may_read = [this](uint64_t lo, uint64_t hi) { return readable_.covers(lo, hi); };
   gather_hooks.may_write = [](uint64_t) { return false; };
-  gather_hooks.on_read_beat = [this](uint64_t addr, uint32_t, uint8_t, uint64_t when) {
+  gather_hooks.on_read_beat = [this](uint64_t addr, uint32_t id, uint8_t resp, uint64_t when) {
+    if (on_gather_beat) on_gather_beat(id, addr, resp, when);
     ++gather_beat_count_;
     if (first_beat_cycle_ == 0) first_beat_cycle_ = when;
     last_beat_cycle_ = when;
@@ -106,6 +107,12 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
     size_t slot = (when - window_origin_) / window_cycles;
     if (window_beats_.size() <= slot) window_beats_.resize(slot + 1, std::vector<uint64_t>(16, 0));
     ++window_beats_[slot][owner];
+  };
+  gather_hooks.on_read_address = [this](uint64_t addr, uint32_t id, uint64_t when) {
+    if (on_gather_address) on_gather_address(id, addr, when);
+  };
+  gather_hooks.on_read_done = [this](uint32_t id, uint64_t when) {
+    if (on_gather_done) on_gather_done(id, when);
   };
   gather = std::make_unique<AxiSlave>(gather_config, memory, gather_hooks, seed ^ 0x22);
 
@@ -212,6 +219,12 @@ void Harness::note(const std::string& message) {
 }
 
 bool Harness::irq() const { return top_->irq; }
+
+bool Harness::gather_ar_waiting() const { return top_->m_gather_arvalid && !gather->outputs().arready; }
+
+int Harness::gather_ar_owner() const {
+  return top_->m_gather_arvalid ? table_owner(top_->m_gather_araddr) : -1;
+}
 
 int Harness::record_queue(uint64_t addr) const {
   for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
@@ -942,12 +955,20 @@ void Harness::drop_jobs(unsigned q) {
 }
 
 void Harness::queue_reset(unsigned q) {
+  start_queue_reset(q);
+  finish_queue_reset(q);
+}
+
+void Harness::start_queue_reset(unsigned q) {
   write_reg(HGM_Q(q, HGM_Q_INT_STATUS), HGM_INT_RESET_DONE);
   write_reg(HGM_Q(q, HGM_Q_CTRL), HGM_Q_CTRL_RESET);
   queues_[q].faulted = true;
+}
+
+void Harness::finish_queue_reset(unsigned q, uint64_t limit) {
   uint64_t start = cycle;
   while (!(read_reg(HGM_Q(q, HGM_Q_INT_STATUS)) & HGM_INT_RESET_DONE)) {
-    if (cycle - start > 50000) fail("queue reset did not finish");
+    if (cycle - start > limit) fail("queue reset did not finish");
     run(16);
   }
   expect_reg(HGM_Q(q, HGM_Q_STATE), HGM_QSTATE_DISABLED, HGM_Q_STATE_MASK, "state after queue reset");

@@ -5,6 +5,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -197,6 +198,8 @@ class Harness {
   void check_counters(unsigned q);
   void resume(unsigned q);
   void queue_reset(unsigned q);
+  void start_queue_reset(unsigned q);
+  void finish_queue_reset(unsigned q, uint64_t limit = 50000);
   void drop_jobs(unsigned q);
   uint64_t records_seen() const { return record_count_; }
   std::string latency_summary() const;
@@ -215,6 +218,14 @@ class Harness {
   }
   uint64_t irq_rise_cycle = 0;
   bool irq() const;
+
+  // Gather port probes for tests: AR handshakes, R beats, and the last beat of each burst
+  std::function<void(uint32_t id, uint64_t addr, uint64_t cycle)> on_gather_address;
+  std::function<void(uint32_t id, uint64_t addr, uint8_t resp, uint64_t cycle)> on_gather_beat;
+  std::function<void(uint32_t id, uint64_t cycle)> on_gather_done;
+  bool gather_ar_waiting() const;
+  int gather_ar_owner() const;
+  int table_owner(uint64_t addr) const { return table_owner_.owner_of(addr); }
 
   [[noreturn]] void fail(const std::string& message);
   void note(const std::string& message);

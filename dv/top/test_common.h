@@ -143,5 +143,8 @@ void test_register_held_b(Harness& h);
 void test_fault_count(Harness& h);
 void test_reset_traffic(Harness& h);
 void test_bf16_short_rows(Harness& h);
+void test_held_ar_abort(Harness& h);
+void test_decerr_reuse(Harness& h);
+void test_repeat_faults(Harness& h);
 
 #endif

@@ -1041,7 +1041,7 @@ const TestEntry kTests[] = {
     {"quiesce_abort", test_quiesce_abort, 600000},
     {"cap_mix", test_cap_mix, 1500000},
     {"reset_storm", test_reset_storm, 1500000},
-    {"util_sweep", test_util_sweep, 2000000},
+    {"util_sweep", test_util_sweep, 3000000},
     {"desc_checks", test_desc_checks, 800000},
     {"desc_limits", test_desc_limits, 200000},
     {"older_fault", test_older_fault, 1000000},
@@ -1057,6 +1057,9 @@ const TestEntry kTests[] = {
     {"fault_count", test_fault_count, 1500000},
     {"reset_traffic", test_reset_traffic, 1000000},
     {"bf16_short_rows", test_bf16_short_rows, 600000},
+    {"held_ar_abort", test_held_ar_abort, 1000000},
+    {"decerr_reuse", test_decerr_reuse, 2000000},
+    {"repeat_faults", test_repeat_faults, 2500000},
 };
 
 uint64_t seed_of(const std::string& name) {

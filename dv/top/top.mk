@@ -7,7 +7,8 @@ REDUCED_PARAMS ?= -GNUM_QUEUES=4 -GRB_SLOTS=64 -GNUM_TAGS=16 -GACC_VECTORS=64 -G
 
 TOP_DIR := $(BUILD)/top$(SIM_SUFFIX)
 TOP_SOURCES := dv/top/tests.cpp dv/top/random.cpp dv/top/gaps.cpp dv/top/util_sweep.cpp dv/top/corners.cpp dv/top/harness.cpp \
-  dv/top/fault_count.cpp dv/top/reset_traffic.cpp dv/top/short_rows.cpp dv/top/axi_slave.cpp dv/model/hgm_model.cpp
+  dv/top/fault_count.cpp dv/top/reset_traffic.cpp dv/top/short_rows.cpp dv/top/id_reuse.cpp dv/top/axi_slave.cpp \
+  dv/model/hgm_model.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h) dv/model/hgm_model.h sw/hgm_regs.h
 TOP_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
 TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
@@ -18,11 +19,13 @@ TOP_FULL_TESTS := fp32_single registers empty_row empty_job fp32_random align_4k
   chip_reset quiesce queue_reset ring_wrap cap_writes random_s1 random_s2 random_s3 write_stall \
   write_fault_isolation quiesce_abort cap_mix reset_storm desc_checks desc_limits older_fault older_gather_fault \
   reset_abort weight_zero three_slices stray_ids stall_bursts register_stalls register_overlap \
-  register_held_b random_stall_s4 random_stall_s5 random_stall_s6 fault_count reset_traffic bf16_short_rows
+  register_held_b random_stall_s4 random_stall_s5 random_stall_s6 fault_count reset_traffic bf16_short_rows \
+  held_ar_abort decerr_reuse repeat_faults
 # Tests also run on the reduced build, named with a reduced_ prefix
 TOP_REDUCED_TESTS := fp32_random abort_outstanding formats many_queues cap_writes random_s1 random_s2 random_s3 \
   random_s9 write_stall write_fault_isolation quiesce_abort cap_mix reset_storm index_wrap older_fault weight_zero \
-  three_slices stray_ids stall_bursts register_stalls register_overlap random_stall_s10
+  three_slices stray_ids stall_bursts register_stalls register_overlap random_stall_s10 held_ar_abort decerr_reuse \
+  repeat_faults
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
