@@ -14,32 +14,40 @@ struct Shape {
   const char* name;
   uint32_t fmt;
   uint32_t dim;
+  uint32_t offset;  // row start within a beat, 0 for aligned rows
   double expected;  // fraction of cycles with an R beat that the requirements give
 };
 
 constexpr uint64_t kWarmCycles = 6000;
 constexpr uint64_t kMeasureCycles = 40000;
 
+// Rate that NUM_TAGS bursts allow for rows of one or two beats, from an ID held about 298 cycles
+double id_bound(uint64_t beats) { return std::min(1.0, static_cast<double>(HGM_NUM_TAGS) * beats / 298.0); }
+
 }  // namespace
 
 // One backlogged queue at a time, 1 to 80 nonzeros a row, target memory spread
 void test_util_sweep(Harness& h) {
   const Shape shapes[] = {
-      {"FP32 dim 64", HGM_FMT_FP32, 64, 1.0},     {"FP32 dim 1024", HGM_FMT_FP32, 1024, 1.0},
-      {"BF16 dim 32", HGM_FMT_BF16, 32, 1.0},     {"BF16 dim 128", HGM_FMT_BF16, 128, 1.0},
-      {"BF16 dim 1024", HGM_FMT_BF16, 1024, 1.0}, {"INT8 dim 128", HGM_FMT_INT8, 128, 0.5},
-      {"INT8 dim 1024", HGM_FMT_INT8, 1024, 0.5},
+      {"FP32 dim 16", HGM_FMT_FP32, 16, 0, 1.0},        {"FP32 dim 16 offset 4", HGM_FMT_FP32, 16, 4, 1.0},
+      {"FP32 dim 32", HGM_FMT_FP32, 32, 0, 1.0},        {"FP32 dim 32 offset 4", HGM_FMT_FP32, 32, 4, 1.0},
+      {"FP32 dim 64", HGM_FMT_FP32, 64, 0, 1.0},        {"FP32 dim 1024", HGM_FMT_FP32, 1024, 0, 1.0},
+      {"BF16 dim 32", HGM_FMT_BF16, 32, 0, 1.0},        {"BF16 dim 64", HGM_FMT_BF16, 64, 0, 1.0},
+      {"BF16 dim 64 offset 4", HGM_FMT_BF16, 64, 4, 1.0}, {"BF16 dim 128", HGM_FMT_BF16, 128, 0, 1.0},
+      {"BF16 dim 1024", HGM_FMT_BF16, 1024, 0, 1.0},    {"INT8 dim 128", HGM_FMT_INT8, 128, 0, 0.5},
+      {"INT8 dim 1024", HGM_FMT_INT8, 1024, 0, 0.5},
   };
   const unsigned count = sizeof shapes / sizeof shapes[0];
   target_memory(h);
   h.log_records = false;
 
-  // Aligned rows: the stride is padded to whole beats
+  // Pad the stride to whole beats, so every row starts at the same offset in its beat
   for (unsigned i = 0; i < count; ++i) {
     uint32_t row_bytes = shapes[i].dim * hgm_model::element_bytes(shapes[i].fmt) + (shapes[i].fmt == HGM_FMT_INT8 ? 8 : 0);
     TableSpec spec = table(shapes[i].dim > 256 ? 512 : 2048, shapes[i].dim, shapes[i].fmt, Values::kNormal,
                            static_cast<int>(i));
     spec.pad = (row_bytes + 63) / 64 * 64 - (row_bytes + 3) / 4 * 4;
+    spec.offset = shapes[i].offset;
     h.make_table(i, 0, spec);
     h.configure_queue(i, 4);
   }
@@ -78,10 +86,11 @@ void test_util_sweep(Harness& h) {
     }
     double utilisation = static_cast<double>(h.gather_beats_total() - beats) / (h.cycle - start);
     double floor = 0.9 * shape.expected;
-    h.note(format("utilisation %-13s %2" PRIu64 " beats a nonzero: %6.2f%% of cycles carry a beat (requirement %s, "
-                  "pass at %.0f%%)",
+    std::string bound = request <= 2 ? format(", ID bound about %.0f%%", id_bound(request) * 100) : "";
+    h.note(format("utilisation %-20s %2" PRIu64 " beats a nonzero: %6.2f%% of cycles carry a beat (requirement %s, "
+                  "pass at %.0f%%%s)",
                   shape.name, request, utilisation * 100, shape.expected == 1.0 ? "full rate" : "half rate",
-                  floor * 100));
+                  floor * 100, bound.c_str()));
     if (utilisation < floor) shortfalls.push_back(format("%s %.2f%%", shape.name, utilisation * 100));
     h.wait_done(static_cast<int>(i), false, 400000);
   }
