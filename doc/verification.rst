@@ -148,10 +148,34 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
      - BF16 output rows of dimension 256 with one, two and three nonzeros, and
        FP32 output rows of one nonzero, on eight queues at the target latency
      - Outputs against the model. The write rate is printed and has no limit
+   * - ``held_ar_abort``
+     - both
+     - ``m_gather_arready`` held low while the first queue has granted bursts
+       waiting, then a queue reset of that queue, and in a second round a bad
+       index in its job. AR is released 2,000 cycles after the abort starts
+     - No record for the reset jobs, the fault record, jobs run after the
+       reset and the resume, other queues' outputs, nothing hangs
+   * - ``decerr_reuse``
+     - both
+     - One-beat rows on eight queues (four reduced) at the target latency
+       with 30% quick bursts, so IDs are bound and come back at once. Each
+       round poisons one nonzero with DECERR on the last beat of its burst,
+       over one-beat rows and over two-beat rows at a 4-byte offset
+     - The DECERR ID is on AR again within 64 cycles, only the poisoned job
+       faults, its record names the row of the nonzero, the other jobs match
+       the model, ``ERR_STATUS`` stays 0
+   * - ``repeat_faults``
+     - both
+     - One queue with slot and beat caps of 24 (12 reduced) faults on a bad
+       index in each of 24 jobs (10 reduced) while every other queue runs
+       one-beat and four-beat rows, with 25% quick bursts
+     - Every fault record and the fault registers, every abort counted in
+       ``CNT_FAULTS``, the other queues' outputs, the slot cap assertion
    * - ``target1_util`` to ``target4_latency``, ``util_sweep``
      - full
      - The four targets of the requirements (see `Targets`_), and gather-port
-       utilisation of one queue for FP32, BF16 and INT8 at several dimensions
+       utilisation of one queue for FP32, BF16 and INT8 at several dimensions,
+       with rows aligned and at a 4-byte offset
      - The target figures
 
 Testbench memory
@@ -165,6 +189,12 @@ valid gaps on every channel and can answer any burst with SLVERR or DECERR on
 a chosen beat. Some tests also switch on stall bursts, in which a channel
 takes no handshake for 16 to 400 cycles, and stray R beats and B responses on
 IDs that are not outstanding. Both are off in the target runs.
+
+A share of the gather bursts can be given a quick latency of 2 to 6 cycles.
+Their IDs land and come back on AR while the other bursts are still out,
+which is the reuse that freeing an ID at landing allows. The memory fails the
+test if an ARID is issued while its previous burst still has a beat to
+return, or in the cycle in which that burst's last beat is accepted.
 
 Stall plans
 ~~~~~~~~~~~
@@ -510,6 +540,13 @@ one also runs alone as ``make top-<test>``. Measured figures go in the README.
        job, first on an idle block and then under full load from fifteen
        queues. Pass when the loaded latency is at most four times the
        unloaded one
+
+``util_sweep`` runs one backlogged queue at a time over 13 table shapes and
+prints each shape's utilisation as it finishes. A shape passes at 90% of the
+requirements' rate, which is full rate for FP32 and BF16 and half rate for
+INT8. Rows of one or two beats cannot reach it because 128 bursts are
+outstanding at most (see Hingham-SpMM Interface, Gather port), so the test is
+a known failure.
 
 Coverage
 --------
