@@ -1295,6 +1295,40 @@ module tb_return_buf;
     random_returns = 0;
   endtask
 
+  // Landed slots leave at one per cycle once the head unblocks
+  task automatic case_full_rate();
+    int n0;
+    int first;
+    int start;
+    int total;
+    $display("return_buf: directed case, release rate behind a late head beat");
+    ready_mode = 1;
+    n0 = expect_grant(2, 0, 1, 1, -1);
+    first = burst_tail;
+    total = 0;
+    while (total < SLOTS - 12) begin
+      int beats;
+      beats = 3 + total % 2;
+      void'(expect_grant(total % NQ, total % JOB_SLOTS, beats, 1, -1));
+      total += beats;
+    end
+    for (int n = first; n < burst_tail; n++) begin
+      wait_ar(n);
+      send_all(n);
+    end
+    while (cmd_burst.size() != 0) @(negedge clk);
+    wait_cycles(4);
+    start = delivered;
+    send(n0, -1);
+    while (delivered == start) @(negedge clk);
+    first = cycle;
+    while (delivered < start + total + 1) begin
+      @(negedge clk);
+      if (cycle - first > total + 1) fail("release slower than one slot per cycle");
+    end
+    wait_idle();
+  endtask
+
   initial begin
     void'($urandom(32'd20_240_611));
     rvalid = 1'b0;
@@ -1365,6 +1399,7 @@ module tb_return_buf;
     case_stray_rearmed();
     case_reset_after_fault();
     case_bad_last();
+    case_full_rate();
     $display("return_buf: directed cases done, %0d beats released, %0d IDs reused at once",
              delivered, reuses_at_once);
 
