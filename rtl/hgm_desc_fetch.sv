@@ -13,7 +13,7 @@ module hgm_desc_fetch
     hgm_mem_rd_if.client    mem_rd,
     hgm_job_if.src          job,
     hgm_fault_if.src        fault,
-    hgm_abort_if.unit       abort,
+    hgm_abort_if.fetch      abort,
     hgm_record_if.watch     record
 );
 
@@ -126,10 +126,17 @@ module hgm_desc_fetch
     end
   end
 
+  // Prefer a free job slot without a fence, so that a job waits only when every
+  // free slot still has records in the return buffer
   always_comb begin
     free_slot = '0;
     for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
       if (!slot_used[pick_choice][slot]) begin
+        free_slot = JSLOT_W'(slot);
+      end
+    end
+    for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
+      if (!slot_used[pick_choice][slot] && !abort.fence[pick_choice][slot]) begin
         free_slot = JSLOT_W'(slot);
       end
     end
@@ -213,6 +220,16 @@ module hgm_desc_fetch
   assign land_valid = mem_rd.r_valid && entry_used[land_entry] && !entry_landed[land_entry];
   assign land_done  = land_valid && (entry_second[land_entry] || mem_rd.r_last);
 
+  // Register the fence of each entry's job slot. A landed descriptor waits here
+  // while its slot is fenced, and the next descriptor of its queue waits behind it
+  logic [ENTRIES-1:0] entry_fenced;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_fenced[e] <= abort.fence[entry_qid[e]][entry_slot[e]];
+    end
+  end
+
   // Start checks in fetch order within each queue, because reads return in any order
   logic [ENTRIES-1:0] entry_started;
   logic [ENTRIES-1:0] entry_waits;
@@ -226,7 +243,8 @@ module hgm_desc_fetch
     start_valid = 1'b0;
     start_entry = '0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (entry_used[e] && entry_landed[e] && !entry_started[e] && !entry_waits[e]) begin
+      if (entry_used[e] && entry_landed[e] && !entry_started[e] && !entry_waits[e]
+          && !entry_fenced[e]) begin
         start_valid = 1'b1;
         start_entry = ENTRY_W'(e);
       end
@@ -356,10 +374,13 @@ module hgm_desc_fetch
   // A read error outranks every field check
   assign final_code = entry_error[final_entry] ? FAULT_DESC_READ : check_code;
 
-  // A descriptor that lands after its queue stopped is dropped and fetched again later
+  // A descriptor that lands after its queue stopped is dropped and fetched again later.
+  // So is one whose slot was fenced after its check started, which the return buffer
+  // never does to a free slot. The younger descriptor then follows it through drop_sticky
   assign final_drop = final_valid && (abort.state[final_queue] != QSTATE_ACTIVE
       || !cfg.qcfg[final_queue].enable || abort.jobs[final_queue] != '0
-      || abort.flush[final_queue] || fault_pending[final_queue] || drop_sticky[final_queue]);
+      || abort.flush[final_queue] || fault_pending[final_queue] || drop_sticky[final_queue]
+      || abort.fence[final_queue][final_slot]);
   assign final_dispatch = final_valid && !final_drop && final_code == FAULT_NONE;
   assign final_fault = final_valid && !final_drop && final_code != FAULT_NONE;
 

@@ -15,6 +15,9 @@ module hgm_desc_fetch_chk
     input logic  [   JSLOT_W-1:0] ar_job,
     input logic                   job_valid,
     input logic                   bad_valid,
+    input logic  [   QUEUE_W-1:0] job_qid,
+    input logic  [   JSLOT_W-1:0] job_slot,
+    input logic  [ JOB_SLOTS-1:0] fence           [NUM_QUEUES],
     input logic                   fault_valid,
     input logic                   job_window_valid,
     input logic  [     DIM_W-1:0] job_dim,
@@ -28,6 +31,8 @@ module hgm_desc_fetch_chk
     input logic  [           1:0] in_flight       [NUM_QUEUES],
     input logic  [ JOB_SLOTS-1:0] slot_used       [NUM_QUEUES]
 );
+
+  localparam int QUEUE_INDEX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
   // Read request holds until taken
   a_ar_held :
@@ -53,6 +58,12 @@ module hgm_desc_fetch_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(job_valid && bad_valid));
   a_fault_with_bad :
   assert property (@(posedge clk) disable iff (!rst_n) fault_valid == bad_valid);
+
+  // Neither a job nor a fault goes into a job slot that still has records in the ring
+  a_no_fenced_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid || bad_valid |->
+      32'(job_qid) < NUM_QUEUES && !fence[job_qid[QUEUE_INDEX_W-1:0]][job_slot]);
 
   // Dispatched jobs passed validation
   a_job_window :
@@ -96,6 +107,9 @@ bind hgm_desc_fetch hgm_desc_fetch_chk #(
     .ar_job          (mem_rd.ar_job),
     .job_valid       (job.valid),
     .bad_valid       (job.bad_valid),
+    .job_qid         (job.qid),
+    .job_slot        (job.slot),
+    .fence           (abort.fence),
     .fault_valid     (fault.valid[hgm_pkg::FSRC_DESC]),
     .job_window_valid(job.fields.window.valid),
     .job_dim         (job.fields.window.dim),

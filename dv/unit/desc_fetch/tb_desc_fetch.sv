@@ -1,9 +1,9 @@
 // Descriptor fetch testbench
 
 module tb_desc_fetch;
-  import hgm_pkg::*;
-
   timeunit 1ns; timeprecision 1ps;
+
+  import hgm_pkg::*;
 
   localparam int NUM_QUEUES = 4;
   localparam int WATCHDOG_CYCLES = 400_000;
@@ -46,7 +46,7 @@ module tb_desc_fetch;
       .mem_rd(mem_rd.client),
       .job   (job.src),
       .fault (fault.src),
-      .abort (abort.unit),
+      .abort (abort.fetch),
       .record(record.watch)
   );
 
@@ -140,6 +140,18 @@ module tb_desc_fetch;
   int dispatched[NUM_QUEUES];
   int faulted_count[NUM_QUEUES];
   int refetch_checks;
+
+  // Return buffer fences: cycles each job slot stays fenced, random holds on
+  // free slots, holds left by aborted jobs, and what the fetcher did about them
+  int fence_hold[NUM_QUEUES][JOB_SLOTS];
+  int fence_percent;
+  int fence_max;
+  int abort_fence_min;
+  int abort_fence_max;
+  int fence_wait_cycles;
+  int fence_refetches;
+  int fenced_dispatches;
+  int fence_fell[NUM_QUEUES][JOB_SLOTS];
 
   localparam int PHASE_IDLE = 0;
   localparam int PHASE_DRAIN = 1;
@@ -545,6 +557,17 @@ module tb_desc_fetch;
   always @(negedge clk) begin
     if (rst_n) begin
       if (job.valid && job.bad_valid) fail("dispatch and bad descriptor in one cycle");
+      if ((job.valid || job.bad_valid) && abort.fence[job.qid][job.slot]) begin
+        fail($sformatf("queue %0d dispatched into fenced slot %0d", job.qid, job.slot));
+      end
+      if ((job.valid || job.bad_valid) && fence_fell[job.qid][job.slot] >= 0
+          && cycle - fence_fell[job.qid][job.slot] < 40) begin
+        fenced_dispatches++;
+      end
+      if ((dut.entry_used & dut.entry_landed & ~dut.entry_started & dut.entry_fenced) != '0) begin
+        fence_wait_cycles++;
+      end
+      if (dut.final_valid && abort.fence[dut.final_queue][dut.final_slot]) fence_refetches++;
       if (fault.valid[FSRC_DESC] !== job.bad_valid) fail("fault report without bad_valid");
       if (job.valid) begin
         int q;
@@ -679,6 +702,13 @@ module tb_desc_fetch;
           end else begin
             abort.release_q[q] = 1'b1;
             release_pending[q] = 1'b1;
+
+            // Records of the aborted jobs may stay in the ring after the drain
+            for (int j = 0; j < JOB_SLOTS; j++) begin
+              if (abort.jobs[q][j] && abort_fence_max > 0) begin
+                fence_hold[q][j] = $urandom_range(abort_fence_min, abort_fence_max);
+              end
+            end
             abort_phase[q] = (abort_phase[q] == PHASE_DRAIN) ? PHASE_RECORD : PHASE_IDLE;
           end
         end
@@ -697,6 +727,27 @@ module tb_desc_fetch;
           qstate[q] = ST_ACTIVE;
           expected_next[q] = int'(model_head[q]);
           refetch_checks++;
+        end
+      end
+
+      // Fence the free slots of a random queue, the ones the fetcher uses next
+      if ($urandom_range(1, 1000) <= fence_percent) begin
+        int q;
+
+        q = $urandom_range(0, NUM_QUEUES - 1);
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          bit used;
+
+          used = 1'b0;
+          foreach (live[q][i]) if (live[q][i].slot == j) used = 1'b1;
+          if (!used && $urandom_range(0, 2) != 0) fence_hold[q][j] = $urandom_range(1, fence_max);
+        end
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (abort.fence[q][j] && fence_hold[q][j] == 0) fence_fell[q][j] = int'(cycle);
+          abort.fence[q][j] = fence_hold[q][j] > 0;
+          if (fence_hold[q][j] > 0) fence_hold[q][j]--;
         end
       end
 
@@ -839,6 +890,11 @@ module tb_desc_fetch;
       tail[q] = '0;
       post_budget[q] = 0;
       abort.jobs[q] = '0;
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        fence_hold[q][j]  = 0;
+        fence_fell[q][j]  = -1;
+        abort.fence[q][j] = 1'b0;
+      end
     end
     abort.flush = '0;
     abort.release_q = '0;
@@ -1085,6 +1141,77 @@ module tb_desc_fetch;
     if (dispatched[1] != previous + 1) fail("descriptor not fetched again after enable");
   endtask
 
+  // A descriptor waits while its job slot is fenced, the next one of its queue
+  // waits behind it, and a free slot without a fence is taken first
+  task automatic test_fence();
+    int previous;
+    int refetches;
+    int waited;
+
+    setup_queue(0, 64'h0000_0070_0000_0000, 3);
+    complete_percent = 0;
+    auto_resume = 1'b0;
+    fence_hold[0][0] = PHASE_TIMEOUT;
+    fence_hold[0][1] = PHASE_TIMEOUT;
+    step(2);
+    previous  = fence_wait_cycles;
+    refetches = fence_refetches;
+    post(0, good_desc(0));
+    post(0, good_desc(0));
+    step(300);
+    if (dispatched[0] != 0) fail("dispatched while both slots were fenced");
+    if (fence_wait_cycles == previous) fail("no descriptor waited at its fence");
+    if (fence_refetches != refetches) fail("a descriptor was fetched again instead of waiting");
+    fence_hold[0][1] = 0;
+    step(200);
+    if (dispatched[0] != 0) fail("younger descriptor passed the fenced older one");
+    fence_hold[0][0] = 0;
+    step(60);
+    if (dispatched[0] != 2) fail("descriptors not dispatched once the fence fell");
+    complete_percent = 100;
+    wait_settled("both slots fenced");
+
+    // One slot fenced
+    complete_percent = 0;
+    fence_hold[0][0] = PHASE_TIMEOUT;
+    step(2);
+    previous = dispatched[0];
+    post(0, good_desc(0));
+    step(300);
+    if (dispatched[0] != previous + 1 || live[0].size() != 1 || live[0][0].slot != 1) begin
+      fail("the free slot without a fence was not used");
+    end
+    fence_hold[0][0] = 0;
+    complete_percent = 100;
+    wait_settled("one slot fenced");
+
+    // Abort two jobs and keep their slots fenced across the resume
+    complete_percent = 0;
+    post(0, good_desc(0));
+    post(0, good_desc(0));
+    step(300);
+    if (live[0].size() != 2) fail("two jobs not dispatched before the abort");
+    abort_fence_min = 1500;
+    abort_fence_max = 1500;
+    abort_request[0] = int'(live[0][0].index);
+    waited = 0;
+    while (qstate[0] != ST_FAULTED) begin
+      step(1);
+      if (++waited > PHASE_TIMEOUT) fail("abort before the fenced resume did not finish");
+    end
+    abort_fence_min = 1;
+    abort_fence_max = 0;
+    previous = dispatched[0];
+    auto_resume = 1'b1;
+    while (qstate[0] != ST_ACTIVE) step(1);
+    step(400);
+    if (fence_hold[0][0] == 0 || fence_hold[0][1] == 0) fail("fence fell before the check");
+    if (dispatched[0] != previous) fail("resumed queue dispatched into a fenced slot");
+    complete_percent = 100;
+    wait_settled("fence across a resume");
+    if (dispatched[0] != previous + 1) fail("younger aborted job not fetched again once");
+  endtask
+
   // Round robin across backlogged queues: when the first queue finishes its
   // sixty jobs, every other queue is close behind
   task automatic test_fairness();
@@ -1130,6 +1257,10 @@ module tb_desc_fetch;
     auto_resume = 1'b1;
     bad_percent = 8;
     error_percent = 4;
+    fence_percent = 20;
+    fence_max = 200;
+    abort_fence_min = 1;
+    abort_fence_max = 400;
     for (int round = 0; round < 30; round++) begin
       ar_ready_percent = $urandom_range(20, 100);
       r_gap_percent = $urandom_range(0, 70);
@@ -1163,6 +1294,8 @@ module tb_desc_fetch;
     complete_percent = 60;
     wait_settled("random traffic");
     auto_post = 1'b0;
+    fence_percent = 0;
+    abort_fence_max = 0;
   endtask
 
   // Reset in mid-traffic, then work offered in the first cycle after reset
@@ -1214,6 +1347,13 @@ module tb_desc_fetch;
     bad_percent = 0;
     error_percent = 0;
     quiesce_age = 0;
+    fence_percent = 0;
+    fence_max = 1;
+    abort_fence_min = 1;
+    abort_fence_max = 0;
+    fence_wait_cycles = 0;
+    fence_refetches = 0;
+    fenced_dispatches = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       dispatched[q] = 0;
       faulted_count[q] = 0;
@@ -1246,6 +1386,8 @@ module tb_desc_fetch;
     test_quiesce();
     $display("desc_fetch: disable with a read in flight");
     test_disable();
+    $display("desc_fetch: fenced job slots");
+    test_fence();
     $display("desc_fetch: round robin");
     test_fairness();
     $display("desc_fetch: random traffic");
@@ -1254,6 +1396,10 @@ module tb_desc_fetch;
     test_reset_mid_traffic();
 
     $display("desc_fetch: %0d checks, %0d resumes, %0d cycles", checks, refetch_checks, cycle);
+    $display(
+        "desc_fetch: %0d cycles waiting at a fence, %0d dispatches just after one fell, %0d fetched again",
+        fence_wait_cycles, fenced_dispatches, fence_refetches);
+    if (fenced_dispatches == 0) fail("no dispatch followed a fence");
     $display("PASS: desc_fetch");
     $finish;
   end
