@@ -99,6 +99,8 @@ A queue is eligible when it is ACTIVE, enabled, not under abort or flush,
 free. Eligibility is registered and masked again with the current state, so
 a queue stopped in the last cycle is never picked. A round-robin pick then
 reserves a slot, a landing entry and the fetch index, which advances by one.
+The slot is the lowest free one whose fence (below) is low, or the lowest free
+one when every free slot is fenced.
 The next cycle selects the ring base and masks the index with the ring size.
 The cycle after forms ``ring_base + (fetch mod 2^ring_log) * 64`` into the AR
 register. A new pick can start once the previous one has moved on, so the
@@ -108,7 +110,8 @@ There are four landing entries. The ARID tag is the entry number. Reads return
 in any order and their beats may interleave, so each entry counts its own
 beats. An entry becomes ready once both beats have landed. A descriptor starts
 its checks only after the older descriptor of the same queue has started, so
-jobs of one queue are dispatched in descriptor order.
+jobs of one queue are dispatched in descriptor order. It also waits while its
+slot is fenced.
 
 Checks
 ^^^^^^
@@ -196,6 +199,31 @@ at the oldest dropped descriptor.
      - Head, fetch and every slot of the queue are cleared
    * - State changes from FAULTED to ACTIVE
      - Fetch is set to head
+
+Job-slot fence
+^^^^^^^^^^^^^^
+
+The return buffer raises ``abort.fence[q][j]`` while its ring holds any slot
+of job slot ``j`` of queue ``q``. No job is dispatched into a fenced slot and
+no bad descriptor is reported against one, because the next abort of that slot
+would bring back the generation that the old records carry, and the return
+buffer would then release them. A job that completed normally has no slots
+left in the ring, so only a slot freed by an abort can be fenced while it is
+free, and its fence falls once the ring head has passed the aborted job's
+records. A fence left by an aborted job still holds dispatch after a resume
+or a queue reset.
+
+The wait is placed before the checks. Each landing entry keeps a registered
+copy of its slot's fence, and an entry whose copy is high does not start its
+checks. The descriptor stays in its entry and keeps its slot, the next
+descriptor of the same queue waits behind it, and other queues go on. The copy
+adds one cycle between the fence falling and the checks starting, and it keeps
+the 32-to-1 fence select off the start logic.
+
+The last stage reads the fence again. A descriptor whose slot became fenced
+after its checks started is dropped, like one whose queue stopped, and is
+fetched again later. The return buffer never raises the fence of a free slot,
+so you will see this only when a testbench drives the fence.
 
 Status
 ^^^^^^

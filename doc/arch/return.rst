@@ -2,8 +2,9 @@ Gather issuer
 ~~~~~~~~~~~~~
 
 ``hgm_gather_issue`` turns each grant into one to four AXI4 INCR bursts on the
-gather port and writes one burst-table entry per burst into the return buffer.
-It keeps the window base, row stride, dimension, table format, mode and output
+gather port and writes one burst entry per burst into the return buffer. Each
+burst takes its AXI read ID from a pool of free IDs that the issuer owns. It
+keeps the window base, row stride, dimension, table format, mode and output
 format of every dispatched job in a table indexed by queue and job slot, which
 is written on each ``job`` dispatch.
 
@@ -45,7 +46,7 @@ Geometry
 ^^^^^^^^
 
 The split uses only ``req.addr_low``, the low 12 bits of the first byte of the
-first range, so the beat and burst counts always match the slots and tags the
+first range, so the beat and burst counts always match the slots and IDs the
 arbiter reserved. For 32-bit and 16-bit tables the first range starts past the
 slice offset, and it lies in the page after the row start when ``addr_low`` is
 below that offset. Each burst address is the row's page or the next one from
@@ -63,11 +64,11 @@ It still issues every burst, at the true page with the low bits implied by
 Bursts and the AR channel
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The last stage sends one burst per cycle. In that cycle it drives ``burst``
-with tag ``grant.tag + i``, slot ``grant.slot`` plus the beats of the earlier
-bursts, the beat count, the first and last burst flags and the request's
-``meta_t``. The same cycle loads the AR into a two-entry skid buffer, so the
-AR handshake is at least one cycle after the table write.
+The last stage sends one burst per cycle. In that cycle it takes the next ID
+from the pool and drives ``burst`` with that ID, slot ``grant.slot`` plus the
+beats of the earlier bursts, the beat count, the first and last burst flags
+and the request's ``meta_t``. The same cycle loads the AR into a two-entry skid
+buffer, so the AR handshake is at least one cycle after the burst entry.
 
 .. list-table::
    :header-rows: 1
@@ -76,7 +77,7 @@ AR handshake is at least one cycle after the table write.
    * - Signal
      - Value
    * - ``m_gather_arid``
-     - Burst tag
+     - Burst ID from the pool
    * - ``m_gather_arlen``
      - Beats minus one
    * - ``m_gather_arsize``
@@ -93,6 +94,49 @@ An empty request takes the same pipeline and leaves as its ``meta_t`` on
 therefore leave in grant order with respect to each other and to the bursts
 of earlier grants.
 
+ID pool
+^^^^^^^
+
+The pool is ``hgm_id_pool``. After reset it hands out the IDs that have never
+been used, in the order 0, 1, ... ``NUM_TAGS - 1``, from a counter. After that
+every ID comes from a FIFO of freed IDs, in the order they were freed. The next
+ID waits in a register, so ``burst.tag`` and the AR payload come from a flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - State
+     - Size
+     - Use
+   * - Fresh counter
+     - ``TAG_BITS + 1``
+     - Next ID never used since reset, ``NUM_TAGS`` once all have been used
+   * - Freed FIFO (``hgm_fifo``, flops)
+     - ``NUM_TAGS`` x ``TAG_BITS``
+     - Freed IDs in free order. It cannot overflow because only ``NUM_TAGS`` IDs
+       exist
+   * - Next ID register
+     - ``TAG_BITS + 1``
+     - The ID the next burst takes, and its valid flag
+   * - Free register
+     - ``TAG_BITS + 1``
+     - ``free.tag_valid`` and ``free.tag``, registered before the FIFO write
+
+Seen from the issuer, an ID is in use from the cycle its burst entry is
+written until the return buffer pulses ``free.tag_valid`` with it, when the last
+beat of its burst lands. The AR handshake of the burst follows the entry by at
+least one cycle. A free sampled at clock edge n reaches the FIFO at edge n + 1,
+so the ID can be written again with a burst entry sampled at edge n + 3 at the
+earliest, and later when older freed IDs are ahead of it.
+
+The issuer does not check the pool before it sends a burst. The fair arbiter
+counts free IDs, reserves one for each burst of a grant and counts each
+``free.tag_valid`` back, so the pool always holds an ID for the burst in the
+last stage. The checker asserts this, together with two rules that it tracks
+with a shadow bit per ID: a burst never takes an ID that is in use, and a free
+never names an ID that is already in the pool.
+
 Abort
 ^^^^^
 
@@ -100,6 +144,17 @@ The issuer never drops a granted request. A counter per queue and job slot
 counts grants from the grant handshake to the AR handshake of their last
 burst, or to the empty handshake. ``abort.drained[DRAIN_GATHER][q]`` is high
 when every aborted job of queue ``q`` has a count of zero.
+
+Timing
+^^^^^^
+
+``syn/unit_timing.sh hgm_gather_issue rtl/ret.f`` synthesizes the full-size
+issuer (42,506 cells, 5,373 of them in the ID pool) and times it at the slow
+corner before placement, with 30% of the period as input and output delay on
+every port. The worst path runs from ``abort.flush`` to
+``abort.drained[DRAIN_GATHER]`` with +758.1 ps of slack. The worst
+register-to-register path is the stage 2 partial product, with +758.3 ps, and
+the worst path in the ID pool has +1,372.0 ps.
 
 Return buffer
 ~~~~~~~~~~~~~
