@@ -43,14 +43,14 @@ module hgm_return_buf
   typedef logic [SLOT_BITS-1:0] slot_index_t;
   typedef logic [JOB_BITS-1:0] job_index_t;
 
-  // Burst record, kept at the burst's first slot
+  // Keep each burst's record at its first slot
   typedef struct packed {
     logic [GEN_W-1:0] gen;
     logic first_burst;
     meta_t meta;
   } burst_record_t;
 
-  // Jobs under abort, indexed by {queue, job slot}
+  // Collect aborts per job slot
   logic [JOBS-1:0] abort_mask;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_abort_mask
@@ -59,14 +59,20 @@ module hgm_return_buf
     end
   end
 
-  // Burst entry
+  // Decode the burst entry
   job_index_t  write_owner;
   slot_index_t write_slot;
 
   assign write_owner = {burst.entry.meta.qid[QUEUE_BITS-1:0], burst.entry.meta.job};
   assign write_slot  = slot_index_t'(burst.entry.slot);
 
-  // ID table and landing
+  // Leave out the last-burst flag, since the first-slot flags mark every burst
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_last_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_last_burst = burst.entry.last_burst;
+
+  // Land beats through the ID table
   logic land_valid;
   slot_index_t land_slot;
   logic land_error;
@@ -115,7 +121,7 @@ module hgm_return_buf
       .job_live   (job_live)
   );
 
-  // Job-slot generations
+  // Advance generations on abort
   // An abort that meets only stale records of its job slot keeps the
   // generation. Advancing it would make a one-bit generation match those
   // records again, for example on a queue reset right after a fault.
@@ -155,7 +161,7 @@ module hgm_return_buf
           meta: burst.entry.meta
       };
 
-  // Slot flags
+  // Track slot flags
   logic [RB_SLOTS-1:0] slot_first;
   logic [RB_SLOTS-1:0] slot_filled;
   logic [RB_SLOTS-1:0] slot_error;
@@ -186,7 +192,7 @@ module hgm_return_buf
     end
   end
 
-  // Beat data
+  // Store beat data
   logic [GATHER_DATA_W-1:0] read_data;
 
   hgm_ram_1r1w #(
@@ -202,7 +208,7 @@ module hgm_return_buf
       .rd_data(read_data)
   );
 
-  // Burst records
+  // Store burst records
   burst_record_t read_record;
 
   hgm_ram_1r1w #(
@@ -283,11 +289,11 @@ module hgm_return_buf
     slot_free_queue <= decide_record.meta.qid;
   end
 
-  // Output FIFO
+  // Queue released beats
   beat_info_t decide_info;
   beat_info_t out_info;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The credit keeps room for the decision stage, the checker asserts it
+  // Read only by the bound checker, since the credit keeps room for every push
   logic out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic out_valid;
@@ -316,7 +322,7 @@ module hgm_return_buf
   assign {out_info, beat.data} = out_data;
   assign beat.info = out_info;
 
-  // Count slots in the ring and released beats not yet taken, per job slot
+  // Count ring slots and released beats
   job_index_t out_owner;
   logic [PATH_BITS-1:0] in_path[JOBS];
 
@@ -345,7 +351,7 @@ module hgm_return_buf
     end
   end
 
-  // Fence and drain per queue
+  // Report fence and drain
   logic [NUM_QUEUES-1:0] drained;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
@@ -363,7 +369,7 @@ module hgm_return_buf
 
   assign abort.drained[DRAIN_RETURN] = drained;
 
-  // Free pulses, events and faults
+  // Drive free pulses and faults
   assign free.beat_valid = land_valid;
   assign free.beat_queue = land_queue;
   assign free.slot_valid = slot_free;

@@ -53,7 +53,7 @@ module hgm_ret_ids
   typedef logic [SLOT_BITS-1:0] slot_index_t;
   typedef logic [JOB_BITS-1:0] job_index_t;
 
-  // ID table
+  // Hold the ID table
   logic [NUM_TAGS-1:0] live;
   logic [NUM_TAGS-1:0] armed;
   logic [NUM_TAGS-1:0] dead;
@@ -169,7 +169,7 @@ module hgm_ret_ids
     assign job_live[k] = live_count[k] != '0;
   end
 
-  // Row of each burst for its faults
+  // Keep each burst's row for faults
   logic [ROW_W-1:0] fault_row;
 
   hgm_ram_1r1w #(

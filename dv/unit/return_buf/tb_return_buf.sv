@@ -21,7 +21,7 @@ module tb_return_buf;
 
   always #1 clk = ~clk;
 
-  // DUT connections
+  // Connect the DUT
   logic arvalid;
   logic arready;
   logic [GATHER_ID_W-1:0] arid;
@@ -63,7 +63,7 @@ module tb_return_buf;
       .status          (status.return_src)
   );
 
-  // Reference per ring slot, by serial in grant order
+  // Model each ring slot by its serial in grant order
   int ser_burst[SERIALS];
   logic [BEATS_W-1:0] ser_index[SERIALS];
   bit ser_landed[SERIALS];
@@ -72,7 +72,7 @@ module tb_return_buf;
   bit ser_decerr[SERIALS];
   logic [GATHER_DATA_W-1:0] ser_data[SERIALS];
 
-  // Reference per burst, by burst number in grant order
+  // Model each burst by its number in grant order
   int bu_first_serial[BURSTS];
   int bu_beats[BURSTS];
   int bu_queue[BURSTS];
@@ -91,7 +91,7 @@ module tb_return_buf;
   int bu_error_beat[BURSTS];
   bit bu_scripted[BURSTS];
 
-  // Reference ID table, as the specification defines it
+  // Model the ID table
   bit id_live[TAGS];
   int id_burst[TAGS];
   int id_left[TAGS];
@@ -102,7 +102,7 @@ module tb_return_buf;
   int id_done_cycle[TAGS];
   int id_free_seen[TAGS];
 
-  // Issuer ID pool and arbiter counts
+  // Model the ID pool and arbiter counts
   int fresh_next;
   int pool[$];
   int tags_free;
@@ -114,7 +114,7 @@ module tb_return_buf;
   int write_queue[$];
   int ar_queue[$];
 
-  // Expected events with their deadlines
+  // Expect events by a deadline
   int exp_beat_queue[$];
   int exp_beat_due[$];
   int exp_tag[$];
@@ -123,11 +123,11 @@ module tb_return_buf;
   fault_t exp_fault[$];
   int exp_fault_due[$];
 
-  // Beats that landed last cycle, settled once this cycle's abort is known
+  // Hold landed beats until the next abort is known
   int settle_serial[$];
   bit settle_dead[$];
 
-  // Aborts, dispatch fence and fence history per job slot
+  // Track aborts and fences per job slot
   bit abort_held[NQ][JOB_SLOTS];
   bit flush_held[NQ];
   bit abort_was[NJOBS];
@@ -144,7 +144,7 @@ module tb_return_buf;
   int freed_history[NJOBS][HISTORY];
   bit fence_low_history[NJOBS][HISTORY];
 
-  // Script controls
+  // Steer the stimulus
   bit random_grants;
   bit random_returns;
   bit auto_release;
@@ -174,7 +174,7 @@ module tb_return_buf;
   bit hold_reset;
   bit in_reset;
 
-  // Counters
+  // Count events
   int cycle;
   int quiet_cycles;
   int last_progress;
@@ -203,12 +203,12 @@ module tb_return_buf;
     return q * JOB_SLOTS + j;
   endfunction
 
-  // Abort state for the cycle being driven
+  // Read the abort being driven
   function automatic bit aborted(int q, int j);
     return abort_held[q][j] || flush_held[q];
   endfunction
 
-  // Abort state the DUT saw in the cycle that just ended
+  // Read the abort the DUT saw last cycle
   function automatic bit applied(int q, int j);
     return abort.jobs[q][j] || abort.flush[q];
   endfunction
@@ -220,8 +220,9 @@ module tb_return_buf;
     return 0;
   endfunction
 
-  // Release rules of one slot. A beat must be dropped when its slot holds an
-  // error or its record went stale before the beat could reach the head.
+  // Judge a slot's release
+  // A beat must be dropped when its slot holds an error or its record went
+  // stale before the beat could reach the head.
   function automatic bit must_drop(int serial);
     int s;
     int b;
@@ -243,7 +244,8 @@ module tb_return_buf;
     $fatal(1);
   endfunction
 
-  // Clear the reference after a reset, which returns the ring to slot 0
+  // Clear the model on reset
+  // The ring restarts at slot 0, so the next serial is rounded up to a ring.
   task automatic clear_reference();
     fresh_next = 0;
     pool.delete();
@@ -298,7 +300,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Grant one request, split into bursts, as the arbiter would
+  // Grant and split a request
   function automatic int grant(int q, int j, int beats, int bursts, int error_beat);
     meta_t meta;
     int left;
@@ -363,7 +365,7 @@ module tb_return_buf;
     return $urandom_range(10, MAX_REQ_BEATS);
   endfunction
 
-  // Check the DUT outputs of the cycle that just ended
+  // Check a released beat
   task automatic check_beat(int seen);
     int serial;
     int s;
@@ -410,7 +412,7 @@ module tb_return_buf;
     last_progress = cycle;
   endtask
 
-  // Step over freed slots that cannot be released any more
+  // Skip freed slots that were dropped
   task automatic skip_dropped(int seen, bit quiet);
     while (match_serial < free_serial) begin
       if (must_drop(match_serial)) begin
@@ -498,7 +500,7 @@ module tb_return_buf;
     if (exp_fault_due.size() != 0 && exp_fault_due[0] < seen) fail("fault missing");
   endtask
 
-  // Drain report of the cycle that just ended
+  // Check the drain report
   task automatic check_drain(int seen);
     for (int q = 0; q < NQ; q++) begin
       bit held;
@@ -522,7 +524,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Fence of the cycle that just ended against the slots in the ring
+  // Check the fence against the ring
   task automatic check_fence(int seen);
     int now_slot;
     int old_slot;
@@ -567,7 +569,7 @@ module tb_return_buf;
     if (!rready) fail("rready low out of reset");
   endtask
 
-  // Settle the beats that landed last cycle, now that this cycle's abort is known
+  // Settle faults of landed beats
   task automatic settle_landing();
     while (settle_serial.size() != 0) begin
       int s;
@@ -585,7 +587,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Mark what a new abort makes stale or dead
+  // Mark stale records and dead IDs
   task automatic mark_aborts();
     for (int q = 0; q < NQ; q++) begin
       for (int j = 0; j < JOB_SLOTS; j++) begin
@@ -612,7 +614,8 @@ module tb_return_buf;
     end
   endtask
 
-  // Release aborts once drained and issued, then hold the job slot until its fence falls
+  // Release drained aborts
+  // The job slot then takes no grant until its fence falls.
   task automatic release_aborts();
     for (int q = 0; q < NQ; q++) begin
       bit issuing;
@@ -644,7 +647,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Drive one R beat and land it in the reference ID table
+  // Drive and land one R beat
   task automatic send_beat(int id, bit error, bit decerr, bit last, int salt);
     int serial;
     bit lands;
@@ -692,7 +695,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Send the next beat of a burst as the memory sees it
+  // Send a burst's next beat
   task automatic send_burst_beat(int n, int salt);
     int b;
     bit error;
@@ -713,14 +716,14 @@ module tb_return_buf;
     rvalid <= 1'b0;
     rlast  <= 1'b0;
 
-    // Stray on the ID whose burst entry is written in this cycle
+    // Hit the ID being written
     if (stray_on_write > 0 && written_now >= 0) begin
       stray_on_write--;
       send_beat(written_now, 0, 0, 1, 0);
       return;
     end
 
-    // Stray on an ID whose AR has not been accepted before this cycle
+    // Hit an ID not yet armed
     if (stray_before_ar > 0 && (ar_now >= 0 || ar_queue.size() != 0)) begin
       int b;
       b = (ar_now >= 0 ? ar_now : ar_queue[0]) % BURSTS;
@@ -731,7 +734,7 @@ module tb_return_buf;
       end
     end
 
-    // ID above the table or not outstanding
+    // Hit an unknown ID
     if (stray_unknown > 0) begin
       int id;
       stray_unknown--;
@@ -745,7 +748,7 @@ module tb_return_buf;
       return;
     end
 
-    // Extra beat on an armed ID, which lands as its burst's next beat
+    // Add a beat to an armed ID
     if (stray_rearmed > 0) begin
       for (int n = burst_head; n < burst_tail; n++) begin
         int b;
@@ -759,7 +762,7 @@ module tb_return_buf;
       end
     end
 
-    // Scripted beats at their cycle
+    // Send scripted beats
     if (cmd_burst.size() != 0 && cmd_cycle[0] <= cycle) begin
       if (!can_send(cmd_burst[0])) begin
         if (cmd_cycle[0] >= 0) fail("scripted beat not ready at its cycle");
@@ -770,7 +773,7 @@ module tb_return_buf;
       return;
     end
 
-    // Random returns across IDs, in order within each
+    // Return beats across IDs
     if (random_returns && $urandom_range(0, 99) < 80 && burst_tail != burst_head) begin
       int span;
       int start;
@@ -795,7 +798,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Write one burst entry with an ID from the pool
+  // Write a burst entry
   task automatic drive_write();
     burst.valid <= 1'b0;
     written_now = -1;
@@ -842,7 +845,7 @@ module tb_return_buf;
     for (int k = 0; k < NJOBS; k++) written_history[k][cycle%HISTORY] = ring_written[k];
   endtask
 
-  // Drive the AR of the oldest written burst, at least a cycle after its write
+  // Drive the oldest AR
   task automatic drive_ar();
     bit ready;
     ready = !ar_hold && $urandom_range(0, 99) < ar_percent;
@@ -873,7 +876,7 @@ module tb_return_buf;
     return 1;
   endfunction
 
-  // Grant waiting directed requests first, then random ones
+  // Grant directed, then random requests
   task automatic drive_grant();
     if (want_queue.size() != 0) begin
       int n;
@@ -945,9 +948,9 @@ module tb_return_buf;
     endcase
   endtask
 
-  // One clock edge: check the cycle that ended, then drive the next. The
-  // testbench drives the reset itself, so the first cycle out of reset can
-  // carry a transfer.
+  // Check and drive each cycle
+  // The testbench drives the reset itself, so that the first cycle out of
+  // reset can carry a transfer.
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -990,8 +993,8 @@ module tb_return_buf;
     end
   end
 
-  // Script helpers. The script acts on the falling edge, clear of the
-  // rising-edge work of the testbench.
+  // Wait on falling edges
+  // The script acts on the falling edge, clear of the rising-edge work.
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
   endtask
@@ -1008,7 +1011,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Hold reset, then put a burst entry and an unknown-ID beat in the first cycle after it
+  // Reset, then access at once
   task automatic do_reset(int n);
     hold_reset = 1;
     wait_cycles(n);
@@ -1027,7 +1030,7 @@ module tb_return_buf;
     want_error.push_back(error_beat);
   endtask
 
-  // Grant now and mark the bursts for scripted returns
+  // Grant a scripted request
   function automatic int expect_grant(int q, int j, int beats, int bursts, int error_beat);
     int n;
     n = grant(q, j, beats, bursts, error_beat);
@@ -1054,7 +1057,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Error on one beat of a two-beat burst while the earlier beat waits unreleased
+  // Fault behind a landed beat
   task automatic case_error_after_landing();
     int n0;
     int n1;
@@ -1078,7 +1081,7 @@ module tb_return_buf;
     fault_abort = 0;
   endtask
 
-  // A request granted while its job's abort is held is issued and dropped
+  // Grant during a held abort
   task automatic case_late_grant();
     int n0;
     int n1;
@@ -1100,7 +1103,7 @@ module tb_return_buf;
     wait_idle();
   endtask
 
-  // Abort rises just as the job's landed beats reach the head
+  // Abort as the head unblocks
   task automatic case_abort_at_head(int offset);
     int n0;
     int n1;
@@ -1119,7 +1122,7 @@ module tb_return_buf;
     wait_idle();
   endtask
 
-  // Abort while the job's released beats wait in the output FIFO
+  // Abort with beats held downstream
   task automatic case_abort_in_fifo();
     int n0;
     $display("return_buf: directed case, abort with released beats held downstream");
@@ -1138,8 +1141,7 @@ module tb_return_buf;
     wait_idle();
   endtask
 
-  // Aborts timed against the landing of one beat, from two cycles before to
-  // four after its arrival, with the head blocked or free
+  // Time an abort against a landing
   task automatic case_abort_timing(int beats, int target, int offset, bit head_blocked);
     int n0;
     int n1;
@@ -1164,7 +1166,7 @@ module tb_return_buf;
     wait_idle();
   endtask
 
-  // Abort after the burst entry is written and before its AR is accepted
+  // Abort before the AR
   task automatic case_abort_before_ar(int beats);
     int n0;
     $display("return_buf: directed case, abort between burst entry and AR, %0d beats", beats);
@@ -1182,7 +1184,7 @@ module tb_return_buf;
     wait_idle();
   endtask
 
-  // Error on the first, middle and last beat, with each ID reused at once
+  // Place errors and reuse IDs
   task automatic case_error_positions();
     $display("return_buf: directed case, error on first, middle and last beat, IDs reused at once");
     ready_mode = 2;
@@ -1195,7 +1197,7 @@ module tb_return_buf;
     random_returns = 0;
   endtask
 
-  // Stray beat on the ID whose burst entry is written in the same cycle
+  // Hit an ID as it is written
   task automatic case_stray_on_write();
     int n0;
     $display("return_buf: directed case, stray beat in the cycle its ID is written");
@@ -1211,7 +1213,7 @@ module tb_return_buf;
     end
   endtask
 
-  // Stray beats on an ID whose AR waits for ARREADY or is accepted in the same cycle
+  // Hit an ID before its AR
   task automatic case_stray_before_ar();
     int n0;
     $display("return_buf: directed case, stray beats while the AR waits");
@@ -1230,7 +1232,7 @@ module tb_return_buf;
     end
   endtask
 
-  // An extra beat on a re-armed ID lands as its burst's beat, and the genuine last beat is flagged
+  // Hit a re-armed ID
   task automatic case_stray_rearmed();
     int n0;
     int n1;
@@ -1249,8 +1251,9 @@ module tb_return_buf;
     end
   endtask
 
-  // A queue reset right after a fault abort, while the aborted records wait
-  // behind another queue's beat, must still drop them
+  // Reset a queue after a fault
+  // The faulted records wait behind another queue's beat and must still be
+  // dropped after the reset.
   task automatic case_reset_after_fault();
     int n0;
     int n1;
@@ -1282,7 +1285,7 @@ module tb_return_buf;
     random_returns = 0;
   endtask
 
-  // RLAST that disagrees with the count, early and missing
+  // Send wrong RLAST values
   task automatic case_bad_last();
     $display("return_buf: directed case, RLAST against the beat count");
     ready_mode = 1;
@@ -1295,7 +1298,7 @@ module tb_return_buf;
     random_returns = 0;
   endtask
 
-  // Landed slots leave at one per cycle once the head unblocks
+  // Measure the release rate
   task automatic case_full_rate();
     int n0;
     int first;
@@ -1371,7 +1374,7 @@ module tb_return_buf;
     hold_reset = 1;
     in_reset = 0;
 
-    // Access in the first cycle after reset
+    // Access right after reset
     do_reset(5);
     if (burst_tail != 1) fail("first burst after reset not granted");
     wait_ar(0);
@@ -1403,7 +1406,7 @@ module tb_return_buf;
     $display("return_buf: directed cases done, %0d beats released, %0d IDs reused at once",
              delivered, reuses_at_once);
 
-    // Random traffic with throttled release, aborts and resets
+    // Run random traffic
     random_grants = 1;
     random_returns = 1;
     ready_mode = 2;
@@ -1429,7 +1432,7 @@ module tb_return_buf;
                delivered, faults_seen, aborts);
     end
 
-    // Drain
+    // Drain and sum up
     random_grants = 0;
     stray_before_ar = 0;
     stray_on_write = 0;
