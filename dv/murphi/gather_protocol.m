@@ -2,46 +2,65 @@
 
 const
   NUM_QUEUES: 2;
+  JOB_SLOTS: 2;
   NUM_TAGS: 2;
-  NUM_SLOTS: 4;
+  NUM_SLOTS: 3;
   MAX_BEATS: 2;
+  SLOT_CAP: 2;
 
 type
   queue_t: 0..NUM_QUEUES-1;
+  job_t: 0..JOB_SLOTS-1;
   tag_t: 0..NUM_TAGS-1;
   slot_t: 0..NUM_SLOTS-1;
   beats_t: 1..MAX_BEATS;
+  beat_t: 0..MAX_BEATS-1;
   count_t: 0..MAX_BEATS;
   tag_count_t: 0..NUM_TAGS;
   slot_count_t: 0..NUM_SLOTS;
   qstate_t: enum { ACTIVE, ABORTING, FAULTED, RESETTING };
 
-  -- Granted burst on its way through the issuer
-  grant_t: record
+  -- Request shapes: one burst of one beat, one burst of two, two of one
+  shape_t: 0..2;
+
+  -- Granted burst in the issuer, in grant order
+  burst_t: record
     queue: queue_t;
-    tag: tag_t;
-    slot: slot_t;
+    job: job_t;
+    first: slot_t;
     beats: beats_t;
+    written: boolean;
+    tag: tag_t;
     doomed: boolean;
   end;
 
-  -- Burst table entry and received count in the return buffer
-  burst_t: record
-    live: boolean;
-    queue: queue_t;
-    slot: slot_t;
-    beats: beats_t;
-    received: count_t;
+  -- ID table entry of the return buffer
+  id_entry_t: record
+    outstanding: boolean;
+    armed: boolean;
+    next: slot_t;
+    left: count_t;
     dead: boolean;
+    queue: queue_t;
+    job: job_t;
   end;
 
-  -- Return-buffer slot with its data as a (tag, beat) pair
+  -- Burst record kept at the first slot
+  record_t: record
+    queue: queue_t;
+    job: job_t;
+    beats: beats_t;
+    gen: boolean;
+    doomed: boolean;
+  end;
+
+  -- Slot flags, with the beat identity as data
   slot_entry_t: record
     filled: boolean;
     err: boolean;
+    first: slot_t;
+    beat: beat_t;
     tag: tag_t;
-    beat: count_t;
-    doomed: boolean;
   end;
 
   -- Memory side of one AXI ID
@@ -49,46 +68,70 @@ type
     active: boolean;
     sent: count_t;
     beats: beats_t;
+    first: slot_t;
     doomed: boolean;
   end;
 
 var
-  -- Arbiter rings
-  tag_tail: tag_t;
-  tag_used: tag_count_t;
+  -- Fault manager and dispatch
+  qstate: array [queue_t] of qstate_t;
+  live: array [queue_t] of array [job_t] of boolean;
+  jobs: array [queue_t] of array [job_t] of boolean;
+
+  -- Arbiter
+  free_ids: tag_count_t;
   slot_tail: slot_t;
   slot_used: slot_count_t;
-  late_grant: array [queue_t] of boolean;
+  slot_count: array [queue_t] of slot_count_t;
+  beat_count: array [queue_t] of slot_count_t;
+  late_grant: array [queue_t] of array [job_t] of boolean;
 
-  -- Issuer, in grant order; entries below written have their table entry
-  issue_queue: array [tag_t] of grant_t;
+  -- Issuer and its ID pool
+  issue: array [tag_t] of burst_t;
   issue_count: tag_count_t;
-  issue_written: tag_count_t;
+  fresh: tag_count_t;
+  pool: array [tag_t] of tag_t;
+  pool_count: tag_count_t;
 
   -- Return buffer
-  burst_table: array [tag_t] of burst_t;
+  ids: array [tag_t] of id_entry_t;
+  first_flag: array [slot_t] of boolean;
+  records: array [slot_t] of record_t;
   slots: array [slot_t] of slot_entry_t;
+  gen: array [queue_t] of array [job_t] of boolean;
+  hold: array [queue_t] of array [job_t] of boolean;
+  fence: array [queue_t] of array [job_t] of slot_count_t;
   head_slot: slot_t;
-  head_tag: tag_t;
-  head_beat: count_t;
+  head_valid: boolean;
+  head_record: record_t;
+  head_first: slot_t;
+  head_beat: beat_t;
 
   -- Memory
   reads: array [tag_t] of read_t;
 
-  -- Fault manager
-  qstate: array [queue_t] of qstate_t;
-
   -- Ghost owners of the reserved slots
-  slot_owner: array [slot_t] of tag_t;
-  slot_reserved: array [slot_t] of boolean;
+  reserved: array [slot_t] of boolean;
+  owner_first: array [slot_t] of slot_t;
+  owner_queue: array [slot_t] of queue_t;
 
 -- Derived conditions
+
+-- Queue 1 runs one job slot and is never aborted, so it shows interference
+function used(q: queue_t; j: job_t): boolean;
+begin
+  return q = 0 | j = 0;
+end;
+
+function under_abort(q: queue_t; j: job_t): boolean;
+begin
+  return jobs[q][j] | qstate[q] = RESETTING;
+end;
 
 function return_drained(q: queue_t): boolean;
 begin
   for t: tag_t do
-    if burst_table[t].live & burst_table[t].queue = q
-       & burst_table[t].received < burst_table[t].beats then
+    if ids[t].outstanding & ids[t].queue = q & ids[t].dead then
       return false;
     endif;
   endfor;
@@ -98,248 +141,495 @@ end;
 function issue_drained(q: queue_t): boolean;
 begin
   for i: tag_t do
-    if i < issue_count & issue_queue[i].queue = q then
+    if i < issue_count & issue[i].queue = q & under_abort(q, issue[i].job) then
+      return false;
+    endif;
+  endfor;
+  for j: job_t do
+    if late_grant[q][j] then
       return false;
     endif;
   endfor;
   return true;
 end;
 
-function aborting(q: queue_t): boolean;
+function job_idle(q: queue_t; j: job_t): boolean;
 begin
-  return qstate[q] = ABORTING | qstate[q] = RESETTING;
+  for i: tag_t do
+    if i < issue_count & issue[i].queue = q & issue[i].job = j then
+      return false;
+    endif;
+  endfor;
+  return fence[q][j] = 0;
 end;
 
--- Abort every job of a queue
-
-procedure start_abort(q: queue_t; next: qstate_t);
+function any_abort(q: queue_t): boolean;
 begin
-  qstate[q] := next;
-  late_grant[q] := true;
-
-  -- Mark the queue's live tags dead
-  for t: tag_t do
-    if burst_table[t].live & burst_table[t].queue = q then
-      burst_table[t].dead := true;
+  for j: job_t do
+    if jobs[q][j] then
+      return true;
     endif;
-    if reads[t].active & burst_table[t].queue = q then
-      reads[t].doomed := true;
+  endfor;
+  return false;
+end;
+
+function any_live(q: queue_t): boolean;
+begin
+  for j: job_t do
+    if live[q][j] then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function unwritten_bursts(): tag_count_t;
+var count: tag_count_t;
+begin
+  count := 0;
+  for i: tag_t do
+    if i < issue_count & !issue[i].written then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+function slots_held(q: queue_t): slot_count_t;
+var count: slot_count_t;
+begin
+  count := 0;
+  for s: slot_t do
+    if reserved[s] & owner_queue[s] = q then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- Mark what the job slot holds as aborted
+
+procedure mark_aborted(q: queue_t; j: job_t);
+begin
+  -- Dead flags on its outstanding IDs
+  for t: tag_t do
+    if ids[t].outstanding & ids[t].queue = q & ids[t].job = j then
+      ids[t].dead := true;
+      if reads[t].active then
+        reads[t].doomed := true;
+      endif;
     endif;
   endfor;
 
-  -- Ghost marks on everything the queue still holds
+  -- Ghost marks on its bursts and records
   for i: tag_t do
-    if i < issue_count & issue_queue[i].queue = q then
-      issue_queue[i].doomed := true;
-      reads[issue_queue[i].tag].doomed := true;
+    if i < issue_count & issue[i].queue = q & issue[i].job = j then
+      issue[i].doomed := true;
     endif;
   endfor;
   for s: slot_t do
-    if slot_reserved[s] & burst_table[slot_owner[s]].live
-       & burst_table[slot_owner[s]].queue = q then
-      slots[s].doomed := true;
+    if first_flag[s] & records[s].queue = q & records[s].job = j then
+      records[s].doomed := true;
     endif;
+  endfor;
+  if head_valid & head_record.queue = q & head_record.job = j then
+    head_record.doomed := true;
+  endif;
+end;
+
+-- Start the abort of one job slot
+
+-- The generation advances only on the first abort after the slot's last
+-- stale record has left the ring. A second advance while such a record waits
+-- would make it current again, so a queue reset that follows a fault (or
+-- takes over its abort) would release the faulted job's beats.
+procedure abort_job(q: queue_t; j: job_t);
+begin
+  if !under_abort(q, j) then
+    if !hold[q][j] then
+      gen[q][j] := !gen[q][j];
+    endif;
+    hold[q][j] := true;
+    late_grant[q][j] := live[q][j];
+    mark_aborted(q, j);
+  endif;
+  jobs[q][j] := true;
+end;
+
+-- Clear the hold once the slot is neither aborted nor fenced
+procedure settle_holds();
+begin
+  for q: queue_t do
+    for j: job_t do
+      if !under_abort(q, j) & fence[q][j] = 0 then
+        hold[q][j] := false;
+      endif;
+    endfor;
   endfor;
 end;
 
-procedure pop_issue();
+-- Fault of a live job, taking the other job slot along when it is younger
+
+procedure fault_job(q: queue_t; j: job_t; younger: boolean);
 begin
+  if live[q][j] & !jobs[q][j] & qstate[q] != RESETTING then
+    qstate[q] := ABORTING;
+    abort_job(q, j);
+    if younger & live[q][1 - j] then
+      abort_job(q, 1 - j);
+    endif;
+  endif;
+end;
+
+-- Queue reset aborts both job slots
+
+procedure reset_queue(q: queue_t);
+begin
+  for j: job_t do
+    abort_job(q, j);
+  endfor;
+  qstate[q] := RESETTING;
+end;
+
+-- Dispatch and completion
+
+ruleset q: queue_t; j: job_t do
+  rule "dispatch"
+    used(q, j) & qstate[q] = ACTIVE & !live[q][j] & !under_abort(q, j) & fence[q][j] = 0
+  ==>
+  begin
+    live[q][j] := true;
+  endrule;
+
+  rule "complete"
+    live[q][j] & !under_abort(q, j) & job_idle(q, j)
+  ==>
+  begin
+    live[q][j] := false;
+  endrule;
+
+  rule "fault of the older job"
+    q = 0 & live[q][j] & !jobs[q][j] & qstate[q] != RESETTING
+  ==>
+  begin
+    fault_job(q, j, true);
+  endrule;
+
+  rule "fault of the younger job"
+    q = 0 & live[q][j] & !jobs[q][j] & qstate[q] != RESETTING
+  ==>
+  begin
+    fault_job(q, j, false);
+  endrule;
+
+  -- The arbiter drops a grant held when the abort began
+  rule "drop held grant"
+    late_grant[q][j]
+  ==>
+  begin
+    late_grant[q][j] := false;
+  endrule;
+endruleset;
+
+-- Arbiter grant, and one late grant of an aborted job
+
+ruleset q: queue_t; j: job_t; shape: shape_t do
+  rule "grant"
+    ((live[q][j] & !under_abort(q, j)) | late_grant[q][j])
+    & free_ids >= (shape = 2 ? 2 : 1)
+    & slot_used + (shape = 0 ? 1 : 2) <= NUM_SLOTS
+    & slot_count[q] + (shape = 0 ? 1 : 2) <= SLOT_CAP
+  ==>
+  var count: tag_count_t;
+  var beats: beats_t;
+  var s: slot_t;
+  begin
+    count := (shape = 2 ? 2 : 1);
+    beats := (shape = 1 ? 2 : 1);
+    late_grant[q][j] := false;
+
+    -- Queue the bursts and reserve their slots
+    for i: tag_count_t do
+      if i < count then
+        issue[issue_count].queue := q;
+        issue[issue_count].job := j;
+        issue[issue_count].first := slot_tail;
+        issue[issue_count].beats := beats;
+        issue[issue_count].written := false;
+        issue[issue_count].doomed := under_abort(q, j);
+        issue_count := issue_count + 1;
+        s := slot_tail;
+        for k: count_t do
+          if k < beats then
+            if reserved[slot_tail] then
+              error "slot reserved twice";
+            endif;
+            reserved[slot_tail] := true;
+            owner_first[slot_tail] := s;
+            owner_queue[slot_tail] := q;
+            slot_tail := (slot_tail + 1) % NUM_SLOTS;
+          endif;
+        endfor;
+      endif;
+    endfor;
+
+    -- Take the counts
+    free_ids := free_ids - count;
+    slot_used := slot_used + (shape = 0 ? 1 : 2);
+    slot_count[q] := slot_count[q] + (shape = 0 ? 1 : 2);
+    beat_count[q] := beat_count[q] + (shape = 0 ? 1 : 2);
+  endrule;
+endruleset;
+
+-- Issuer takes an ID and writes the burst entry
+
+rule "burst entry"
+  exists i: tag_t do i < issue_count & !issue[i].written endexists
+==>
+var i: tag_count_t;
+var t: tag_t;
+var b: burst_t;
+var reused: boolean;
+begin
+  -- Find the oldest unwritten burst
+  i := 0;
+  while issue[i].written do
+    i := i + 1;
+  endwhile;
+  b := issue[i];
+
+  -- Pop an ID, never-used ones first
+  if fresh < NUM_TAGS then
+    t := fresh;
+    fresh := fresh + 1;
+    reused := false;
+  elsif pool_count > 0 then
+    t := pool[0];
+    for k: tag_t do
+      if k + 1 < pool_count then
+        pool[k] := pool[k + 1];
+      endif;
+    endfor;
+    pool_count := pool_count - 1;
+    undefine pool[pool_count];
+    reused := true;
+  else
+    error "ID pool empty at issue";
+  endif;
+
+  -- The ID must have nothing left to land
+  if ids[t].outstanding then
+    error "burst entry written to an outstanding ID";
+  endif;
+  if reads[t].active then
+    error "ID reused while a beat of its previous burst can still land";
+  endif;
+  cover "ID reused while its earlier beats wait in the ring"
+    reused & exists s: slot_t do slots[s].filled & slots[s].tag = t endexists;
+
+  -- ID table entry
+  ids[t].outstanding := true;
+  ids[t].armed := false;
+  ids[t].next := b.first;
+  ids[t].left := b.beats;
+  ids[t].dead := under_abort(b.queue, b.job);
+  ids[t].queue := b.queue;
+  ids[t].job := b.job;
+
+  -- Record at the first slot
+  if first_flag[b.first] then
+    error "burst record overwritten before release";
+  endif;
+  first_flag[b.first] := true;
+  records[b.first].queue := b.queue;
+  records[b.first].job := b.job;
+  records[b.first].beats := b.beats;
+  records[b.first].gen := under_abort(b.queue, b.job)
+                          ? !gen[b.queue][b.job] : gen[b.queue][b.job];
+  records[b.first].doomed := b.doomed;
+  fence[b.queue][b.job] := fence[b.queue][b.job] + b.beats;
+
+  issue[i].written := true;
+  issue[i].tag := t;
+endrule;
+
+-- AR handshake of the oldest burst
+
+rule "ar"
+  issue_count > 0 & issue[0].written
+==>
+var b: burst_t;
+begin
+  b := issue[0];
+  if ids[b.tag].armed | reads[b.tag].active then
+    error "AR for an ID that is already armed";
+  endif;
+  ids[b.tag].armed := true;
+  reads[b.tag].active := true;
+  reads[b.tag].sent := 0;
+  reads[b.tag].beats := b.beats;
+  reads[b.tag].first := b.first;
+  reads[b.tag].doomed := b.doomed;
+
   for i: tag_t do
     if i + 1 < issue_count then
-      issue_queue[i] := issue_queue[i + 1];
+      issue[i] := issue[i + 1];
     endif;
   endfor;
   issue_count := issue_count - 1;
-  undefine issue_queue[issue_count];
-end;
-
--- Arbiter grant, also one late grant while the abort is held
-
-ruleset q: queue_t; b: beats_t do
-  rule "grant"
-    (qstate[q] = ACTIVE | (aborting(q) & late_grant[q]))
-    & tag_used < NUM_TAGS & slot_used + b <= NUM_SLOTS
-  ==>
-  var s: slot_t;
-  begin
-    if aborting(q) then
-      late_grant[q] := false;
-    endif;
-    issue_queue[issue_count].queue := q;
-    issue_queue[issue_count].tag := tag_tail;
-    issue_queue[issue_count].slot := slot_tail;
-    issue_queue[issue_count].beats := b;
-    issue_queue[issue_count].doomed := aborting(q);
-    reads[tag_tail].doomed := aborting(q);
-    issue_count := issue_count + 1;
-
-    -- Reserve the slots
-    s := slot_tail;
-    for i: count_t do
-      if i < b then
-        if slot_reserved[s] then
-          error "slot reserved twice";
-        endif;
-        slot_reserved[s] := true;
-        slot_owner[s] := tag_tail;
-        slots[s].doomed := aborting(q);
-        s := (s + 1) % NUM_SLOTS;
-      endif;
-    endfor;
-    slot_tail := s;
-    slot_used := slot_used + b;
-    tag_tail := (tag_tail + 1) % NUM_TAGS;
-    tag_used := tag_used + 1;
-  endrule;
-endruleset;
-
--- The arbiter drops a held grant of an aborted queue
-
-ruleset q: queue_t do
-  rule "drop held grant"
-    aborting(q) & late_grant[q]
-  ==>
-  begin
-    late_grant[q] := false;
-  endrule;
-endruleset;
-
--- Issuer writes the burst table
-
-rule "burst table write"
-  issue_written < issue_count
-==>
-var g: grant_t;
-begin
-  g := issue_queue[issue_written];
-  if burst_table[g.tag].live then
-    error "burst table entry written while its tag is live";
-  endif;
-  burst_table[g.tag].live := true;
-  burst_table[g.tag].queue := g.queue;
-  burst_table[g.tag].slot := g.slot;
-  burst_table[g.tag].beats := g.beats;
-  burst_table[g.tag].received := 0;
-  burst_table[g.tag].dead := aborting(g.queue);
-  issue_written := issue_written + 1;
+  undefine issue[issue_count];
 endrule;
 
--- AR handshake
+-- Memory returns the next beat of any ID, OKAY or error, and it lands
 
-rule "ar"
-  issue_written > 0
-==>
-var g: grant_t;
-begin
-  g := issue_queue[0];
-  if reads[g.tag].active then
-    error "AR for an ID that is still outstanding";
-  endif;
-  reads[g.tag].active := true;
-  reads[g.tag].sent := 0;
-  reads[g.tag].beats := g.beats;
-  reads[g.tag].doomed := g.doomed;
-  pop_issue();
-  issue_written := issue_written - 1;
-endrule;
-
--- Memory returns the next beat of any ID, OKAY or error
-
-ruleset t: tag_t; err: boolean do
+ruleset t: tag_t; err: boolean; younger: boolean do
   rule "r beat"
-    reads[t].active
+    reads[t].active & (err | !younger) & (!err | ids[t].queue = 0)
   ==>
+  var e: id_entry_t;
   var s: slot_t;
-  var e: burst_t;
   begin
-    e := burst_table[t];
-    if !e.live | e.received >= e.beats then
-      error "R beat for an ID with no outstanding beat";
+    e := ids[t];
+    if !e.outstanding | !e.armed | e.left = 0 then
+      error "R beat for an ID that is not outstanding";
     endif;
-    s := (e.slot + e.received) % NUM_SLOTS;
-    if !slot_reserved[s] | slot_owner[s] != t then
-      error "R beat lands in a slot its tag does not own";
+    if (e.left = 1) != (reads[t].sent + 1 = reads[t].beats) then
+      error "RLAST disagrees with the beat count";
+    endif;
+
+    -- Land at the next slot
+    s := e.next;
+    if !reserved[s] | owner_first[s] != reads[t].first then
+      error "R beat lands in a slot its burst does not own";
     endif;
     if slots[s].filled then
       error "R beat lands in a filled slot";
     endif;
     slots[s].filled := true;
     slots[s].err := err;
-    slots[s].tag := t;
+    slots[s].first := reads[t].first;
     slots[s].beat := reads[t].sent;
-    burst_table[t].received := e.received + 1;
+    slots[s].tag := t;
+    ids[t].next := (s + 1) % NUM_SLOTS;
+    ids[t].left := e.left - 1;
+    beat_count[e.queue] := beat_count[e.queue] - 1;
 
     reads[t].sent := reads[t].sent + 1;
     if reads[t].sent = reads[t].beats then
       undefine reads[t];
       reads[t].active := false;
-      reads[t].doomed := false;
     endif;
 
-    -- Error beat faults its queue
-    if err & !e.dead & qstate[e.queue] = ACTIVE then
-      start_abort(e.queue, ABORTING);
+    -- Free the ID on its last beat
+    if e.left = 1 then
+      undefine ids[t];
+      ids[t].outstanding := false;
+      pool[pool_count] := t;
+      pool_count := pool_count + 1;
+      free_ids := free_ids + 1;
+    endif;
+
+    -- A live error beat faults its job
+    if err & !e.dead then
+      if !live[e.queue][e.job] | under_abort(e.queue, e.job) then
+        error "live ID of a job that is not running";
+      endif;
+      fault_job(e.queue, e.job, younger);
     endif;
   endrule;
 endruleset;
 
--- Release in ring order
+-- Release one slot at the head
 
 rule "release"
   slots[head_slot].filled
 ==>
-var e: burst_t;
+var r: record_t;
 var drop: boolean;
 begin
-  e := burst_table[head_tag];
-  if !e.live then
-    error "head slot filled but its tag is not live";
+  -- Take the record at a burst's first slot
+  if first_flag[head_slot] then
+    if head_valid then
+      error "new burst record before the last beat of the previous one";
+    endif;
+    head_valid := true;
+    head_record := records[head_slot];
+    head_first := head_slot;
+    head_beat := 0;
+    first_flag[head_slot] := false;
+    undefine records[head_slot];
+  elsif !head_valid then
+    error "head slot outside any burst";
   endif;
-  if slots[head_slot].tag != head_tag | slots[head_slot].beat != head_beat then
-    error "head slot holds another tag's beat";
-  endif;
-  drop := slots[head_slot].err | e.dead;
-  if !drop & slots[head_slot].doomed then
-    error "beat of an aborted job released downstream";
+  r := head_record;
+
+  -- Data check
+  if slots[head_slot].first != head_first | slots[head_slot].beat != head_beat then
+    error "head slot holds another burst's beat";
   endif;
 
-  -- Free the slot
+  -- Drop by error, generation or a live abort
+  drop := slots[head_slot].err | r.gen != gen[r.queue][r.job]
+          | under_abort(r.queue, r.job);
+  if !drop & r.doomed then
+    error "beat of an aborted job released";
+  endif;
+  if drop & !r.doomed then
+    error "beat of a running job dropped";
+  endif;
+
+  -- Return the slot
   undefine slots[head_slot];
   slots[head_slot].filled := false;
-  slots[head_slot].doomed := false;
-  slot_reserved[head_slot] := false;
-  undefine slot_owner[head_slot];
+  reserved[head_slot] := false;
+  undefine owner_first[head_slot];
+  undefine owner_queue[head_slot];
   slot_used := slot_used - 1;
+  slot_count[r.queue] := slot_count[r.queue] - 1;
+  fence[r.queue][r.job] := fence[r.queue][r.job] - 1;
   head_slot := (head_slot + 1) % NUM_SLOTS;
 
-  -- Free the tag after the burst's last beat
-  head_beat := head_beat + 1;
-  if head_beat = e.beats then
-    head_beat := 0;
-    undefine burst_table[head_tag];
-    burst_table[head_tag].live := false;
-    head_tag := (head_tag + 1) % NUM_TAGS;
-    tag_used := tag_used - 1;
+  -- Let go of the record after its last beat
+  if head_beat + 1 = r.beats then
+    head_valid := false;
+    undefine head_record;
+    undefine head_first;
+    undefine head_beat;
+  else
+    head_beat := head_beat + 1;
   endif;
+  settle_holds();
 endrule;
 
 -- Abort release once every unit has drained
 
 ruleset q: queue_t do
   rule "abort release"
-    aborting(q) & !late_grant[q] & issue_drained(q) & return_drained(q)
+    (any_abort(q) | qstate[q] = RESETTING) & issue_drained(q) & return_drained(q)
   ==>
   begin
     for t: tag_t do
-      if reads[t].active & reads[t].doomed & burst_table[t].queue = q then
+      if reads[t].active & reads[t].doomed & ids[t].queue = q then
         error "drained while an aborted burst is outstanding";
       endif;
     endfor;
-    if qstate[q] = ABORTING then
-      qstate[q] := FAULTED;
-    else
+    for j: job_t do
+      if under_abort(q, j) then
+        jobs[q][j] := false;
+        live[q][j] := false;
+      endif;
+    endfor;
+    if qstate[q] = RESETTING then
       qstate[q] := ACTIVE;
     endif;
+    settle_holds();
+  endrule;
+
+  rule "fault record"
+    qstate[q] = ABORTING & !any_abort(q) & !any_live(q)
+  ==>
+  begin
+    qstate[q] := FAULTED;
   endrule;
 
   rule "resume"
@@ -350,52 +640,77 @@ ruleset q: queue_t do
   endrule;
 
   rule "queue reset"
-    qstate[q] = ACTIVE | qstate[q] = FAULTED
+    q = 0 & qstate[q] != RESETTING
   ==>
   begin
-    start_abort(q, RESETTING);
+    reset_queue(q);
   endrule;
 endruleset;
 
 startstate
 begin
-  tag_tail := 0;
-  tag_used := 0;
+  free_ids := NUM_TAGS;
   slot_tail := 0;
   slot_used := 0;
   issue_count := 0;
-  issue_written := 0;
+  fresh := 0;
+  pool_count := 0;
   head_slot := 0;
-  head_tag := 0;
-  head_beat := 0;
+  head_valid := false;
+  undefine head_record;
+  undefine head_first;
+  undefine head_beat;
   for q: queue_t do
-    late_grant[q] := false;
     qstate[q] := ACTIVE;
+    slot_count[q] := 0;
+    beat_count[q] := 0;
+    for j: job_t do
+      live[q][j] := false;
+      jobs[q][j] := false;
+      late_grant[q][j] := false;
+      gen[q][j] := false;
+      hold[q][j] := false;
+      fence[q][j] := 0;
+    endfor;
   endfor;
   for t: tag_t do
-    undefine issue_queue[t];
-    undefine burst_table[t];
-    burst_table[t].live := false;
+    undefine issue[t];
+    undefine pool[t];
+    undefine ids[t];
+    ids[t].outstanding := false;
     undefine reads[t];
     reads[t].active := false;
-    reads[t].doomed := false;
   endfor;
   for s: slot_t do
+    first_flag[s] := false;
+    undefine records[s];
     undefine slots[s];
     slots[s].filled := false;
-    slots[s].doomed := false;
-    slot_reserved[s] := false;
-    undefine slot_owner[s];
+    reserved[s] := false;
+    undefine owner_first[s];
+    undefine owner_queue[s];
   endfor;
 end;
 
--- Ring bookkeeping agrees between arbiter and return buffer
-invariant "tag ring count"
-  (head_tag + tag_used) % NUM_TAGS = tag_tail;
+-- Arbiter counts agree with the pool and the ring
+invariant "free ID count"
+  free_ids + unwritten_bursts() = NUM_TAGS - fresh + pool_count;
 
 invariant "slot ring count"
   (head_slot + slot_used) % NUM_SLOTS = slot_tail;
 
+invariant "queue slot counts"
+  forall q: queue_t do
+    slot_count[q] <= SLOT_CAP & slot_count[q] = slots_held(q)
+  endforall;
+
+-- Scenarios the run must reach
+cover "dispatch waits on the fence"
+  exists q: queue_t do exists j: job_t do
+    qstate[q] = ACTIVE & !live[q][j] & !under_abort(q, j) & fence[q][j] > 0
+  endexists endexists;
+
 -- Everything eventually drains
 liveness "ring empties"
-  tag_used = 0 & slot_used = 0 & issue_count = 0;
+  slot_used = 0 & issue_count = 0
+  & forall q: queue_t do qstate[q] = ACTIVE | qstate[q] = FAULTED endforall;

@@ -11,7 +11,7 @@ $(addprefix model-,$(MURPHI_MODELS)): model-%:
 	@mkdir -p $(MURPHI_BUILD)
 	@command -v rumur > /dev/null || apt-get install -y -qq rumur > /dev/null
 	@echo "model: $* generating the checker"
-	@rumur dv/murphi/$*.m --output $(MURPHI_BUILD)/$*.c
+	@rumur dv/murphi/$*.m --threads 2 --output $(MURPHI_BUILD)/$*.c
 	@cc -O2 -mcx16 -o $(MURPHI_BUILD)/$* $(MURPHI_BUILD)/$*.c -lpthread
 	@echo "model: $* exploring"
 	@$(MURPHI_BUILD)/$* > $(MURPHI_BUILD)/$*.log 2>&1; status=$$?; \
