@@ -132,9 +132,11 @@ module hgm_return_buf
   logic [RING_BITS-1:0] ring_count[JOBS];
 
   for (genvar k = 0; k < JOBS; k++) begin : g_generation
+    logic stale;
     logic advance;
 
-    assign advance = abort_mask[k] && !abort_seen[k] && !stale_held[k];
+    assign stale = stale_held[k] && ring_count[k] != '0;
+    assign advance = abort_mask[k] && !abort_seen[k] && !stale;
     assign generation_next[k] = generation[k] + GEN_W'(advance);
 
     always_ff @(posedge clk) begin
@@ -145,7 +147,7 @@ module hgm_return_buf
       end else begin
         generation[k] <= generation_next[k];
         abort_seen[k] <= abort_mask[k];
-        stale_held[k] <= abort_mask[k] || (stale_held[k] && ring_count[k] != '0);
+        stale_held[k] <= abort_mask[k] || stale;
       end
     end
   end
