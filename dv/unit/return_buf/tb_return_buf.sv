@@ -70,6 +70,7 @@ module tb_return_buf;
   int ser_land_cycle[SERIALS];
   bit ser_err[SERIALS];
   bit ser_decerr[SERIALS];
+  int ser_free_cycle[SERIALS];
   logic [GATHER_DATA_W-1:0] ser_data[SERIALS];
 
   // Model each burst by its number in grant order
@@ -346,6 +347,7 @@ module tb_return_buf;
         ser_index[s] = BEATS_W'(beats - left + k);
         ser_landed[s] = 0;
         ser_err[s] = 0;
+        ser_free_cycle[s] = -1;
       end
       write_queue.push_back(burst_tail);
       next_serial += size;
@@ -392,6 +394,9 @@ module tb_return_buf;
     if (!ser_landed[s]) fail($sformatf("beat %0d released before it landed", serial));
     if (must_drop(serial)) fail($sformatf("beat %0d released although it must be dropped", serial));
     if (bu_abort[b] >= 0) begin
+      if (ser_free_cycle[s] >= 0 && ser_free_cycle[s] - 1 >= bu_abort[b]) begin
+        fail($sformatf("beat %0d released after its job's abort began", serial));
+      end
       if (!applied(bu_queue[b], bu_job[b])) begin
         fail($sformatf("beat %0d of an aborted job released after the abort", serial));
       end
@@ -441,6 +446,7 @@ module tb_return_buf;
       fail($sformatf("slot of beat %0d freed before it landed", free_serial));
     end
     if (free.slot_queue != QUEUE_W'(bu_queue[b])) fail("slot freed with the wrong queue");
+    ser_free_cycle[s] = seen;
     free_serial++;
     ring_freed[k]++;
     if (free_serial == bu_first_serial[burst_head%BURSTS] + bu_beats[burst_head%BURSTS]) begin
@@ -553,8 +559,8 @@ module tb_return_buf;
   task automatic check_outputs();
     int seen;
     seen = cycle - 1;
-    if (beat.valid && beat.ready) check_beat(seen);
     if (free.slot_valid) check_slot_free(seen);
+    if (beat.valid && beat.ready) check_beat(seen);
     skip_dropped(seen, 0);
     if (beat.valid || !beat.ready) begin
       quiet_cycles = 0;
