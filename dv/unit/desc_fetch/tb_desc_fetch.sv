@@ -385,9 +385,11 @@ module tb_desc_fetch;
         d.rows   = $urandom_range(2, 100);
         d.stride = 32'(dim * (((d.control & OUT_BF16) != 0) ? 2 : 4) / 4 * 4 - 4);
       end
+      // Start the output within 8 bytes of the top, so that any stride and
+      // dimension runs past 2^64
       10: begin
         d.rows = $urandom_range(2, 100);
-        d.out  = 64'hFFFF_FFFF_FFFF_F000;
+        d.out  = 64'h0 - 64'(4 * $urandom_range(1, 2));
       end
       11: begin
         d.rows = 32'hFFFF_FFFF;
