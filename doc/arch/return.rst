@@ -328,14 +328,15 @@ input and output delay on every port.
      - +758.1 ps
      - ``abort.flush`` to ``abort.drained``
    * - ``hgm_return_buf``
-     - 77,566
-     - +369.9 ps
+     - 78,122
+     - +403.4 ps
      - Head slot through the filled flag to the read enable of a data RAM
        macro
 
 The return buffer's figure includes 44 register files of 128 x 64, 32 for the
-data RAM and 12 for the record RAM. Its worst slack is +369.9 ps both before
-and after the script resizes the drivers of high-fanout nets. The landing slot
+data RAM and 12 for the record RAM. Its worst slack is +361.7 ps before and
++403.4 ps after the script resizes the drivers of high-fanout nets, on the same
+path. The landing slot
 is a register, so its decode to the slot flags and the 32 data RAM macros
 starts a cycle of its own. The table gives the worst path of each stage before
 any resizing.
@@ -347,13 +348,13 @@ any resizing.
    * - Path
      - Slack before resizing
    * - Head slot to the data RAM read enable
-     - +369.9 ps
+     - +361.7 ps
    * - Landing slot register to the slot flags and data RAM
-     - +1,288.1 ps
+     - +1,230.9 ps
    * - ID lookup of landing stage 2
-     - +1,209.3 ps
-   * - Release decision to the slot counts
-     - +1,246.6 ps
+     - +1,207.0 ps
+   * - Release decision to the output FIFO
+     - +1,211.1 ps
 
 The head slot and landing slot registers still drive more load than the
 library allows after the resizing, so the layout must buffer them. The return
