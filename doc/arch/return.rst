@@ -336,10 +336,9 @@ input and output delay on every port.
 The return buffer's figure includes 44 register files of 128 x 64, 32 for the
 data RAM and 12 for the record RAM. Its worst slack is +361.7 ps before and
 +403.4 ps after the script resizes the drivers of high-fanout nets, on the same
-path. The landing slot
-is a register, so its decode to the slot flags and the 32 data RAM macros
-starts a cycle of its own. The table gives the worst path of each stage before
-any resizing.
+path. The landing slot is a register, so its decode to the slot flags and the
+32 data RAM macros starts a cycle of its own. The table gives the worst path of
+each stage before any resizing.
 
 .. list-table::
    :header-rows: 1
