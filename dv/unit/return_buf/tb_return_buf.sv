@@ -1339,7 +1339,10 @@ module tb_return_buf;
   endtask
 
   initial begin
-    void'($urandom(32'd20_240_611));
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 20_240_611;
+    void'($urandom(seed));
+    $display("return_buf: seed %0d", seed);
     rvalid = 1'b0;
     rid = '0;
     rdata = '0;
@@ -1440,6 +1443,7 @@ module tb_return_buf;
 
     // Drain and sum up
     random_grants = 0;
+    for (int k = 0; k < NJOBS; k++) late_grants[k] = 0;
     stray_before_ar = 0;
     stray_on_write = 0;
     ar_percent = 100;
