@@ -204,14 +204,14 @@ Job-slot fence
 ^^^^^^^^^^^^^^
 
 The return buffer raises ``abort.fence[q][j]`` while its ring holds any slot
-of job slot ``j`` of queue ``q``. No job is dispatched into a fenced slot and
-no bad descriptor is reported against one, because the next abort of that slot
-would bring back the generation that the old records carry, and the return
-buffer would then release them. A job that completed normally has no slots
-left in the ring, so only a slot freed by an abort can be fenced while it is
-free, and its fence falls once the ring head has passed the aborted job's
-records. A fence left by an aborted job still holds dispatch after a resume
-or a queue reset.
+of job slot ``j`` of queue ``q``. No job is dispatched into a fenced slot,
+because the one-bit generation that marks the records of an aborted job cannot
+also tell them apart from those of a new job in the same slot. A bad
+descriptor bound for a fenced slot waits as well, since its fault aborts that
+slot. A job that completed normally has no slots left in the ring, so only a
+slot freed by an abort can be fenced while it is free, and its fence falls
+once the ring head has passed the aborted job's records. A fence left by an
+aborted job still holds dispatch after a resume or a queue reset.
 
 The wait is placed before the checks. Each landing entry keeps a registered
 copy of its slot's fence, and an entry whose copy is high does not start its
