@@ -295,8 +295,13 @@ repeatedly never holds more slots than its cap.
 A queue reset keeps the generations. The descriptor fetcher does not dispatch
 into a job slot while the ring holds any slot of it (the fence), so the
 records of an aborted job have all passed the head before a new job of the
-same slot is granted anything, and a one-bit generation never meets a record
-of its own value from an earlier job. A job that completed normally leaves no
+same slot is granted anything. A second abort of the same job slot can still
+come before that, for example a queue reset right after a fault. Such an abort
+finds only stale records in the ring and leaves the generation as it is,
+because advancing a one-bit generation again would make those records current.
+The generation therefore advances only on an abort that begins while the slot
+holds no stale record, and a record never meets its own generation value from
+an earlier job. A job that completed normally leaves no
 slot behind, so only a job slot after an abort ever waits. The fault manager
 ends the abort when all eight drain reporters are drained, and the output
 writer writes the fault record ahead of rows of other queues.
