@@ -3,296 +3,452 @@
 module hgm_return_buf_chk
   import hgm_pkg::*;
 #(
+    parameter int NUM_QUEUES = 16,
     parameter int RB_SLOTS = 512,
     parameter int NUM_TAGS = 128,
-    parameter int JOB_BITS = QUEUE_W + JSLOT_W,
-    parameter int HEAD_BOUND = 2,
+    parameter int LAND_LAG = 2,
+    parameter int FREE_LAG = 2,
+    parameter int EVENT_LAG = 2,
+    parameter int ERROR_LAG = 2,
+    parameter int FAULT_LAG = 2,
+    parameter int OUT_DEPTH = 8,
     parameter int READY_GAP = 2,
     parameter int ARRIVAL_GAP = 3,
-    parameter int RING_BOUND = 6,
+    parameter int RING_BOUND = 12,
+    parameter int OUT_BOUND = 6,
     localparam int SLOT_BITS = $clog2(RB_SLOTS),
     localparam int TAG_BITS = $clog2(NUM_TAGS),
-    localparam int JOBS = 1 << JOB_BITS,
+    localparam int OUT_BITS = $clog2(OUT_DEPTH),
+    localparam int MAX_BURST = 1 << BURST_BEATS_W,
+    localparam int SIG_W = 16,
+    localparam int LAG_DEPTH = 4,
     localparam int WAIT_BITS = 5
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           burst_valid,
-    input burst_t                         burst_entry,
-    input logic       [     TAG_BITS-1:0] write_tag,
-    input logic       [     NUM_TAGS-1:0] tag_live,
-    input logic       [     NUM_TAGS-1:0] tag_dead,
-    input logic       [     RB_SLOTS-1:0] slot_filled,
-    input logic                           land,
-    input logic       [    SLOT_BITS-1:0] land_slot,
-    input logic       [    SLOT_BITS-1:0] land_tag_slot,
-    input logic       [BURST_BEATS_W-1:0] land_tag_count,
-    input logic       [    SLOT_BITS-1:0] head_slot,
-    input logic       [     TAG_BITS-1:0] head_tag,
-    input logic       [    SLOT_BITS-1:0] head_tag_slot,
-    input logic       [BURST_BEATS_W-1:0] head_beat,
-    input logic       [BURST_BEATS_W-1:0] head_tag_beats,
-    input logic                           release_go,
-    input logic                           release_read,
-    input logic       [         JOBS-1:0] abort_mask,
-    input logic       [     JOB_BITS-1:0] head_owner,
-    input logic                           read_valid,
-    input logic       [              1:0] out_count,
-    input logic                           out_in_ready,
-    input logic       [              1:0] out_read,
-    input logic       [              1:0] out_write,
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   ar_valid,
+    input logic                   ar_ready,
+    input logic [GATHER_ID_W-1:0] ar_id,
+
+    input logic                     r_valid,
+    input logic                     r_ready,
+    input logic [  GATHER_ID_W-1:0] r_id,
+    input logic [GATHER_DATA_W-1:0] r_data,
+    input logic [              1:0] r_resp,
+    input logic                     r_last,
+
+    input logic               burst_valid,
+    input logic   [TAG_W-1:0] burst_tag,
+    input burst_t             burst_entry,
+
     input logic                           beat_valid,
     input logic                           beat_ready,
-    input beat_info_t                     beat_info,
     input logic       [GATHER_DATA_W-1:0] beat_data,
-    input logic                           ar_valid,
-    input logic                           ar_ready,
-    input logic       [  GATHER_ID_W-1:0] ar_id,
-    input logic                           r_valid,
-    input logic       [  GATHER_ID_W-1:0] r_id,
-    input logic                           burst_end,
-    input logic                           free_beat_valid,
-    input logic                           free_slot_valid,
-    input logic                           free_tag_valid,
-    input logic                           gather_id_error
+    input beat_info_t                     beat_info,
+
+    input logic               free_beat_valid,
+    input logic [QUEUE_W-1:0] free_beat_queue,
+    input logic               free_slot_valid,
+    input logic [QUEUE_W-1:0] free_slot_queue,
+    input logic               free_tag_valid,
+    input logic [  TAG_W-1:0] free_tag,
+
+    input logic   fault_valid,
+    input fault_t fault_info,
+
+    input logic [JOB_SLOTS-1:0] abort_jobs[NUM_QUEUES],
+    input logic [NUM_QUEUES-1:0] abort_flush,
+    input logic [JOB_SLOTS-1:0] abort_fence[NUM_QUEUES],
+    input logic [NUM_QUEUES-1:0] abort_drained,
+
+    input logic               beat_event,
+    input logic [QUEUE_W-1:0] beat_event_queue,
+    input logic               gather_id_error
 );
-
-  // Every slot is filled once between two releases
-  a_land_into_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) land |-> !slot_filled[land_slot]);
-
-  a_land_not_at_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      land && release_go |-> land_slot != head_slot);
-
-  // A slot is consumed once, in ring order
-  a_release_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> slot_filled[head_slot]);
-
-  a_release_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) release_go |=> !slot_filled[$past(
-      head_slot
-  )]);
-
-  a_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n) release_go |=> head_slot == $past(
-      head_slot
-  ) + 1'b1);
-
-  a_head_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !release_go |=> head_slot == $past(
-      head_slot
-  ));
-
-  // A beat lands at its burst's base slot plus the beats already landed
-  a_land_at_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      land |-> land_slot == land_tag_slot + SLOT_BITS'(land_tag_count));
-
-  // The filled head slot is the next beat of the head tag's burst
-  a_head_in_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_filled[head_slot] |->
-      tag_live[head_tag] && head_slot == head_tag_slot + SLOT_BITS'(head_beat)
-      && head_beat < head_tag_beats);
-
-  // No tag is reused before its last beat is released
-  a_tag_not_reused :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> !tag_live[write_tag]);
-
-  // Burst table entries describe a part of their request
-  a_burst_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      burst_valid |-> burst_entry.beats != '0
-      && BEATS_W'(burst_entry.beats) <= burst_entry.meta.beats
-      && (!(burst_entry.first_burst && burst_entry.last_burst)
-          || BEATS_W'(burst_entry.beats) == burst_entry.meta.beats));
-
-  a_burst_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |->
-      !slot_filled[SLOT_BITS'(burst_entry.slot)]);
-
-  // Dead beats and beats of jobs under abort stay in the buffer
-  a_dead_not_released :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      release_read |-> !tag_dead[head_tag] && !abort_mask[head_owner]);
-
-  // Output FIFO never overflows
-  a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid |-> out_count < 2'd3 && out_in_ready);
-
-  // Output FIFO indices stay below its depth
-  a_out_index :
-  assert property (@(posedge clk) disable iff (!rst_n) out_read < 2'd3 && out_write < 2'd3);
-
-  // Beat handshake
-  a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && !beat_ready |=> beat_valid && $stable(
-      beat_info
-  ) && $stable(
-      beat_data
-  ));
-
-  a_beat_not_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !beat_valid);
-
-  a_beat_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid |-> beat_info.index < beat_info.meta.beats && !beat_info.err);
 
   typedef logic [SLOT_BITS-1:0] slot_index_t;
   typedef logic [TAG_BITS-1:0] tag_index_t;
+  typedef logic [SIG_W-1:0] sig_t;
 
-  // Track the rings as the arbiter sees them
-  tag_index_t tag_tail;
-  slot_index_t slot_tail;
-  logic [TAG_BITS:0] tags_held;
-  logic [SLOT_BITS:0] slots_held;
-  slot_index_t write_slot;
-  tag_index_t tag_oldest;
-  slot_index_t slot_oldest;
+  // One R handshake on its way to landing
+  typedef struct packed {
+    logic known;
+    logic unknown;
+    logic last;
+    logic last_wrong;
+    logic err;
+    logic [1:0] resp;
+    logic dead;
+    logic touched;
+    tag_index_t tag;
+    slot_index_t slot;
+    logic [QUEUE_W-1:0] queue;
+    logic [JSLOT_W-1:0] job;
+    logic [ROW_W-1:0] row;
+    sig_t sig;
+  } landing_t;
 
-  assign write_slot  = slot_index_t'(burst_entry.slot);
-  assign tag_oldest  = tag_tail - tag_index_t'(tags_held);
-  assign slot_oldest = slot_tail - slot_index_t'(slots_held);
+  // One released beat on its way to the beat port
+  typedef struct packed {
+    sig_t sig;
+    meta_t meta;
+    logic [BEATS_W-1:0] index;
+    logic seen;
+    logic over;
+  } expected_t;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_tail   <= '0;
-      slot_tail  <= '0;
-      tags_held  <= '0;
-      slots_held <= '0;
-    end else begin
-      if (burst_valid) begin
-        tag_tail  <= write_tag + 1'b1;
-        slot_tail <= write_slot + slot_index_t'(burst_entry.beats);
-      end
-      tags_held <= tags_held + (TAG_BITS + 1)'(burst_valid) - (TAG_BITS + 1)'(free_tag_valid);
-      slots_held <= slots_held + (burst_valid ? (SLOT_BITS + 1)'(burst_entry.beats) : '0)
-          - (SLOT_BITS + 1)'(free_slot_valid);
+  function automatic sig_t fold(logic [GATHER_DATA_W-1:0] data);
+    sig_t folded = '0;
+    for (int k = 0; k < GATHER_DATA_W / SIG_W; k++) begin
+      folded ^= data[k*SIG_W+:SIG_W];
     end
-  end
+    return folded;
+  endfunction
 
-  // Mirror the burst table and the slots
-  logic [NUM_TAGS-1:0] shadow_live;
-  logic [NUM_TAGS-1:0] shadow_sent;
-  slot_index_t shadow_base[NUM_TAGS];
-  logic [BURST_BEATS_W-1:0] shadow_size[NUM_TAGS];
-  logic [BURST_BEATS_W-1:0] shadow_arrived[NUM_TAGS];
-  logic [RB_SLOTS-1:0] shadow_owned;
-  logic [RB_SLOTS-1:0] shadow_filled;
-  tag_index_t shadow_owner[RB_SLOTS];
-  logic [SLOT_BITS:0] owned_count;
-  logic [RB_SLOTS-1:0] write_mask;
+  // Decode the aborts
+  logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] held;
+  logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] held_prev;
+  logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] held_older;
+  logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] rise;
+  logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] held_long;
+
+  assign held_long = held & held_prev & held_older;
 
   always_comb begin
-    slot_index_t offset;
-    write_mask = '0;
-    for (int s = 0; s < RB_SLOTS; s++) begin
-      offset = slot_index_t'(s) - write_slot;
-      if (int'(offset) < int'(burst_entry.beats)) begin
-        write_mask[s] = burst_valid;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        held[q][j] = abort_jobs[q][j] || abort_flush[q];
+        rise[q][j] = held[q][j] && !held_prev[q][j];
       end
     end
   end
 
-  // Classify each R beat by its tag
-  tag_index_t r_tag;
-  tag_index_t ar_tag;
-  logic r_known;
-  slot_index_t r_slot;
-
-  assign r_tag = tag_index_t'(r_id);
-  assign ar_tag = tag_index_t'(ar_id);
-  assign r_known = {1'b0, r_id} < (GATHER_ID_W + 1)'(NUM_TAGS) && shadow_live[r_tag]
-      && shadow_sent[r_tag] && shadow_arrived[r_tag] != shadow_size[r_tag];
-  assign r_slot = shadow_base[r_tag] + slot_index_t'(shadow_arrived[r_tag]);
-
-  // Hold beats on their way to land
-  logic pend_valid;
-  logic pend_unknown;
-  tag_index_t pend_tag;
-  slot_index_t pend_slot;
-  logic landed_seen;
-  logic unknown_seen;
-  logic released_seen;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend_valid <= 1'b0;
-      pend_unknown <= 1'b0;
-      landed_seen <= 1'b0;
-      unknown_seen <= 1'b0;
-      released_seen <= 1'b0;
+      held_prev  <= '0;
+      held_older <= '0;
     end else begin
-      pend_valid <= r_valid && r_known;
-      pend_unknown <= r_valid && !r_known;
-      landed_seen <= pend_valid;
-      unknown_seen <= pend_unknown;
-      released_seen <= release_go;
+      held_prev  <= held;
+      held_older <= held_prev;
     end
   end
 
-  always_ff @(posedge clk) begin
-    pend_tag  <= r_tag;
-    pend_slot <= r_slot;
+  // Mirror the ID table
+  logic [NUM_TAGS-1:0] id_busy;
+  logic [NUM_TAGS-1:0] id_armed;
+  logic [NUM_TAGS-1:0] id_dead;
+  logic [NUM_TAGS-1:0] id_dead_old;
+  logic [BURST_BEATS_W-1:0] id_left[NUM_TAGS];
+  slot_index_t id_next[NUM_TAGS];
+  logic [QUEUE_W-1:0] id_queue[NUM_TAGS];
+  logic [JSLOT_W-1:0] id_job[NUM_TAGS];
+  logic [ROW_W-1:0] id_row[NUM_TAGS];
+
+  // Mirror the slots
+  logic [RB_SLOTS-1:0] slot_owned;
+  logic [RB_SLOTS-1:0] slot_taken;
+  logic [RB_SLOTS-1:0] slot_filled;
+  logic [RB_SLOTS-1:0] slot_err;
+  logic [RB_SLOTS-1:0] slot_doomed;
+  sig_t slot_sig[RB_SLOTS];
+  meta_t slot_meta[RB_SLOTS];
+  logic [BEATS_W-1:0] slot_index[RB_SLOTS];
+  slot_index_t head;
+  slot_index_t tail;
+  slot_index_t request_start;
+  logic request_open;
+  logic [SLOT_BITS:0] owned_count;
+  logic [SLOT_BITS:0] job_slots[NUM_QUEUES][JOB_SLOTS];
+
+  // Classify the R beat of this cycle
+  logic r_fire;
+  tag_index_t r_tag;
+  logic r_in_range;
+  logic r_known;
+  landing_t arrival;
+  landing_t landing[LAG_DEPTH];
+
+  assign r_fire = r_valid && r_ready;
+  assign r_tag = tag_index_t'(r_id);
+  assign r_in_range = {1'b0, r_id} < (GATHER_ID_W + 1)'(NUM_TAGS);
+  assign r_known = r_fire && r_in_range && id_busy[r_tag] && id_armed[r_tag]
+      && id_left[r_tag] != '0;
+
+  always_comb begin
+    arrival = '{
+        known: r_known,
+        unknown: r_fire && !r_known,
+        last: id_left[r_tag] == BURST_BEATS_W'(1),
+        last_wrong: r_last != (id_left[r_tag] == BURST_BEATS_W'(1)),
+        err: r_resp[1],
+        resp: r_resp,
+        dead: id_dead[r_tag],
+        touched: held[id_queue[r_tag]][id_job[r_tag]],
+        tag: r_tag,
+        slot: id_next[r_tag],
+        queue: id_queue[r_tag],
+        job: id_job[r_tag],
+        row: id_row[r_tag],
+        sig: fold(r_data)
+    };
   end
 
-  // Update the shadow: release, then arrival, write and landing
-  tag_index_t head_shadow_tag;
-  slot_index_t head_index;
-  logic [BURST_BEATS_W-1:0] head_size;
+  // Delay each beat to its landing, noting any abort of its job on the way
+  landing_t landing_q[1:LAG_DEPTH-1];
 
-  assign head_shadow_tag = shadow_owner[head_slot];
-  assign head_index = head_slot - shadow_base[head_shadow_tag];
-  assign head_size = shadow_size[head_shadow_tag];
+  always_ff @(posedge clk) begin
+    for (int k = 1; k < LAG_DEPTH; k++) begin
+      if (!rst_n) begin
+        landing_q[k] <= '0;
+      end else begin
+        landing_q[k] <= landing[k-1];
+        landing_q[k].touched <= landing[k-1].touched || held[landing[k-1].queue][landing[k-1].job];
+      end
+    end
+  end
+
+  always_comb begin
+    landing[0] = arrival;
+    for (int k = 1; k < LAG_DEPTH; k++) begin
+      landing[k] = landing_q[k];
+    end
+  end
+
+  // Name the slots of the burst entry
+  slot_index_t write_slot;
+  slot_index_t write_start;
+  tag_index_t write_tag;
+  logic write_in_range;
+  logic [QUEUE_W-1:0] write_queue;
+  logic [JSLOT_W-1:0] write_job;
+  logic write_held;
+
+  assign write_slot = slot_index_t'(burst_entry.slot);
+  assign write_start = burst_entry.first_burst ? write_slot : request_start;
+  assign write_tag = tag_index_t'(burst_tag);
+  assign write_in_range = {1'b0, burst_tag} < (TAG_W + 1)'(NUM_TAGS);
+  assign write_queue = burst_entry.meta.qid;
+  assign write_job = burst_entry.meta.job;
+  assign write_held = held[write_queue][write_job];
+
+  // Find beats of the freed ID that have not landed yet
+  logic tag_landing;
+  logic [BURST_BEATS_W-1:0] freed_left;
+
+  assign freed_left = id_left[tag_index_t'(free_tag)];
+
+  always_comb begin
+    tag_landing = 1'b0;
+    for (int k = 0; k < LAND_LAG; k++) begin
+      if (landing[k].known && landing[k].tag == tag_index_t'(free_tag)) begin
+        tag_landing = 1'b1;
+      end
+    end
+  end
+
+  // Decide the slot that passes the head
+  logic pass;
+  logic [QUEUE_W-1:0] head_queue;
+  logic [JSLOT_W-1:0] head_job;
+  logic pass_live;
+  expected_t pass_entry;
+
+  assign pass = free_slot_valid;
+  assign head_queue = slot_meta[head].qid;
+  assign head_job = slot_meta[head].job;
+  assign pass_live = pass && !slot_doomed[head] && !slot_err[head] && !held_prev[head_queue][head_job];
+  assign pass_entry = '{
+          sig: slot_sig[head],
+          meta: slot_meta[head],
+          index: slot_index[head],
+          seen: 1'b0,
+          over: 1'b0
+      };
+
+  // Queue the released beats
+  expected_t expected[OUT_DEPTH];
+  logic [OUT_BITS-1:0] out_read;
+  logic [OUT_BITS-1:0] out_write;
+  logic [OUT_BITS:0] out_count;
+  logic beat_fire;
+  logic out_available;
+  expected_t out_front;
+  logic front_match;
+
+  assign beat_fire = beat_valid && beat_ready;
+  assign out_available = out_count != '0 || pass_live;
+  assign out_front = out_count != '0 ? expected[out_read] : pass_entry;
+  assign front_match = fold(
+      beat_data
+  ) == out_front.sig && beat_info.meta == out_front.meta && beat_info.index == out_front.index &&
+      !beat_info.err;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow_live   <= '0;
-      shadow_sent   <= '0;
-      shadow_owned  <= '0;
-      shadow_filled <= '0;
-      owned_count   <= '0;
+      out_read  <= '0;
+      out_write <= '0;
+      out_count <= '0;
     end else begin
-      owned_count <= owned_count + (burst_valid ? (SLOT_BITS + 1)'(burst_entry.beats) : '0)
-          - (SLOT_BITS + 1)'(release_go);
+      for (int k = 0; k < OUT_DEPTH; k++) begin
+        if (held[expected[k].meta.qid][expected[k].meta.job]) begin
+          expected[k].seen <= 1'b1;
+        end else if (expected[k].seen) begin
+          expected[k].over <= 1'b1;
+        end
+      end
+      if (pass_live) begin
+        expected[out_write] <= pass_entry;
+        out_write <= out_write + 1'b1;
+      end
+      if (beat_fire) begin
+        out_read <= out_read + 1'b1;
+      end
+      out_count <= out_count + (OUT_BITS + 1)'(pass_live) - (OUT_BITS + 1)'(beat_fire);
+    end
+  end
 
-      if (release_go) begin
-        shadow_owned[head_slot]  <= 1'b0;
-        shadow_filled[head_slot] <= 1'b0;
-        if (int'(head_index) == int'(head_size) - 1) begin
-          shadow_live[head_shadow_tag] <= 1'b0;
+  // Update the ID table: free, then arm, landing and write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_busy <= '0;
+      id_armed <= '0;
+      id_dead <= '0;
+      id_dead_old <= '0;
+    end else begin
+      id_dead_old <= id_dead;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (id_busy[t] && held[id_queue[t]][id_job[t]]) begin
+          id_dead[t] <= 1'b1;
         end
       end
 
-      if (r_valid && r_known) begin
-        shadow_arrived[r_tag] <= shadow_arrived[r_tag] + 1'b1;
+      if (free_tag_valid) begin
+        id_busy[tag_index_t'(free_tag)] <= 1'b0;
       end
 
       if (ar_valid && ar_ready) begin
-        shadow_sent[ar_tag] <= 1'b1;
+        id_armed[tag_index_t'(ar_id)] <= 1'b1;
+      end
+
+      if (r_known) begin
+        id_left[r_tag] <= id_left[r_tag] - 1'b1;
+        id_next[r_tag] <= id_next[r_tag] + 1'b1;
       end
 
       if (burst_valid) begin
-        shadow_live[write_tag] <= 1'b1;
-        shadow_sent[write_tag] <= 1'b0;
-        shadow_base[write_tag] <= write_slot;
-        shadow_size[write_tag] <= burst_entry.beats;
-        shadow_arrived[write_tag] <= '0;
+        id_busy[write_tag] <= 1'b1;
+        id_armed[write_tag] <= 1'b0;
+        id_dead[write_tag] <= write_held;
+        id_dead_old[write_tag] <= 1'b0;
+        id_left[write_tag] <= burst_entry.beats;
+        id_next[write_tag] <= write_slot;
+        id_queue[write_tag] <= write_queue;
+        id_job[write_tag] <= write_job;
+        id_row[write_tag] <= burst_entry.meta.row;
+      end
+    end
+  end
+
+  // Update the slots: pass, then landing and write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_owned <= '0;
+      slot_taken <= '0;
+      slot_filled <= '0;
+      head <= '0;
+      tail <= '0;
+      owned_count <= '0;
+      request_open <= 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          job_slots[q][j] <= '0;
+        end
+      end
+    end else begin
+      if (|rise) begin
         for (int s = 0; s < RB_SLOTS; s++) begin
-          if (write_mask[s]) begin
-            shadow_owned[s]  <= 1'b1;
-            shadow_filled[s] <= 1'b0;
-            shadow_owner[s]  <= write_tag;
+          if (slot_owned[s] && rise[slot_meta[s].qid][slot_meta[s].job]) begin
+            slot_doomed[s] <= 1'b1;
           end
         end
       end
 
-      if (pend_valid) begin
-        shadow_filled[pend_slot] <= 1'b1;
+      if (pass) begin
+        slot_owned[head] <= 1'b0;
+        slot_taken[head] <= 1'b0;
+        slot_filled[head] <= 1'b0;
+        head <= head + 1'b1;
+        job_slots[head_queue][head_job] <= job_slots[head_queue][head_job] - 1'b1;
+      end
+
+      if (r_known) begin
+        slot_taken[landing[0].slot] <= 1'b1;
+      end
+
+      if (landing[LAND_LAG].known) begin
+        slot_filled[landing[LAND_LAG].slot] <= 1'b1;
+        slot_err[landing[LAND_LAG].slot] <= landing[LAND_LAG].err;
+        slot_sig[landing[LAND_LAG].slot] <= landing[LAND_LAG].sig;
+      end
+
+      if (burst_valid) begin
+        for (int k = 0; k < MAX_BURST; k++) begin
+          if (k < int'(burst_entry.beats)) begin
+            slot_owned[write_slot+slot_index_t'(k)] <= 1'b1;
+            slot_taken[write_slot+slot_index_t'(k)] <= 1'b0;
+            slot_filled[write_slot+slot_index_t'(k)] <= 1'b0;
+            slot_doomed[write_slot+slot_index_t'(k)] <= write_held;
+            slot_meta[write_slot+slot_index_t'(k)] <= burst_entry.meta;
+            slot_index[write_slot+slot_index_t'(k)] <=
+                BEATS_W'(slot_index_t'(write_slot + slot_index_t'(k) - write_start));
+          end
+        end
+        tail <= write_slot + slot_index_t'(burst_entry.beats);
+        request_start <= write_start;
+        request_open <= !burst_entry.last_burst;
+        if (!(pass && head_queue == write_queue && head_job == write_job)) begin
+          job_slots[write_queue][write_job] <= job_slots[write_queue][write_job]
+              + (SLOT_BITS + 1)'(burst_entry.beats);
+        end else begin
+          job_slots[write_queue][write_job] <= job_slots[write_queue][write_job]
+              + (SLOT_BITS + 1)'(burst_entry.beats) - 1'b1;
+        end
+      end
+
+      owned_count <= owned_count + (burst_valid ? (SLOT_BITS + 1)'(burst_entry.beats) : '0)
+          - (SLOT_BITS + 1)'(pass);
+    end
+  end
+
+  // Find the drain and fence state of each queue
+  logic [NUM_QUEUES-1:0] dead_waiting;
+  logic [NUM_QUEUES-1:0] aborted_waiting;
+  logic [NUM_QUEUES-1:0] drain_ok;
+  logic [NUM_QUEUES-1:0] fence_ok;
+
+  always_comb begin
+    dead_waiting = '0;
+    aborted_waiting = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (id_busy[t] && id_dead_old[t] && id_left[t] != '0) begin
+        dead_waiting[id_queue[t]] = 1'b1;
+      end
+    end
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      if ((OUT_BITS + 1)'(OUT_BITS'(k - int'(out_read))) < out_count && expected[k].seen
+          && held_long[expected[k].meta.qid][expected[k].meta.job]) begin
+        aborted_waiting[expected[k].meta.qid] = 1'b1;
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      drain_ok[q] = !(abort_drained[q] && |held[q] && (dead_waiting[q] || aborted_waiting[q]));
+      fence_ok[q] = 1'b1;
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        if (abort_fence[q][j] != (job_slots[q][j]
+            != (SLOT_BITS + 1)'(pass && head_queue == q && head_job == j))) begin
+          fence_ok[q] = 1'b0;
+        end
       end
     end
   end
@@ -304,20 +460,19 @@ module hgm_return_buf_chk
   logic fair;
   logic [WAIT_BITS-1:0] ready_wait;
   logic [WAIT_BITS-1:0] arrival_wait;
-  logic [WAIT_BITS-1:0] head_wait;
   logic [WAIT_BITS-1:0] ring_wait;
+  logic [WAIT_BITS-1:0] out_wait;
 
-  assign head_hungry = shadow_owned[head_slot] && !shadow_filled[head_slot]
-      && !(pend_valid && pend_slot == head_slot);
-  assign head_arrives = r_valid && r_known && r_slot == head_slot;
+  assign head_hungry = slot_owned[head] && !slot_taken[head];
+  assign head_arrives = r_known && landing[0].slot == head;
   assign fair = int'(ready_wait) <= READY_GAP && int'(arrival_wait) <= ARRIVAL_GAP;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_wait   <= '0;
       arrival_wait <= '0;
-      head_wait    <= '0;
       ring_wait    <= '0;
+      out_wait     <= '0;
     end else begin
       if (!(beat_valid && !beat_ready)) begin
         ready_wait <= '0;
@@ -329,147 +484,175 @@ module hgm_return_buf_chk
       end else if (int'(arrival_wait) <= ARRIVAL_GAP) begin
         arrival_wait <= arrival_wait + 1'b1;
       end
-      if (slot_filled[head_slot] && !release_go) begin
-        head_wait <= head_wait + WAIT_BITS'(beat_ready);
-      end else begin
-        head_wait <= '0;
-      end
-      if (owned_count != '0 && !release_go && fair) begin
+      if (owned_count != '0 && !pass && fair) begin
         ring_wait <= ring_wait + 1'b1;
       end else begin
         ring_wait <= '0;
       end
+      if (out_count != '0 && !beat_fire && fair) begin
+        out_wait <= out_wait + 1'b1;
+      end else begin
+        out_wait <= '0;
+      end
     end
   end
 
-  // Check that each AR follows the table write of its live tag, once
-  a_ar_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid && ar_ready |-> {1'b0, ar_id} < (GATHER_ID_W + 1)'(NUM_TAGS)
-      && shadow_live[ar_tag] && !shadow_sent[ar_tag]);
+  // Hold the beat port for the handshake check
+  logic beat_stalled;
+  beat_info_t beat_info_prev;
+  sig_t beat_sig_prev;
 
-  // Check the ring order of burst writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_stalled <= 1'b0;
+    end else begin
+      beat_stalled <= beat_valid && !beat_ready;
+    end
+    beat_info_prev <= beat_info;
+    beat_sig_prev  <= fold(beat_data);
+  end
+
+  // Check the issuer side of the ID table
+  a_write_id_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)!(burst_valid) || (write_in_range && !id_busy[write_tag]));
+
+  a_write_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)!(burst_valid) || (burst_entry.beats != '0
+      && BEATS_W'(burst_entry.beats) <= burst_entry.meta.beats
+      && burst_entry.first_burst == !request_open
+      && (!(burst_entry.first_burst && burst_entry.last_burst)
+          || BEATS_W'(burst_entry.beats) == burst_entry.meta.beats)));
+
   a_write_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)!(burst_valid) || (write_slot == tail
+      && int'(owned_count) - int'(pass) + int'(burst_entry.beats) <= RB_SLOTS));
+
+  a_ar_written :
+  assert property (@(posedge clk) disable iff (!rst_n)!(ar_valid && ar_ready) || ({1'b0, ar_id} < (GATHER_ID_W + 1)'(NUM_TAGS)
+      && id_busy[tag_index_t'(ar_id)] && !id_armed[tag_index_t'(ar_id)]));
+
+  // Check that every beat lands in its own reserved slot, once
+  a_write_fill_once :
+  assert property (@(posedge clk) disable iff (!rst_n)!(r_known) || (slot_owned[landing[0].slot] && !slot_taken[landing[0].slot]));
+
+  // Check that every reserved slot is filled once and passes the head once
+  a_slot_r_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) r_ready);
+
+  a_slot_pass_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)!(pass) || (slot_owned[head] && slot_filled[head] && free_slot_queue == head_queue));
+
+  a_record_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_valid) || (out_available));
+
+  a_record_beat_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_valid) || (front_match));
+
+  a_slot_out_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      burst_valid |-> write_tag == tag_tail && write_slot == slot_tail);
+      int'(out_count) + int'(pass_live) <= OUT_DEPTH);
 
-  a_write_room :
+  a_slot_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)!(beat_stalled) || (beat_valid && beat_info == beat_info_prev && fold(
+      beat_data
+  ) == beat_sig_prev));
+
+  // Check the landing events
+  a_event_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      burst_valid |-> int'(burst_entry.beats) + int'(slots_held) - int'(free_slot_valid) <= RB_SLOTS
-      && int'(tags_held) - int'(free_tag_valid) < NUM_TAGS);
+      free_beat_valid == landing[EVENT_LAG].known && beat_event == landing[EVENT_LAG].known
+      && (!free_beat_valid || (free_beat_queue == landing[EVENT_LAG].queue
+          && beat_event_queue == landing[EVENT_LAG].queue)));
 
-  // Check that each expected beat fills its own slot once
-  a_land_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) land == pend_valid);
-
-  a_land_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> land_slot == pend_slot);
-
-  a_fill_once :
+  a_event_id_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pend_valid |-> shadow_owned[pend_slot] && !shadow_filled[pend_slot]
-      && shadow_owner[pend_slot] == pend_tag);
+      gather_id_error == (landing[ERROR_LAG].unknown
+      || (landing[ERROR_LAG].known && landing[ERROR_LAG].last_wrong)));
 
-  a_filled_match :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_filled == shadow_filled);
+  a_event_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)!(fault_valid) || (landing[FAULT_LAG].known && landing[FAULT_LAG].err
+      && !landing[FAULT_LAG].dead && fault_info.qid == landing[FAULT_LAG].queue
+      && fault_info.job == landing[FAULT_LAG].job && fault_info.row == landing[FAULT_LAG].row
+      && fault_info.nnz == '0 && fault_info.code == (landing[FAULT_LAG].resp == RESP_DECERR
+          ? FAULT_GATHER_DECERR : FAULT_GATHER_SLVERR)));
 
-  a_beat_event :
-  assert property (@(posedge clk) disable iff (!rst_n) free_beat_valid == landed_seen);
+  a_event_fault_raised :
+  assert property (@(posedge clk) disable iff (!rst_n)!(landing[FAULT_LAG].known && landing[FAULT_LAG].err && !landing[FAULT_LAG].dead
+      && !landing[FAULT_LAG].touched) || (fault_valid));
 
-  // Check that an unknown ID is flagged and touches no slot
-  a_unknown_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_unknown |-> !land);
+  // Check that no ID is issued again while a beat of its burst can land
+  a_reuse_done :
+  assert property (@(posedge clk) disable iff (!rst_n)!(free_tag_valid) || ({1'b0, free_tag} < (TAG_W + 1)'(NUM_TAGS)
+      && id_busy[tag_index_t'(free_tag)] && freed_left == '0));
 
-  a_unknown_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n) gather_id_error == unknown_seen);
-
-  // Check that slots leave once, filled and in ring order
-  a_release_after_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> shadow_filled[head_slot]);
-
-  a_release_ring :
+  // Check that an ID returns once per burst, after its last beat
+  a_free_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_slot == slot_tail - slot_index_t'(owned_count));
+      free_tag_valid == (landing[FREE_LAG].known && landing[FREE_LAG].last)
+      && (!free_tag_valid || tag_index_t'(free_tag) == landing[FREE_LAG].tag));
 
-  a_release_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      release_go |-> head_tag == head_shadow_tag && int'(head_beat) == int'(head_index)
-      && burst_end == (int'(head_index) == int'(head_size) - 1));
+  a_reuse_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_tag_valid) || (!tag_landing));
 
-  a_slot_event :
-  assert property (@(posedge clk) disable iff (!rst_n) free_slot_valid == released_seen);
+  // Check that the head drops exactly the stale, aborted and error records
+  a_record_not_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_valid) || (!out_front.over));
 
-  a_slot_free_released :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_slot_valid |-> slots_held > owned_count && !shadow_owned[slot_oldest]);
+  a_record_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) &fence_ok);
 
-  a_write_slots_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (write_mask & shadow_owned) == '0);
+  a_drain_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) &drain_ok);
 
-  // Check that a tag is reused only after its last beat leaves
-  a_tag_live_match :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_live == shadow_live);
-
-  a_tag_free_released :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_tag_valid |-> tags_held != '0 && !shadow_live[tag_oldest]);
-
-  a_write_tag_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> !shadow_live[write_tag]);
-
-  // Check the bounded waits. The ring wait counts only cycles in which the
-  // consumer and the head beat keep to their gaps.
-  a_head_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(head_wait) < HEAD_BOUND);
-
-  a_ring_progress :
+  // Check the bounded waits, counted only while the consumer and the head
+  // beat keep to their gaps
+  a_progress_ring :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ring_wait) < RING_BOUND);
+
+  a_progress_out :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(out_wait) < OUT_BOUND);
+
+  a_progress_reset :
+  assert property (@(posedge clk) !(!rst_n) || (!beat_valid));
 
 endmodule
 
 bind hgm_return_buf hgm_return_buf_chk #(
-    .RB_SLOTS(RB_SLOTS),
-    .NUM_TAGS(NUM_TAGS),
-    .JOB_BITS(JOB_BITS)
+    .NUM_QUEUES(NUM_QUEUES),
+    .RB_SLOTS  (RB_SLOTS),
+    .NUM_TAGS  (NUM_TAGS)
 ) u_return_buf_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .burst_valid    (burst.valid),
-    .burst_entry    (burst.entry),
-    .write_tag      (write_tag),
-    .tag_live       (tag_live),
-    .tag_dead       (tag_dead),
-    .slot_filled    (slot_filled),
-    .land           (land),
-    .land_slot      (land_slot),
-    .land_tag_slot  (tag_slot[in_tag]),
-    .land_tag_count (tag_count[in_tag]),
-    .head_slot      (head_slot),
-    .head_tag       (head_tag),
-    .head_tag_slot  (tag_slot[head_tag]),
-    .head_beat      (head_beat),
-    .head_tag_beats (tag_beats[head_tag]),
-    .release_go     (release_go),
-    .release_read   (release_read),
-    .abort_mask     (abort_mask),
-    .head_owner     (head_owner),
-    .read_valid     (read_valid),
-    .out_count      (out_count),
-    .out_in_ready   (out_in_ready),
-    .out_read       (u_out_fifo.read_index),
-    .out_write      (u_out_fifo.write_index),
-    .beat_valid     (beat.valid),
-    .beat_ready     (beat.ready),
-    .beat_info      (beat.info),
-    .beat_data      (beat.data),
-    .ar_valid       (m_gather_arvalid),
-    .ar_ready       (m_gather_arready),
-    .ar_id          (m_gather_arid),
-    .r_valid        (m_gather_rvalid),
-    .r_id           (m_gather_rid),
-    .burst_end      (burst_end),
-    .free_beat_valid(free.beat_valid),
-    .free_slot_valid(free.slot_valid),
-    .free_tag_valid (free.tag_valid),
-    .gather_id_error(status.gather_id_error)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ar_valid        (m_gather_arvalid),
+    .ar_ready        (m_gather_arready),
+    .ar_id           (m_gather_arid),
+    .r_valid         (m_gather_rvalid),
+    .r_ready         (m_gather_rready),
+    .r_id            (m_gather_rid),
+    .r_data          (m_gather_rdata),
+    .r_resp          (m_gather_rresp),
+    .r_last          (m_gather_rlast),
+    .burst_valid     (burst.valid),
+    .burst_tag       (burst.tag),
+    .burst_entry     (burst.entry),
+    .beat_valid      (beat.valid),
+    .beat_ready      (beat.ready),
+    .beat_data       (beat.data),
+    .beat_info       (beat.info),
+    .free_beat_valid (free.beat_valid),
+    .free_beat_queue (free.beat_queue),
+    .free_slot_valid (free.slot_valid),
+    .free_slot_queue (free.slot_queue),
+    .free_tag_valid  (free.tag_valid),
+    .free_tag        (free.tag),
+    .fault_valid     (fault.valid[hgm_pkg::FSRC_RETURN]),
+    .fault_info      (fault.info[hgm_pkg::FSRC_RETURN]),
+    .abort_jobs      (abort.jobs),
+    .abort_flush     (abort.flush),
+    .abort_fence     (abort.fence),
+    .abort_drained   (abort.drained[hgm_pkg::DRAIN_RETURN]),
+    .beat_event      (status.beat_event),
+    .beat_event_queue(status.beat_queue),
+    .gather_id_error (status.gather_id_error)
 );
