@@ -157,10 +157,11 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
        reset and the resume, other queues' outputs, nothing hangs
    * - ``decerr_reuse``
      - both
-     - One-beat rows on eight queues (four reduced) at the target latency
-       with 30% quick bursts, so IDs are bound and come back at once. Each
-       round poisons one nonzero with DECERR on the last beat of its burst,
-       over one-beat rows and over two-beat rows at a 4-byte offset
+     - One-beat rows on six queues (four reduced), gather latency 400 to 600
+       cycles with 30% quick bursts, so that the IDs run out and a freed ID
+       comes back at once. Each of eight rounds poisons one nonzero with
+       DECERR on the last beat of its burst, over one-beat rows and over
+       two-beat rows at a 4-byte offset
      - The DECERR ID is on AR again within 64 cycles, only the poisoned job
        faults, its record names the row of the nonzero, the other jobs match
        the model, ``ERR_STATUS`` stays 0

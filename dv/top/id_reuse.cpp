@@ -21,7 +21,7 @@ constexpr unsigned kRepeatFaults = 10;
 constexpr uint32_t kFaultingSlots = 12;
 #else
 constexpr unsigned kHeldQueues = 6;
-constexpr unsigned kReuseQueues = 8;
+constexpr unsigned kReuseQueues = 6;
 constexpr unsigned kRepeatFaults = 24;
 constexpr uint32_t kFaultingSlots = 24;
 #endif
@@ -66,6 +66,7 @@ class ReuseProbe {
         watching_ = true;
         last_decerr_ = true;
         watched_id_ = id;
+        outstanding_ = h_.gather->reads_outstanding();
       }
     };
     h_.on_gather_address = [this](uint32_t id, uint64_t, uint64_t cycle) {
@@ -96,6 +97,7 @@ class ReuseProbe {
   bool last_decerr() const { return last_decerr_; }
   uint32_t watched_id() const { return watched_id_; }
   uint64_t watched_gap() const { return watched_gap_; }
+  size_t outstanding() const { return outstanding_; }
   uint64_t reused() const { return reused_; }
   uint64_t quick_reuses() const { return quick_reuses_; }
   uint64_t shortest() const { return shortest_; }
@@ -109,6 +111,7 @@ class ReuseProbe {
   bool watching_ = false;
   uint32_t watched_id_ = 0;
   uint64_t watched_gap_ = ~0ull;
+  size_t outstanding_ = 0;
   uint64_t reused_ = 0;
   uint64_t quick_reuses_ = 0;
   uint64_t shortest_ = ~0ull;
@@ -222,6 +225,11 @@ void test_decerr_reuse(Harness& h) {
   target_memory(h);
   quick_gather(h, 0.3);
 
+  // Hold the slow bursts longer than the target memory does. The quick share shortens the mean hold, and the IDs
+  // must still run out before the grant rate does, or a freed ID waits behind others in the pool
+  h.gather->config().read_latency_min = 400;
+  h.gather->config().read_latency_max = 600;
+
   // One-beat rows in window 0, two-beat rows at a 4-byte offset in window 1
   for (unsigned q = 0; q < kReuseQueues; ++q) {
     h.make_table(q, 0, table(rows, 16, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
@@ -235,18 +243,22 @@ void test_decerr_reuse(Harness& h) {
   auto top_up = [&] {
     for (unsigned q = 0; q < kReuseQueues; ++q) {
       if (h.queue(q).faulted) continue;
-      top_up_queue(h, q, 2, [&] { return columns_below(h, csr(8, 4, 12, tag++), clean_limit); });
+      top_up_queue(h, q, 2, [&] { return columns_below(h, csr(8, 20, 60, tag++), clean_limit); });
     }
   };
   top_up();
-  h.run(4000);
+  for (int i = 0; i < 30; ++i) {
+    top_up();
+    h.run(200);
+  }
 
+  // Rotate over the queues and alternate the row shape
+  const unsigned rounds = 8;
   std::vector<uint64_t> expected_faults(kReuseQueues, 0);
-  const unsigned rounds = 2 * kReuseQueues;
   uint64_t worst_gap = 0;
   for (unsigned round = 0; round < rounds; ++round) {
     unsigned q = round % kReuseQueues;
-    unsigned w = (round / kReuseQueues) % 2;
+    unsigned w = (round + round / kReuseQueues) % 2;
     const Window& window = h.queue(q).windows[w];
 
     // Poisoned nonzero 15 (row 2) on the last table row, which no clean job reads
@@ -281,12 +293,14 @@ void test_decerr_reuse(Harness& h) {
     if (h.gather->rules().front().hits != 1) h.fail("the DECERR rule did not fire exactly once");
     if (!probe.last_decerr()) h.fail("the DECERR was not on the last beat of its burst");
     if (probe.watched_gap() > kReuseWindow) {
-      h.fail(format("ID %u was not reused within %" PRIu64 " cycles of its DECERR beat", probe.watched_id(),
-                    kReuseWindow));
+      h.fail(format("ID %u was not reused within %" PRIu64 " cycles of its DECERR beat, with %zu bursts outstanding",
+                    probe.watched_id(), kReuseWindow, probe.outstanding()));
     }
     worst_gap = std::max(worst_gap, probe.watched_gap());
-    h.note(format("round %u: queue %u %s rows, DECERR on ID %u, reused %" PRIu64 " cycles later, record row %u", round,
-                  q, w ? "two-beat" : "one-beat", probe.watched_id(), probe.watched_gap(), job.fault_row));
+    h.note(format("round %u: queue %u %s rows, DECERR on ID %u with %zu bursts outstanding, reused %" PRIu64
+                  " cycles later, record row %u",
+                  round, q, w ? "two-beat" : "one-beat", probe.watched_id(), probe.outstanding(), probe.watched_gap(),
+                  job.fault_row));
     h.gather->rules().clear();
     h.resume(q);
   }
@@ -375,9 +389,13 @@ void test_repeat_faults(Harness& h) {
     h.check_counters(q);
   }
   h.check_counters(faulting);
-  const auto& cycles = soft.abort_cycles;
-  uint64_t worst = cycles.empty() ? 0 : *std::max_element(cycles.begin(), cycles.end());
-  h.note(format("%" PRIu64 " aborts counted, CNT_FAULTS agrees, worst abort %" PRIu64 " cycles after the last beat; "
-                "%" PRIu64 " jobs of the other queues matched the model",
-                soft.faults, worst, jobs));
+  uint64_t worst = 0, worst_own = 0;
+  for (const AbortSpan& span : h.abort_spans()) {
+    if (span.queue != faulting) continue;
+    worst = std::max(worst, span.cycles);
+    worst_own = std::max(worst_own, span.own);
+  }
+  h.note(format("%" PRIu64 " aborts counted, CNT_FAULTS agrees, worst abort %" PRIu64 " cycles (%" PRIu64
+                " without memory waits); %" PRIu64 " jobs of the other queues matched the model",
+                soft.faults, worst, worst_own, jobs));
 }
