@@ -1,194 +1,302 @@
 -- Return-buffer landing and release pipeline, cycle by cycle
 
 const
-  NUM_QUEUES: 2;
   NUM_TAGS: 2;
-  NUM_SLOTS: 4;
+  NUM_SLOTS: 3;
   MAX_BEATS: 2;
-  OUT_DEPTH: 3;
+  OUT_DEPTH: 2;
+  DRAIN_WAIT: 2;
 
 type
-  queue_t: 0..NUM_QUEUES-1;
+  queue_t: 0..1;
   tag_t: 0..NUM_TAGS-1;
   slot_t: 0..NUM_SLOTS-1;
   beats_t: 1..MAX_BEATS;
-  count_t: 0..MAX_BEATS;
   beat_t: 0..MAX_BEATS-1;
+  count_t: 0..MAX_BEATS;
   tag_count_t: 0..NUM_TAGS;
   slot_count_t: 0..NUM_SLOTS;
   out_index_t: 0..OUT_DEPTH-1;
   out_count_t: 0..OUT_DEPTH;
-  path_count_t: 0..OUT_DEPTH+1;
-  pending_t: 0..NUM_SLOTS;
+  age_t: 0..DRAIN_WAIT;
 
-  -- Beat contents as the checks see them
+  -- Beat identity as the checks see it: first slot of its burst and position
   beat_data_t: record
-    tag: tag_t;
+    first: slot_t;
     beat: beat_t;
+  end;
+
+  -- Burst record at the first slot
+  record_t: record
+    queue: queue_t;
+    beats: beats_t;
+    gen: boolean;
     doomed: boolean;
   end;
 
-  -- A beat past the release decision
-  path_data_t: record
+  -- A released beat
+  out_t: record
     queue: queue_t;
     doomed: boolean;
   end;
 
-  -- Registers of the design
+  -- Registers of the return buffer
   hw_t: record
-    -- tag table
-    tag_live: array [tag_t] of boolean;
-    tag_queue: array [tag_t] of queue_t;
-    tag_slot: array [tag_t] of slot_t;
-    tag_beats: array [tag_t] of beats_t;
-    tag_count: array [tag_t] of count_t;
-    tag_dead: array [tag_t] of boolean;
-
-    -- slot table and data RAM
-    filled: array [slot_t] of boolean;
-    err: array [slot_t] of boolean;
-    data: array [slot_t] of beat_data_t;
+    -- ID table
+    id_outstanding: array [tag_t] of boolean;
+    id_armed: array [tag_t] of boolean;
+    id_next: array [tag_t] of slot_t;
+    id_left: array [tag_t] of count_t;
+    id_dead: array [tag_t] of boolean;
+    id_queue: array [tag_t] of queue_t;
 
     -- R input register
     in_valid: boolean;
-    in_err: boolean;
+    in_tag: tag_t;
     in_data: beat_data_t;
+    in_doomed: boolean;
 
-    -- release head
+    -- Landing register
+    land_valid: boolean;
+    land_slot: slot_t;
+    land_last: boolean;
+    land_queue: queue_t;
+    land_data: beat_data_t;
+
+    -- Slot flags, data RAM and record RAM
+    filled: array [slot_t] of boolean;
+    data: array [slot_t] of beat_data_t;
+    first_flag: array [slot_t] of boolean;
+    records: array [slot_t] of record_t;
+
+    -- Job slot of queue 0
+    gen: boolean;
+    abort_seen: boolean;
+    fence: slot_count_t;
+
+    -- Release head and RAM read stage
     head: slot_t;
-    head_tag: tag_t;
-    head_beat: beat_t;
-
-    -- RAM read stage
     rd_valid: boolean;
-    rd_tag: tag_t;
-    rd_data: path_data_t;
-    rd_slot_free: boolean;
-    rd_tag_free: boolean;
+    rd_slot: slot_t;
+    rd_first: boolean;
+    rd_data: beat_data_t;
+    rd_record: record_t;
 
-    -- output FIFO
-    out_data: array [out_index_t] of path_data_t;
+    -- Record of the burst being released
+    carried_valid: boolean;
+    carried: record_t;
+    carried_first: slot_t;
+    carried_beat: beat_t;
+
+    -- Output FIFO
+    out_data: array [out_index_t] of out_t;
     out_count: out_count_t;
-
-    -- drain counters
-    pending: array [queue_t] of pending_t;
-    in_path: array [queue_t] of path_count_t;
   end;
 
-  -- Arbiter, issuer and memory around the design
+  -- Arbiter, issuer, memory and fault manager around the return buffer
   env_t: record
-    tag_tail: tag_t;
-    tag_used: tag_count_t;
     slot_tail: slot_t;
     slot_used: slot_count_t;
-    ar_tag: tag_t;
+    reserved: array [slot_t] of boolean;
+    owner_first: array [slot_t] of slot_t;
+    ar_tags: array [tag_t] of tag_t;
     ar_count: tag_count_t;
     mem_active: array [tag_t] of boolean;
     mem_sent: array [tag_t] of count_t;
-    doomed: array [tag_t] of boolean;
-    owner: array [slot_t] of tag_t;
-    reserved: array [slot_t] of boolean;
+    mem_beats: array [tag_t] of beats_t;
+    mem_first: array [tag_t] of slot_t;
+    mem_doomed: array [tag_t] of boolean;
+    was_doomed: array [tag_t] of boolean;
+    job_live: boolean;
     abort: boolean;
+    age: age_t;
+    late_grant: boolean;
   end;
 
 var
   hw: hw_t;
   env: env_t;
 
--- Only queue 0 is ever aborted, so queue 1 shows any interference
+-- Return-buffer outputs and environment conditions
+
+function drained(): boolean;
+begin
+  for t: tag_t do
+    if hw.id_outstanding[t] & hw.id_queue[t] = 0 & hw.id_dead[t] then
+      return false;
+    endif;
+  endfor;
+  for i: out_index_t do
+    if i < hw.out_count & hw.out_data[i].queue = 0 then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+function issue_drained(): boolean;
+begin
+  for i: tag_t do
+    if i < env.ar_count & hw.id_queue[env.ar_tags[i]] = 0 then
+      return false;
+    endif;
+  endfor;
+  return !env.late_grant;
+end;
 
 function abort_of(q: queue_t): boolean;
 begin
   return q = 0 & env.abort;
 end;
 
-function drained(): boolean;
+function gen_of(q: queue_t; g: boolean): boolean;
 begin
-  return !env.abort | (hw.pending[0] = 0 & hw.in_path[0] = 0);
+  return q = 0 & g;
 end;
 
-function issue_holds_aborted(): boolean;
-var t: tag_t;
+-- Mark everything of queue 0 as aborted (ghost)
+
+procedure mark_aborted();
 begin
-  t := env.ar_tag;
-  for i: tag_count_t do
-    if i < env.ar_count then
-      if hw.tag_queue[t] = 0 then
-        return true;
-      endif;
-      t := (t + 1) % NUM_TAGS;
+  for t: tag_t do
+    if hw.id_outstanding[t] & hw.id_queue[t] = 0
+       & (env.mem_active[t] | !hw.id_armed[t]) then
+      env.mem_doomed[t] := true;
     endif;
   endfor;
-  return false;
+  if hw.in_valid & hw.id_queue[hw.in_tag] = 0 then
+    hw.in_doomed := true;
+  endif;
+  for s: slot_t do
+    if hw.first_flag[s] & hw.records[s].queue = 0 then
+      hw.records[s].doomed := true;
+    endif;
+  endfor;
+  if hw.rd_valid & hw.rd_first & hw.rd_record.queue = 0 then
+    hw.rd_record.doomed := true;
+  endif;
+  if hw.carried_valid & hw.carried.queue = 0 then
+    hw.carried.doomed := true;
+  endif;
+  for i: out_index_t do
+    if i < hw.out_count & hw.out_data[i].queue = 0 then
+      hw.out_data[i].doomed := true;
+    endif;
+  endfor;
 end;
 
--- One clock cycle. The inputs are a burst-table write (write_queue 0 means
--- none), an AR handshake, an R beat (r_tag NUM_TAGS means none), beat.ready
--- and a request to toggle the abort of queue 0
+-- One clock cycle. The inputs are a burst entry (write_queue 1 or 2 writes
+-- for queue 0 or 1, 3 drops the grant held at the abort), an AR handshake,
+-- an R beat (r_tag NUM_TAGS means none), beat.ready, a change of the abort
+-- of queue 0 and a dispatch into its job slot
 
-procedure cycle(write_queue: 0..NUM_QUEUES; write_beats: beats_t; do_ar: boolean;
-                r_tag: 0..NUM_TAGS; r_err: boolean; ready: boolean;
-                toggle_abort: boolean);
+procedure cycle(write_queue: 0..3; write_beats: beats_t; write_tag: tag_t;
+                do_ar: boolean; r_tag: 0..NUM_TAGS; ready: boolean;
+                toggle_abort: boolean; dispatch: boolean);
 var o: hw_t;
 var e: env_t;
-var slot: slot_t;
-var th: tag_t;
+var a: boolean;
+var rise: boolean;
+var r: record_t;
 var drop: boolean;
-var go: boolean;
-var space: boolean;
+var push: boolean;
+var first: slot_t;
+var position: beat_t;
+var p: out_t;
+var slot: slot_t;
+var t: tag_t;
 var q: queue_t;
-var d: beat_data_t;
-var p: path_data_t;
-var wq: queue_t;
-var wt: tag_t;
 begin
   o := hw;
   e := env;
+  a := e.abort;
+  rise := a & !o.abort_seen;
 
-  -- Release decision
-  th := o.head_tag;
-  drop := o.filled[o.head]
-          & (o.err[o.head] | o.tag_dead[th] | abort_of(o.tag_queue[th]));
-  space := o.out_count + (o.rd_valid ? 1 : 0) < OUT_DEPTH;
-  go := o.filled[o.head] & (drop | space);
+  -- Advance the generation in the first cycle of the abort
+  hw.abort_seen := a;
+  if rise then
+    hw.gen := !o.gen;
+  endif;
+  cover "abort rises as a last beat updates the ID table"
+    rise & o.in_valid & o.id_queue[o.in_tag] = 0 & o.id_left[o.in_tag] = 1;
+  cover "abort rises as a last beat is written to its slot"
+    rise & o.land_valid & o.land_queue = 0 & o.land_last;
+  cover "abort rises between a burst entry and its AR"
+    rise & exists i: tag_t do i < e.ar_count & o.id_queue[e.ar_tags[i]] = 0 endexists;
+
+  -- Head passes a filled slot while the output path has room
   hw.rd_valid := false;
-  hw.rd_slot_free := false;
-  hw.rd_tag_free := false;
-  undefine hw.rd_tag;
+  undefine hw.rd_slot;
+  undefine hw.rd_first;
   undefine hw.rd_data;
-  if go then
-    d := o.data[o.head];
-    if d.tag != th | d.beat != o.head_beat then
-      error "head slot holds another beat";
-    endif;
-    if !drop & e.doomed[th] then
-      error "beat of an aborted job enters the release path";
+  undefine hw.rd_record;
+  if o.filled[o.head] & o.out_count + (o.rd_valid ? 1 : 0) < OUT_DEPTH then
+    hw.rd_valid := true;
+    hw.rd_slot := o.head;
+    hw.rd_first := o.first_flag[o.head];
+    hw.rd_data := o.data[o.head];
+    if o.first_flag[o.head] then
+      hw.rd_record := o.records[o.head];
     endif;
     hw.filled[o.head] := false;
-    undefine hw.err[o.head];
+    hw.first_flag[o.head] := false;
     undefine hw.data[o.head];
+    undefine hw.records[o.head];
     hw.head := (o.head + 1) % NUM_SLOTS;
-    hw.rd_slot_free := true;
-    if o.head_beat + 1 = o.tag_beats[th] then
-      hw.head_beat := 0;
-      hw.head_tag := (th + 1) % NUM_TAGS;
-      hw.tag_live[th] := false;
-      undefine hw.tag_queue[th];
-      undefine hw.tag_slot[th];
-      undefine hw.tag_beats[th];
-      undefine hw.tag_count[th];
-      undefine hw.tag_dead[th];
-      env.doomed[th] := false;
-      hw.rd_tag_free := true;
+  endif;
+
+  -- Read stage takes the record and decides
+  push := false;
+  if o.rd_valid then
+    if o.rd_first then
+      if o.carried_valid then
+        error "new burst record before the last beat of the previous one";
+      endif;
+      r := o.rd_record;
+      first := o.rd_slot;
+      position := 0;
+    elsif o.carried_valid then
+      r := o.carried;
+      first := o.carried_first;
+      position := o.carried_beat;
     else
-      hw.head_beat := o.head_beat + 1;
+      error "slot outside any burst reached the read stage";
     endif;
-    if !drop then
-      hw.rd_valid := true;
-      hw.rd_tag := th;
-      hw.rd_data.queue := o.tag_queue[th];
-      hw.rd_data.doomed := d.doomed;
-      hw.in_path[o.tag_queue[th]] := hw.in_path[o.tag_queue[th]] + 1;
+    if o.rd_data.first != first | o.rd_data.beat != position then
+      error "head slot holds another burst's beat";
+    endif;
+
+    drop := r.gen != gen_of(r.queue, o.gen) | abort_of(r.queue);
+    push := !drop;
+    if !drop & r.doomed then
+      error "beat of an aborted job released";
+    endif;
+    if drop & !r.doomed then
+      error "beat of a running job dropped";
+    endif;
+
+    -- Carry the record to the next slot of the burst
+    if position + 1 = r.beats then
+      hw.carried_valid := false;
+      undefine hw.carried;
+      undefine hw.carried_first;
+      undefine hw.carried_beat;
+    else
+      hw.carried_valid := true;
+      hw.carried := r;
+      hw.carried_first := first;
+      hw.carried_beat := position + 1;
+    endif;
+
+    -- Return the slot and lower the fence
+    if o.rd_slot != (e.slot_tail + NUM_SLOTS - e.slot_used) % NUM_SLOTS then
+      error "slot returned out of ring order";
+    endif;
+    env.slot_used := env.slot_used - 1;
+    env.reserved[o.rd_slot] := false;
+    undefine env.owner_first[o.rd_slot];
+    if r.queue = 0 then
+      hw.fence := hw.fence - 1;
     endif;
   endif;
 
@@ -196,7 +304,7 @@ begin
   if o.out_count > 0 & ready then
     p := o.out_data[0];
     if p.doomed & !abort_of(p.queue) then
-      error "beat of an aborted job released after the abort";
+      error "beat of an aborted job offered after the abort";
     endif;
     for i: out_index_t do
       if i + 1 < o.out_count then
@@ -205,154 +313,182 @@ begin
     endfor;
     hw.out_count := hw.out_count - 1;
     undefine hw.out_data[hw.out_count];
-    hw.in_path[p.queue] := hw.in_path[p.queue] - 1;
   endif;
 
-  -- Output FIFO push from the RAM read stage
-  if o.rd_valid then
+  -- Output FIFO push of a released beat
+  if push then
     if hw.out_count = OUT_DEPTH then
       error "output FIFO overflow";
     endif;
-    hw.out_data[hw.out_count] := o.rd_data;
+    hw.out_data[hw.out_count].queue := r.queue;
+    hw.out_data[hw.out_count].doomed := r.doomed;
     hw.out_count := hw.out_count + 1;
   endif;
 
-  -- Free pulses reach the arbiter
-  if o.rd_slot_free then
-    env.slot_used := env.slot_used - 1;
-    slot := (env.slot_tail + NUM_SLOTS - e.slot_used) % NUM_SLOTS;
-    env.reserved[slot] := false;
-    undefine env.owner[slot];
-  endif;
-  if o.rd_tag_free then
-    env.tag_used := env.tag_used - 1;
-  endif;
-
-  -- Landing
-  if o.in_valid then
-    if !o.tag_live[o.in_data.tag] | o.tag_count[o.in_data.tag] >= o.tag_beats[o.in_data.tag] then
-      error "known ID taken as unknown";
+  -- Slot write from the landing register
+  hw.land_valid := false;
+  undefine hw.land_slot;
+  undefine hw.land_last;
+  undefine hw.land_queue;
+  undefine hw.land_data;
+  if o.land_valid then
+    slot := o.land_slot;
+    if !e.reserved[slot] | e.owner_first[slot] != o.land_data.first then
+      error "beat lands in a slot its burst does not own";
     endif;
-    slot := (o.tag_slot[o.in_data.tag] + o.tag_count[o.in_data.tag]) % NUM_SLOTS;
-    if !e.reserved[slot] | e.owner[slot] != o.in_data.tag then
-      error "beat lands in a slot its tag does not own";
-    endif;
-    if o.filled[slot] then
+    if o.filled[slot] | (o.rd_valid & o.rd_slot = slot) then
       error "beat lands in a filled slot";
     endif;
     hw.filled[slot] := true;
-    hw.err[slot] := o.in_err;
-    hw.data[slot] := o.in_data;
-    hw.tag_count[o.in_data.tag] := o.tag_count[o.in_data.tag] + 1;
-    q := o.tag_queue[o.in_data.tag];
-    hw.pending[q] := hw.pending[q] - 1;
+    hw.data[slot] := o.land_data;
   endif;
 
-  -- Dead marks on live tags of aborted queues
-  for t: tag_t do
-    if o.tag_live[t] & hw.tag_live[t] & abort_of(o.tag_queue[t]) then
-      hw.tag_dead[t] := true;
+  -- ID table read and update for the registered beat
+  undefine hw.in_tag;
+  undefine hw.in_data;
+  undefine hw.in_doomed;
+  if o.in_valid then
+    t := o.in_tag;
+    if !o.id_outstanding[t] | !o.id_armed[t] | o.id_left[t] = 0 then
+      error "R beat for an ID that is not outstanding";
+    endif;
+    hw.land_valid := true;
+    hw.land_slot := o.id_next[t];
+    hw.land_last := o.id_left[t] = 1;
+    hw.land_queue := o.id_queue[t];
+    hw.land_data := o.in_data;
+    hw.id_next[t] := (o.id_next[t] + 1) % NUM_SLOTS;
+    hw.id_left[t] := o.id_left[t] - 1;
+
+    -- Free the ID on its last beat
+    if o.id_left[t] = 1 then
+      env.was_doomed[t] := o.in_doomed;
+      hw.id_outstanding[t] := false;
+      undefine hw.id_armed[t];
+      undefine hw.id_next[t];
+      undefine hw.id_left[t];
+      undefine hw.id_dead[t];
+      undefine hw.id_queue[t];
+    endif;
+  endif;
+
+  -- Dead marks on outstanding IDs of the aborted job
+  for u: tag_t do
+    if hw.id_outstanding[u] & hw.id_queue[u] = 0 & a then
+      hw.id_dead[u] := true;
     endif;
   endfor;
 
-  -- Burst table write
-  if write_queue > 0 then
-    wq := write_queue - 1;
-    wt := e.tag_tail;
-    if o.tag_live[wt] then
-      error "burst table write to a live tag";
+  -- The arbiter drops the grant it held when the abort began
+  if write_queue = 3 then
+    env.late_grant := false;
+  endif;
+
+  -- Burst entry write: ID table entry and record at the first slot
+  if write_queue = 1 | write_queue = 2 then
+    q := write_queue - 1;
+    t := write_tag;
+    if e.mem_active[t] | (o.in_valid & o.in_tag = t) then
+      error "ID reused while a beat of its previous burst can still land";
     endif;
-    if o.rd_valid & o.rd_tag = wt then
-      error "burst table write while the tag's metadata read is in flight";
+    if o.first_flag[e.slot_tail] then
+      error "burst record overwritten before release";
     endif;
-    hw.tag_live[wt] := true;
-    hw.tag_queue[wt] := wq;
-    hw.tag_slot[wt] := e.slot_tail;
-    hw.tag_beats[wt] := write_beats;
-    hw.tag_count[wt] := 0;
-    hw.tag_dead[wt] := abort_of(wq);
-    hw.pending[wq] := hw.pending[wq] + write_beats;
-    env.doomed[wt] := abort_of(wq);
+    cover "resumed job takes the ID of an aborted burst"
+      q = 0 & !a & e.was_doomed[t];
+    hw.id_outstanding[t] := true;
+    hw.id_armed[t] := false;
+    hw.id_next[t] := e.slot_tail;
+    hw.id_left[t] := write_beats;
+    hw.id_dead[t] := abort_of(q);
+    hw.id_queue[t] := q;
+    hw.first_flag[e.slot_tail] := true;
+    hw.records[e.slot_tail].queue := q;
+    hw.records[e.slot_tail].beats := write_beats;
+    hw.records[e.slot_tail].gen := abort_of(q) ? !gen_of(q, hw.gen) : gen_of(q, hw.gen);
+    hw.records[e.slot_tail].doomed := abort_of(q);
+    env.was_doomed[t] := false;
+    if q = 0 then
+      hw.fence := hw.fence + write_beats;
+    endif;
+
+    -- Arbiter reserves the slots
     slot := e.slot_tail;
-    for i: count_t do
-      if i < write_beats then
-        if e.reserved[slot] then
+    for k: count_t do
+      if k < write_beats then
+        if env.reserved[slot] then
           error "slot reserved twice";
         endif;
         env.reserved[slot] := true;
-        env.owner[slot] := wt;
+        env.owner_first[slot] := e.slot_tail;
         slot := (slot + 1) % NUM_SLOTS;
       endif;
     endfor;
     env.slot_tail := slot;
     env.slot_used := env.slot_used + write_beats;
-    env.tag_tail := (wt + 1) % NUM_TAGS;
-    env.tag_used := env.tag_used + 1;
+    env.mem_beats[t] := write_beats;
+    env.mem_first[t] := e.slot_tail;
+    env.mem_doomed[t] := abort_of(q);
+    if q = 0 & a then
+      env.late_grant := false;
+    endif;
   endif;
 
-  -- AR handshake a cycle or more after the write
+  -- AR handshake of the oldest written burst, armed in the ID table
   if do_ar then
-    env.mem_active[e.ar_tag] := true;
-    env.mem_sent[e.ar_tag] := 0;
-    env.ar_tag := (e.ar_tag + 1) % NUM_TAGS;
-    env.ar_count := env.ar_count - 1;
+    t := e.ar_tags[0];
+    hw.id_armed[t] := true;
+    env.mem_active[t] := true;
+    env.mem_sent[t] := 0;
+    for i: tag_t do
+      if i + 1 < e.ar_count then
+        env.ar_tags[i] := e.ar_tags[i + 1];
+      endif;
+    endfor;
+    env.ar_count := e.ar_count - 1;
+    undefine env.ar_tags[env.ar_count];
   endif;
-  if write_queue > 0 then
+  if write_queue = 1 | write_queue = 2 then
+    env.ar_tags[env.ar_count] := write_tag;
     env.ar_count := env.ar_count + 1;
   endif;
 
   -- R beat into the input register
   hw.in_valid := false;
-  undefine hw.in_err;
-  undefine hw.in_data;
   if r_tag < NUM_TAGS then
+    t := r_tag;
     hw.in_valid := true;
-    hw.in_err := r_err;
-    hw.in_data.tag := r_tag;
-    hw.in_data.beat := e.mem_sent[r_tag];
-    hw.in_data.doomed := e.doomed[r_tag];
-    env.mem_sent[r_tag] := e.mem_sent[r_tag] + 1;
-    if e.mem_sent[r_tag] + 1 = o.tag_beats[r_tag] then
-      env.mem_active[r_tag] := false;
-      undefine env.mem_sent[r_tag];
+    hw.in_tag := t;
+    hw.in_data.first := e.mem_first[t];
+    hw.in_data.beat := e.mem_sent[t];
+    hw.in_doomed := e.mem_doomed[t];
+    env.mem_sent[t] := e.mem_sent[t] + 1;
+    if e.mem_sent[t] + 1 = e.mem_beats[t] then
+      env.mem_active[t] := false;
+      undefine env.mem_sent[t];
+      undefine env.mem_beats[t];
+      undefine env.mem_first[t];
+      env.mem_doomed[t] := false;
     endif;
   endif;
 
-  -- Abort of queue 0 rises, or falls once every unit has drained
-  if toggle_abort & !e.abort then
+  -- Fault manager: the abort of queue 0 rises, or ends once drained
+  if a & e.age < DRAIN_WAIT then
+    env.age := e.age + 1;
+  endif;
+  if toggle_abort & !a then
     env.abort := true;
-    for t: tag_t do
-      if hw.tag_live[t] & hw.tag_queue[t] = 0 then
-        env.doomed[t] := true;
-      endif;
-    endfor;
-    if hw.in_valid & hw.tag_queue[hw.in_data.tag] = 0 then
-      hw.in_data.doomed := true;
-    endif;
-    for s: slot_t do
-      if hw.filled[s] & hw.tag_queue[hw.data[s].tag] = 0 then
-        hw.data[s].doomed := true;
-      endif;
-    endfor;
-    if hw.rd_valid & hw.rd_data.queue = 0 then
-      hw.rd_data.doomed := true;
-    endif;
-    for i: out_index_t do
-      if i < hw.out_count & hw.out_data[i].queue = 0 then
-        hw.out_data[i].doomed := true;
-      endif;
-    endfor;
-  elsif toggle_abort & e.abort then
-    for t: tag_t do
-      if e.mem_active[t] & e.doomed[t] then
+    env.age := 0;
+    env.late_grant := true;
+    mark_aborted();
+  elsif toggle_abort & a then
+    for u: tag_t do
+      if e.mem_active[u] & e.mem_doomed[u] then
         error "drained while an aborted burst is outstanding";
       endif;
     endfor;
-    if o.in_valid & o.in_data.doomed then
+    if o.in_valid & o.in_doomed then
       error "drained while an aborted beat is in the input register";
-    endif;
-    if o.rd_valid & o.rd_data.doomed then
-      error "drained while an aborted beat is in the read stage";
     endif;
     for i: out_index_t do
       if i < o.out_count & o.out_data[i].doomed then
@@ -360,39 +496,65 @@ begin
       endif;
     endfor;
     env.abort := false;
+    env.job_live := false;
+    undefine env.age;
+  endif;
+
+  -- Descriptor fetch dispatches a job into the job slot
+  if dispatch then
+    env.job_live := true;
   endif;
 end;
 
 -- Legal inputs for one cycle
 
-function can_write(write_queue: 0..NUM_QUEUES; write_beats: beats_t): boolean;
+function can_write(write_queue: 0..3; write_beats: beats_t; write_tag: tag_t): boolean;
 begin
-  return write_queue = 0
-       | (env.tag_used < NUM_TAGS & env.slot_used + write_beats <= NUM_SLOTS);
-end;
-
-function can_return(r_tag: 0..NUM_TAGS): boolean;
-begin
-  return r_tag = NUM_TAGS | env.mem_active[r_tag];
+  if write_queue = 0 | write_queue = 3 then
+    return write_beats = 1 & write_tag = 0 & (write_queue = 0 | env.late_grant);
+  endif;
+  return !hw.id_outstanding[write_tag]
+       & env.slot_used + write_beats <= NUM_SLOTS
+       & (write_queue = 2
+          | (env.job_live & !env.abort) | env.late_grant)
+       & (write_queue = 1 | write_beats = 1);
 end;
 
 function can_toggle(toggle_abort: boolean): boolean;
 begin
-  return !toggle_abort | !env.abort
-       | (drained() & !issue_holds_aborted());
+  return !toggle_abort
+       | (!env.abort & env.job_live)
+       | (env.abort & env.age = DRAIN_WAIT & drained() & issue_drained());
 end;
 
-ruleset write_queue: 0..NUM_QUEUES; write_beats: beats_t; do_ar: boolean;
-        r_tag: 0..NUM_TAGS; r_err: boolean; ready: boolean;
-        toggle_abort: boolean do
+function can_dispatch(dispatch: boolean): boolean;
+begin
+  return !dispatch | (!env.job_live & !env.abort & hw.fence = 0);
+end;
+
+-- Number the inputs: write 0 is none and 1 drops the held grant, then queue,
+-- beats and ID follow. Control 0 is none, 1 toggles the abort, 2 dispatches
+
+ruleset write: 0..2 + 2 * MAX_BEATS * NUM_TAGS - 1; r_tag: 0..NUM_TAGS;
+        control: 0..2; do_ar: boolean; ready: boolean do
+  alias
+    write_queue: (write < 2 ? (write = 1 ? 3 : 0) : (write - 2) / (MAX_BEATS * NUM_TAGS) + 1);
+    write_beats: (write < 2 ? 1 : ((write - 2) / NUM_TAGS) % MAX_BEATS + 1);
+    write_tag: (write < 2 ? 0 : (write - 2) % NUM_TAGS)
+  do
   rule "cycle"
-    can_write(write_queue, write_beats) & (!do_ar | env.ar_count > 0)
-    & can_return(r_tag) & can_toggle(toggle_abort)
-    & (write_queue > 0 | write_beats = 1) & (r_tag < NUM_TAGS | !r_err)
+    can_write(write_queue, write_beats, write_tag)
+    & (!do_ar | env.ar_count > 0)
+    & (r_tag = NUM_TAGS | env.mem_active[r_tag])
+    & can_toggle(control = 1) & can_dispatch(control = 2)
   ==>
   begin
-    cycle(write_queue, write_beats, do_ar, r_tag, r_err, ready, toggle_abort);
+    cover "dispatch waits on the fence"
+      !env.job_live & !env.abort & hw.fence > 0;
+    cycle(write_queue, write_beats, write_tag, do_ar, r_tag, ready,
+          control = 1, control = 2);
   endrule;
+  endalias;
 endruleset;
 
 startstate
@@ -400,36 +562,29 @@ begin
   undefine hw;
   undefine env;
   for t: tag_t do
-    hw.tag_live[t] := false;
-    hw.tag_dead[t] := false;
+    hw.id_outstanding[t] := false;
     env.mem_active[t] := false;
-    env.doomed[t] := false;
+    env.mem_doomed[t] := false;
+    env.was_doomed[t] := false;
   endfor;
   for s: slot_t do
     hw.filled[s] := false;
+    hw.first_flag[s] := false;
     env.reserved[s] := false;
   endfor;
   hw.in_valid := false;
+  hw.land_valid := false;
+  hw.gen := false;
+  hw.abort_seen := false;
+  hw.fence := 0;
   hw.head := 0;
-  hw.head_tag := 0;
-  hw.head_beat := 0;
   hw.rd_valid := false;
-  hw.rd_slot_free := false;
-  hw.rd_tag_free := false;
+  hw.carried_valid := false;
   hw.out_count := 0;
-  for q: queue_t do
-    hw.pending[q] := 0;
-    hw.in_path[q] := 0;
-  endfor;
-  env.tag_tail := 0;
-  env.tag_used := 0;
   env.slot_tail := 0;
   env.slot_used := 0;
-  env.ar_tag := 0;
   env.ar_count := 0;
+  env.job_live := false;
   env.abort := false;
+  env.late_grant := false;
 end;
-
--- Everything eventually drains
-liveness "ring empties"
-  env.tag_used = 0 & hw.out_count = 0 & !hw.rd_valid & !env.abort;
