@@ -365,67 +365,134 @@ registers to a partial product of the address, has +837.6 ps.
 Protocol models
 ~~~~~~~~~~~~~~~
 
-Two Murphi models in ``dv/murphi`` were checked with Rumur before the RTL was
-written. ``make model`` runs both and fails on any error.
+Two Murphi models in ``dv/murphi`` check the gather, return and abort protocol
+with Rumur. ``make model`` builds both with ``-O2 -mcx16``, runs each on two
+threads and fails on any error, on a cover point that is never reached and on
+a liveness property that does not hold. It is not part of CI.
 
-The message model (``gather_protocol.m``) has the arbiter rings, an in-order
-issuer with burst-table writes and AR handshakes, a memory that returns beats
-of any ID in any order (in order within an ID, each beat OKAY or error), the
-return buffer as specified, and a fault manager with fault
-abort, resume and queue reset. One grant may still be made for a queue after
-its abort has begun, and the arbiter may instead drop it. Ghost variables
-record which slot each tag owns and which items belong to an aborted job. A
-message that the receiving state does not expect is an error: an R beat for
-an ID with no outstanding beat, a beat landing in a filled or foreign slot, a
-table write to a live tag, an AR for an outstanding ID, or a drain reported
-while an aborted burst is outstanding. The model also checks that no beat of
-an aborted job is released, that the head slot holds the next beat of the head
-tag, that the two rings agree, and that from every state the rings can empty.
+The message model (``gather_protocol.m``) takes one message per step. It holds
+the fault manager with dispatch into two job slots, faults, the fault record,
+resume and queue reset, and the arbiter with its free-ID count and the slot
+and beat counts of each queue. One grant may still be made for a job after its
+abort has begun, and the arbiter may instead drop it. The issuer writes each
+burst entry with an ID from the pool (never-used IDs first, then freed IDs in
+the order they were freed) and sends the ARs in grant order. The memory returns
+beats of any ID in any order, in order within an ID, each OKAY or error. The
+return buffer is the specified one, with the ID table, the records at first
+slots, generations with the stale flag, dead flags, the fence and release in
+ring order. A message that the receiving state does not expect is an error,
+for example an R beat on an ID that is not armed or has no beats left, a burst
+entry on a live ID, an AR on an armed ID, an empty pool at issue, or a record
+written over one that has not been released. Ghost variables record which
+burst owns each slot, which beat each slot holds and which bursts belong to an
+aborted job. The model checks the following:
 
-The pipeline model (``release_pipeline.m``) steps the design one clock at a
-time with the registers as built: the R input register, the tag table with
-received counts and dead flags, the slot flags and data, the head pointers,
-the RAM read stage, the three-entry output FIFO and the drain counters. Each
-cycle chooses a burst-table write, an AR, an R beat, ``beat.ready`` and an
-abort change. The free pulses reach the arbiter from the read stage. It checks
-slot ownership, that each released beat is the one of its slot's tag and
-position, FIFO overflow, that no table write meets an in-flight metadata read
-of the same tag, the drain report, and that the ring can always empty.
+- Every beat lands in a slot that its burst reserved, and the head finds the
+  beat that its record expects, so ownership, data and order hold.
+- No beat of an aborted job is released, and no beat of a running job is
+  dropped.
+- No ID is written again while a beat of its previous burst can still land.
+- No abort ends while a beat of an aborted burst is still to land.
+- The free-ID count matches the pool, and the slot count of each queue equals
+  the slots it holds in the ring and stays within its cap.
+- From every state the ring can empty and every abort can end.
+
+The pipeline model (``release_pipeline.m``) steps the return buffer one clock
+at a time with its registers: the R input register, the ID table, the landing
+register, the slot flags, the data and record RAMs, the generation and fence of
+queue 0's job slot, the head, the decision stage with the held record, and the
+output FIFO. Each cycle chooses a burst entry (queue, beats and any free ID),
+an AR, an R beat, ``beat.ready``, and either a change of queue 0's abort or a
+dispatch into its job slot. Only queue 0 is aborted, so queue 1 shows
+interference. The model checks the same ownership, data, release and drain
+rules as the message model. It also checks that the output FIFO never
+overflows, that no abort ends while a beat of the aborted job waits in the
+input register or the output FIFO, and that no beat of an aborted job is
+offered on ``beat`` after its abort. ``make model-liveness`` adds two liveness
+properties, that the head always moves on and that every abort ends.
+
+Cover points make sure that the runs reach the cases of the ID pool and the
+records.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 38 20 20
+   :widths: 70 30
+
+   * - Cover point
+     - Model
+   * - An ID is written again while beats of its earlier burst wait in the
+       ring
+     - ``gather_protocol``
+   * - A dispatch waits on the fence
+     - Both
+   * - An abort begins in the cycle the last beat of a burst updates the ID
+       table, and in the cycle it is written to its slot
+     - ``release_pipeline``
+   * - An abort begins between a burst entry and its AR
+     - ``release_pipeline``
+   * - A job dispatched after an abort into the same job slot takes the ID of
+       a burst of the aborted job
+     - ``release_pipeline``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 14 12 14
 
    * - Model
      - Size
      - States
+     - Time
      - Result
    * - ``gather_protocol``
-     - 2 queues, 2 tags, 4 slots, bursts of 1 or 2 beats
-     - 502,528
-     - No error
-   * - ``gather_protocol``
-     - 2 queues, 3 tags, 4 slots, bursts of 1 or 2 beats (run by hand)
-     - 8,611,776
+     - 2 queues, 2 IDs, 3 slots, slot cap 2, requests of one burst of 1 or 2
+       beats or two bursts of 1 beat
+     - 2,028,788
+     - 138 s
      - No error
    * - ``release_pipeline``
-     - 2 queues, 2 tags, 4 slots, bursts of 1 or 2 beats
-     - 684,223
+     - 2 queues, 2 IDs, 3 slots, bursts of 1 or 2 beats, output FIFO of 2
+     - 456,516
+     - 112 s
+     - No error
+   * - ``release_pipeline`` with liveness
+     - As above
+     - 456,516
+     - 415 s
      - No error
 
-The three-tag message model takes about three minutes on eight threads, so
-``make model`` runs the two-tag size. The three-tag pipeline model was stopped
-after 15 minutes and more than 6 million states without an error. Both models
-leave out requests of more than one burst (so the index counter is only
-covered by the unit test), RAM contents other than the beat identity, and the
-meaning of the metadata. The pipeline model aborts only queue 0 and lets the
-abort end in the same cycle as a table write of that queue, which the issuer
-would not allow.
+The times are for two threads on a shared machine. The sizes were cut to keep
+each run under five minutes. With four slots and both queues aborted, the
+message model reached 13.7 million states in 570 s on eight threads without an
+error and was stopped.
+
+Both models leave out requests of more than two bursts, bursts of more than
+two beats, RAM contents other than the beat identity, and the meaning of the
+metadata and the beat index. The memory always returns the right number of
+beats with a correct RLAST, so the promise for stray beats is left to the unit
+test. In the message model, queue 1 runs one job slot, is never aborted and
+gets no error responses. A queue reset ends in ACTIVE rather than DISABLED, as
+if software enabled the queue again at once.
+
+The pipeline model leaves out error responses, queue reset and the second job
+slot, so the stale flag never acts in it. Queue 1 sends only one-beat bursts,
+and the output FIFO has two entries rather than three. The environment is
+allowed more than the design allows it, so a pass also covers the design:
+
+- The fault manager may end an abort after ignoring ``drained`` for two cycles
+  rather than four.
+- The issuer may write an ID again in the cycle after its last beat updates
+  the ID table, and it may take any free ID rather than the oldest.
+- A returned slot may be written again in the next cycle.
+- A dispatch may follow in the cycle after the fence falls, and a burst entry
+  of the new job in the cycle after the dispatch.
 
 Findings
 ^^^^^^^^
 
-Each trace below became a directed case in ``dv/unit/return_buf``.
+The first five traces were found in the tag-ring design and became directed
+cases in ``dv/unit/return_buf``. The last three were found with IDs freed at
+landing. Their decisions are in the design above, and their directed cases are
+not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -456,6 +523,58 @@ Each trace below became a directed case in ``dv/unit/return_buf``.
        for ``beat.ready``, and the beat leaves after the abort
      - Count released beats per job until the handshake
      - Abort with released beats held downstream
+   * - A burst granted before the fault of its job is written during the
+       abort, so it is dead and stamped stale, and lands. A queue reset takes
+       over the abort, and the rise of ``abort.flush`` advances the generation
+       a second time. Once the reset ends, the record matches its job slot
+       again and its beat is released
+     - Keep the generation while the job slot is under abort or holds stale
+       records, with the stale flag of the next row
+     - Queue reset during a held abort, with a landed stale record in the ring
+   * - A queue reset aborts a job slot while a grant of its job is still in
+       the issuer. The burst is written during the reset and lands, and its
+       record still waits behind a slow beat of another queue when the reset
+       ends. A second queue reset advances the generation of the empty job
+       slot again, and the record is released
+     - Keep the generation while the job slot holds stale records, with a
+       stale flag that clears once the slot is neither aborted nor fenced
+     - Second queue reset, or reset after a fault, with stale records in the
+       ring
+   * - A burst entry is written in the first cycle of its job's abort and
+       stamped with the complement of the generation register, which is the
+       generation the abort moves to. The beat lands, the abort ends after the
+       drain, and the beat is released
+     - Stamp with the complement of the generation after that cycle's update
+     - Burst entry in the first cycle of an abort
+
+Decisions
+^^^^^^^^^
+
+The specification left these points open, and the models settle them as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Question
+     - Decision in the models
+   * - Where is a slot dropped, given that the record RAM read takes a cycle?
+     - In the decision stage, the cycle after the slot passes the head, with
+       the abort of that cycle. The head takes release credit for every slot,
+       dropped or not
+   * - When does a slot leave the fence and the slot count of its queue?
+     - In the cycle after its decision, together with ``free.slot_valid``
+   * - When is an ID free again?
+     - From the cycle after its last beat updates the ID table, one cycle
+       earlier than the design frees it
+   * - May ``drained`` be high in the first cycle of an abort, before the dead
+       flags are set?
+     - Yes. The fault manager ignores it for the first cycles of an abort, and
+       two cycles are enough in the model
+   * - Which jobs does a fault abort when both job slots are live?
+     - The model tries both orders of dispatch, so the other job is aborted
+       with the faulting one or keeps running
 
 Verification
 ~~~~~~~~~~~~
