@@ -99,7 +99,7 @@ var
   records: array [slot_t] of record_t;
   slots: array [slot_t] of slot_entry_t;
   gen: array [queue_t] of array [job_t] of boolean;
-  hold: array [queue_t] of array [job_t] of boolean;
+  stale: array [queue_t] of array [job_t] of boolean;
   fence: array [queue_t] of array [job_t] of slot_count_t;
   head_slot: slot_t;
   head_valid: boolean;
@@ -211,7 +211,7 @@ end;
 
 procedure mark_aborted(q: queue_t; j: job_t);
 begin
-  -- Dead flags on its outstanding IDs
+  -- Mark its outstanding IDs dead
   for t: tag_t do
     if ids[t].outstanding & ids[t].queue = q & ids[t].job = j then
       ids[t].dead := true;
@@ -221,7 +221,7 @@ begin
     endif;
   endfor;
 
-  -- Ghost marks on its bursts and records
+  -- Mark its bursts and records (ghost)
   for i: tag_t do
     if i < issue_count & issue[i].queue = q & issue[i].job = j then
       issue[i].doomed := true;
@@ -237,38 +237,36 @@ begin
   endif;
 end;
 
--- Start the abort of one job slot
-
--- The generation advances only on the first abort after the slot's last
--- stale record has left the ring. A second advance while such a record waits
--- would make it current again, so a queue reset that follows a fault (or
--- takes over its abort) would release the faulted job's beats.
+-- Start the abort of one job slot. Advance the generation only when no stale
+-- record of the slot is left, because a second advance would make such a
+-- record current again, and a queue reset after a fault (or during its abort)
+-- would then release the faulted job's beats.
 procedure abort_job(q: queue_t; j: job_t);
 begin
   if !under_abort(q, j) then
-    if !hold[q][j] then
+    if !stale[q][j] then
       gen[q][j] := !gen[q][j];
     endif;
-    hold[q][j] := true;
+    stale[q][j] := true;
     late_grant[q][j] := live[q][j];
     mark_aborted(q, j);
   endif;
   jobs[q][j] := true;
 end;
 
--- Clear the hold once the slot is neither aborted nor fenced
-procedure settle_holds();
+-- Clear the stale flag once the slot is neither aborted nor fenced
+procedure clear_stale_flags();
 begin
   for q: queue_t do
     for j: job_t do
       if !under_abort(q, j) & fence[q][j] = 0 then
-        hold[q][j] := false;
+        stale[q][j] := false;
       endif;
     endfor;
   endfor;
 end;
 
--- Fault of a live job, taking the other job slot along when it is younger
+-- Fault a live job, and the other job slot when it is younger
 
 procedure fault_job(q: queue_t; j: job_t; younger: boolean);
 begin
@@ -281,7 +279,7 @@ begin
   endif;
 end;
 
--- Queue reset aborts both job slots
+-- Abort both job slots on a queue reset
 
 procedure reset_queue(q: queue_t);
 begin
@@ -291,7 +289,7 @@ begin
   qstate[q] := RESETTING;
 end;
 
--- Dispatch and completion
+-- Dispatch, complete and fault jobs
 
 ruleset q: queue_t; j: job_t do
   rule "dispatch"
@@ -322,7 +320,7 @@ ruleset q: queue_t; j: job_t do
     fault_job(q, j, false);
   endrule;
 
-  -- The arbiter drops a grant held when the abort began
+  -- Drop the grant held when the abort began
   rule "drop held grant"
     late_grant[q][j]
   ==>
@@ -331,7 +329,7 @@ ruleset q: queue_t; j: job_t do
   endrule;
 endruleset;
 
--- Arbiter grant, and one late grant of an aborted job
+-- Grant a request, or one late request of an aborted job
 
 ruleset q: queue_t; j: job_t; shape: shape_t do
   rule "grant"
@@ -381,7 +379,7 @@ ruleset q: queue_t; j: job_t; shape: shape_t do
   endrule;
 endruleset;
 
--- Issuer takes an ID and writes the burst entry
+-- Take an ID and write the burst entry
 
 rule "burst entry"
   exists i: tag_t do i < issue_count & !issue[i].written endexists
@@ -417,7 +415,7 @@ begin
     error "ID pool empty at issue";
   endif;
 
-  -- The ID must have nothing left to land
+  -- Check that the ID has nothing left to land
   if ids[t].outstanding then
     error "burst entry written to an outstanding ID";
   endif;
@@ -427,7 +425,7 @@ begin
   cover "ID reused while its earlier beats wait in the ring"
     reused & exists s: slot_t do slots[s].filled & slots[s].tag = t endexists;
 
-  -- ID table entry
+  -- Write the ID table entry
   ids[t].outstanding := true;
   ids[t].armed := false;
   ids[t].next := b.first;
@@ -436,7 +434,7 @@ begin
   ids[t].queue := b.queue;
   ids[t].job := b.job;
 
-  -- Record at the first slot
+  -- Write the record at the first slot
   if first_flag[b.first] then
     error "burst record overwritten before release";
   endif;
@@ -453,7 +451,7 @@ begin
   issue[i].tag := t;
 endrule;
 
--- AR handshake of the oldest burst
+-- Send the AR of the oldest burst
 
 rule "ar"
   issue_count > 0 & issue[0].written
@@ -480,7 +478,7 @@ begin
   undefine issue[issue_count];
 endrule;
 
--- Memory returns the next beat of any ID, OKAY or error, and it lands
+-- Return the next beat of any ID, OKAY or error, and land it
 
 ruleset t: tag_t; err: boolean; younger: boolean do
   rule "r beat"
@@ -529,7 +527,7 @@ ruleset t: tag_t; err: boolean; younger: boolean do
       free_ids := free_ids + 1;
     endif;
 
-    -- A live error beat faults its job
+    -- Fault the job of a live error beat
     if err & !e.dead then
       if !live[e.queue][e.job] | under_abort(e.queue, e.job) then
         error "live ID of a job that is not running";
@@ -563,7 +561,7 @@ begin
   endif;
   r := head_record;
 
-  -- Data check
+  -- Check the beat identity
   if slots[head_slot].first != head_first | slots[head_slot].beat != head_beat then
     error "head slot holds another burst's beat";
   endif;
@@ -598,10 +596,10 @@ begin
   else
     head_beat := head_beat + 1;
   endif;
-  settle_holds();
+  clear_stale_flags();
 endrule;
 
--- Abort release once every unit has drained
+-- Release the abort once every unit has drained
 
 ruleset q: queue_t do
   rule "abort release"
@@ -622,7 +620,7 @@ ruleset q: queue_t do
     if qstate[q] = RESETTING then
       qstate[q] := ACTIVE;
     endif;
-    settle_holds();
+    clear_stale_flags();
   endrule;
 
   rule "fault record"
@@ -669,7 +667,7 @@ begin
       jobs[q][j] := false;
       late_grant[q][j] := false;
       gen[q][j] := false;
-      hold[q][j] := false;
+      stale[q][j] := false;
       fence[q][j] := 0;
     endfor;
   endfor;
@@ -692,7 +690,7 @@ begin
   endfor;
 end;
 
--- Arbiter counts agree with the pool and the ring
+-- Check the arbiter counts against the pool and the ring
 invariant "free ID count"
   free_ids + unwritten_bursts() = NUM_TAGS - fresh + pool_count;
 

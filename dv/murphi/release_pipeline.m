@@ -224,7 +224,7 @@ begin
   cover "abort rises between a burst entry and its AR"
     rise & exists i: tag_t do i < e.ar_count & o.id_queue[e.ar_tags[i]] = 0 endexists;
 
-  -- Head passes a filled slot while the output path has room
+  -- Pass a filled head slot while the output path has room
   hw.rd_valid := false;
   undefine hw.rd_slot;
   undefine hw.rd_first;
@@ -245,7 +245,7 @@ begin
     hw.head := (o.head + 1) % NUM_SLOTS;
   endif;
 
-  -- Read stage takes the record and decides
+  -- Take the record and decide in the read stage
   push := false;
   if o.rd_valid then
     if o.rd_first then
@@ -300,7 +300,7 @@ begin
     endif;
   endif;
 
-  -- Output FIFO pop
+  -- Pop the output FIFO
   if o.out_count > 0 & ready then
     p := o.out_data[0];
     if p.doomed & !abort_of(p.queue) then
@@ -315,7 +315,7 @@ begin
     undefine hw.out_data[hw.out_count];
   endif;
 
-  -- Output FIFO push of a released beat
+  -- Push a released beat
   if push then
     if hw.out_count = OUT_DEPTH then
       error "output FIFO overflow";
@@ -325,7 +325,7 @@ begin
     hw.out_count := hw.out_count + 1;
   endif;
 
-  -- Slot write from the landing register
+  -- Write the slot from the landing register
   hw.land_valid := false;
   undefine hw.land_slot;
   undefine hw.land_last;
@@ -343,7 +343,7 @@ begin
     hw.data[slot] := o.land_data;
   endif;
 
-  -- ID table read and update for the registered beat
+  -- Read and update the ID table for the registered beat
   undefine hw.in_tag;
   undefine hw.in_data;
   undefine hw.in_doomed;
@@ -372,19 +372,19 @@ begin
     endif;
   endif;
 
-  -- Dead marks on outstanding IDs of the aborted job
+  -- Mark outstanding IDs of the aborted job dead
   for u: tag_t do
     if hw.id_outstanding[u] & hw.id_queue[u] = 0 & a then
       hw.id_dead[u] := true;
     endif;
   endfor;
 
-  -- The arbiter drops the grant it held when the abort began
+  -- Drop the grant held when the abort began
   if write_queue = 3 then
     env.late_grant := false;
   endif;
 
-  -- Burst entry write: ID table entry and record at the first slot
+  -- Write the burst entry into the ID table and the record RAM
   if write_queue = 1 | write_queue = 2 then
     q := write_queue - 1;
     t := write_tag;
@@ -412,7 +412,7 @@ begin
       hw.fence := hw.fence + write_beats;
     endif;
 
-    -- Arbiter reserves the slots
+    -- Reserve the slots
     slot := e.slot_tail;
     for k: count_t do
       if k < write_beats then
@@ -434,7 +434,7 @@ begin
     endif;
   endif;
 
-  -- AR handshake of the oldest written burst, armed in the ID table
+  -- Arm the ID at the AR handshake of the oldest written burst
   if do_ar then
     t := e.ar_tags[0];
     hw.id_armed[t] := true;
@@ -453,7 +453,7 @@ begin
     env.ar_count := env.ar_count + 1;
   endif;
 
-  -- R beat into the input register
+  -- Register the R beat
   hw.in_valid := false;
   if r_tag < NUM_TAGS then
     t := r_tag;
@@ -472,7 +472,7 @@ begin
     endif;
   endif;
 
-  -- Fault manager: the abort of queue 0 rises, or ends once drained
+  -- Raise the abort of queue 0, or end it once drained
   if a & e.age < DRAIN_WAIT then
     env.age := e.age + 1;
   endif;
@@ -500,7 +500,7 @@ begin
     undefine env.age;
   endif;
 
-  -- Descriptor fetch dispatches a job into the job slot
+  -- Dispatch a job into the job slot
   if dispatch then
     env.job_live := true;
   endif;
