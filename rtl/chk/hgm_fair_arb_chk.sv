@@ -98,7 +98,6 @@ module hgm_fair_arb_chk
   int acc_held[NUM_QUEUES];
   int tags_out;
   int slots_out;
-  int tag_next;
   int slot_next;
   int job_beats[NUM_QUEUES][JOB_SLOTS];
   int job_vectors[NUM_QUEUES][JOB_SLOTS];
@@ -271,7 +270,6 @@ module hgm_fair_arb_chk
     if (!rst_n) begin
       tags_out <= 0;
       slots_out <= 0;
-      tag_next <= 0;
       slot_next <= 0;
       used <= '0;
       owned <= '0;
@@ -367,7 +365,6 @@ module hgm_fair_arb_chk
       end
 
       if (grant_valid && grant_ready && !grant_info.req.empty) begin
-        tag_next  <= (tag_next + int'(grant_info.req.bursts)) % NUM_TAGS;
         slot_next <= (slot_next + int'(grant_info.req.beats)) % RB_SLOTS;
       end
     end
@@ -427,14 +424,13 @@ module hgm_fair_arb_chk
   a_expect_depth :
   assert property (@(posedge clk) disable iff (!rst_n) expect_count <= EXPECT_DEPTH);
 
-  // Global rings
-  a_tags_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) tags_out >= 0 && tags_out <= NUM_TAGS);
+  // Gather IDs reserved by grants and not yet freed, and the slot ring
+  a_ids_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_out <= NUM_TAGS);
+  a_ids_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_out >= 0);
   a_slots_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) slots_out >= 0 && slots_out <= RB_SLOTS);
-  a_grant_tag_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && !grant_info.req.empty |-> int'(grant_info.tag) == tag_next);
   a_grant_slot_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_info.req.empty |-> int'(grant_info.slot) == slot_next);
@@ -589,7 +585,7 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .req_push          (req.push[NUM_QUEUES*STREAMS-1:0]),
     .req_offer         (req.offer[0:NUM_QUEUES*STREAMS-1]),
     .req_payload_valid (req.payload_valid),
-    .req_payload_index (req.payload_index),
+    .req_payload_index (OFFER_BITS'(req.payload_index)),
     .req_payload_slot  (req.payload_slot),
     .req_payload       (req.payload),
     .req_take          (req.take[NUM_QUEUES*STREAMS-1:0]),

@@ -116,6 +116,7 @@ module tb_fair_arb_env
     int slot;
     int returned;
     int ready_time;
+    int ids[MAX_BURSTS];
   } flight_t;
 
   typedef struct {
@@ -162,16 +163,16 @@ module tb_fair_arb_env
   bit slot_burst_end[RB_SLOTS];
   int slot_release;
   int slot_alloc;
-  int tag_alloc;
   int tags_out;
   int slots_out;
-  int tag_frees;
+  int id_pool[$];
   block_t live_blocks[$];
   block_t swept_blocks[$];
   longint sweep_deadline[$];
   int row_base[NUM_QUEUES][STREAMS];
   int beats_out[NUM_QUEUES];
   int slots_held[NUM_QUEUES];
+  int slots_peak[NUM_QUEUES];
   int acc_held[NUM_QUEUES];
   int cap_beats_hist[NUM_QUEUES][4];
   int cap_slots_hist[NUM_QUEUES][4];
@@ -283,6 +284,7 @@ module tb_fair_arb_env
       script_list[q].delete();
       beats_out[q]  = 0;
       slots_held[q] = 0;
+      slots_peak[q] = 0;
       acc_held[q]   = 0;
       releasing[q]  = 1'b0;
     end
@@ -299,10 +301,12 @@ module tb_fair_arb_env
     end
     slot_release = 0;
     slot_alloc = 0;
-    tag_alloc = 0;
     tags_out = 0;
     slots_out = 0;
-    tag_frees = 0;
+    id_pool.delete();
+    for (int i = 0; i < NUM_TAGS; i++) begin
+      id_pool.push_back(i);
+    end
     live_blocks.delete();
     swept_blocks.delete();
     sweep_deadline.delete();
@@ -739,10 +743,13 @@ module tb_fair_arb_env
               end
               if (tags_out + int'(offer.bursts) > NUM_TAGS
                   || slots_out + int'(offer.beats) > RB_SLOTS) begin
-                fail($sformatf("queue %0d request overfills the tag or slot ring", q));
+                fail($sformatf("queue %0d request takes more IDs or slots than are free", q));
               end
               beats_out[q] += int'(offer.beats);
               slots_held[q] += int'(offer.beats);
+              if (slots_held[q] > slots_peak[q]) begin
+                slots_peak[q] = slots_held[q];
+              end
               tags_out += int'(offer.bursts);
               slots_out += int'(offer.beats);
               if (offer.first) begin
@@ -845,14 +852,8 @@ module tb_fair_arb_env
                  ));
           end
           if (!expected.empty) begin
-            if (int'(info.tag) != tag_alloc || int'(info.slot) != slot_alloc) begin
-              fail($sformatf(
-                   "grant tag %0d slot %0d, expected %0d and %0d",
-                   info.tag,
-                   info.slot,
-                   tag_alloc,
-                   slot_alloc
-                   ));
+            if (int'(info.slot) != slot_alloc) begin
+              fail($sformatf("grant slot %0d, expected %0d", info.slot, slot_alloc));
             end
             for (int b = 0; b < expected.beats; b++) begin
               int slot;
@@ -873,9 +874,18 @@ module tb_fair_arb_env
               entry.slot = slot_alloc;
               entry.returned = 0;
               entry.ready_time = now + urange(latency_min, latency_max);
+              for (int b = 0; b < MAX_BURSTS; b++) begin
+                entry.ids[b] = 0;
+                if (b < expected.bursts) begin
+                  if (id_pool.size() == 0) begin
+                    fail("grant with no gather ID left in the issuer's pool");
+                  end else begin
+                    entry.ids[b] = id_pool.pop_front();
+                  end
+                end
+              end
               flights.push_back(entry);
             end
-            tag_alloc  = (tag_alloc + expected.bursts) % NUM_TAGS;
             slot_alloc = (slot_alloc + expected.beats) % RB_SLOTS;
             if (expected.first) begin
               claim_block(expected.queue, expected.job, int'(info.acc_base), expected.acc_class);
@@ -901,8 +911,9 @@ module tb_fair_arb_env
       end
       grant.ready <= chance(grant_ready_pct);
 
-      // Return one beat
+      // Land one beat, and free its ID at the last beat of a burst
       free.beat_valid <= 1'b0;
+      free.tag_valid  <= 1'b0;
       begin
         int ready_list[$];
         ready_list.delete();
@@ -914,13 +925,22 @@ module tb_fair_arb_env
         if (ready_list.size() != 0) begin
           int pick;
           int slot;
+          int burst;
           pick = ready_list[$urandom%ready_list.size()];
           slot = (flights[pick].slot + flights[pick].returned) % RB_SLOTS;
+          burst = (flights[pick].returned < flights[pick].bursts - 1) ? flights[pick].returned
+              : flights[pick].bursts - 1;
           slot_filled[slot] = 1'b1;
           flights[pick].returned++;
           free.beat_valid <= 1'b1;
           free.beat_queue <= QUEUE_W'(flights[pick].queue);
           beats_out[flights[pick].queue]--;
+          if (slot_burst_end[slot]) begin
+            free.tag_valid <= 1'b1;
+            free.tag <= TAG_W'(flights[pick].ids[burst]);
+            id_pool.push_back(flights[pick].ids[burst]);
+            tags_out--;
+          end
           if (flights[pick].returned == flights[pick].beats) begin
             flights.delete(pick);
           end
@@ -935,18 +955,7 @@ module tb_fair_arb_env
         slots_held[slot_owner[slot_release]]--;
         slots_out--;
         slot_busy[slot_release] = 1'b0;
-        if (slot_burst_end[slot_release]) begin
-          tag_frees++;
-        end
         slot_release = (slot_release + 1) % RB_SLOTS;
-      end
-
-      // Free one tag
-      free.tag_valid <= 1'b0;
-      if (tag_frees > 0) begin
-        free.tag_valid <= 1'b1;
-        tag_frees--;
-        tags_out--;
       end
 
       // Output writer frees one block

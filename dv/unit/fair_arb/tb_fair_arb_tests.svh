@@ -309,6 +309,52 @@ task automatic test_abort();
   end_test("abort", errors_before);
 endtask
 
+// Repeated aborts of one queue under a low slot cap, with its slots held in the ring long
+// after each abort. The slot count must come back only as the slots are released.
+task automatic test_abort_slot_cap();
+  int errors_before;
+  int q;
+  int cap;
+  int held_rounds;
+  errors_before = errors;
+  begin_test("abort_slot_cap");
+  q = 1;
+  cap = 12;
+  latency_min = 150;
+  latency_max = 400;
+  slot_stall_pct = 20;
+  for (int p = 0; p < NUM_QUEUES; p++) begin
+    profile[p].nnz_max = 30;
+    profile[p].enable  = 1'b1;
+  end
+  profile[q].beats_min = 2;
+  profile[q].beats_max = 4;
+  set_queue(q, 1, DEFAULT_QUANTUM, 16'hffff, cap, 16'hffff);
+  held_rounds = 0;
+  for (int round = 0; round < 8; round++) begin
+    logic [JOB_SLOTS-1:0] mask;
+    repeat (urange(150, 400)) @(posedge clk);
+    mask = (round % 2 == 0) ? JOB_SLOTS'(1) << current_job[q] : '1;
+    $display("[%s] abort_slot_cap round %0d: queue %0d holds %0d slots at the abort", NAME, round,
+             q, slots_held[q]);
+    if (slots_held[q] > 0) begin
+      held_rounds++;
+    end
+    abort_queue(q, mask, 1'b0);
+  end
+  repeat (1000) @(posedge clk);
+  $display("[%s] abort_slot_cap: queue %0d held at most %0d slots, cap %0d, %0d of 8 aborts with slots held",
+           NAME, q, slots_peak[q], cap, held_rounds);
+  if (held_rounds < 4) begin
+    fail($sformatf("only %0d of 8 aborts found slots held in the ring", held_rounds));
+  end
+  if (slots_peak[q] > cap) begin
+    fail($sformatf("queue %0d held %0d slots against a cap of %0d", q, slots_peak[q], cap));
+  end
+  drain(40000);
+  end_test("abort_slot_cap", errors_before);
+endtask
+
 // Equal weights, one queue of 17-beat requests, the rest of 1-beat requests
 task automatic test_shares_mixed();
   int errors_before;
@@ -464,6 +510,9 @@ task automatic run_tests();
     end
     if (selected("abort")) begin
       test_abort();
+    end
+    if (selected("abort_slot_cap")) begin
+      test_abort_slot_cap();
     end
   end
 endtask
