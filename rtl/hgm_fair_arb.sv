@@ -26,8 +26,9 @@ module hgm_fair_arb
   localparam int ACC_BITS = $clog2(ACC_VECTORS);
   localparam int TAG_COUNT_W = TAG_BITS + 1;
   localparam int SLOT_COUNT_W = SLOT_BITS + 1;
-  localparam int ACC_COUNT_W = ACC_BITS + 1;
-  localparam int ROOM_CALC_W = CAP_W + 2;
+  localparam int HELD_W = ((SLOT_BITS > ACC_BITS) ? SLOT_BITS : ACC_BITS) + 1;
+  localparam int CAP_HELD_W = HELD_W + 1;
+  localparam int CAP_HELD_MAX = (1 << CAP_HELD_W) - 1;
   localparam int ROOM_W = 6;
   localparam int ROOM_MAX = (1 << ROOM_W) - 1;
   localparam int COST_W = WRITE_BEATS_W;
@@ -38,15 +39,19 @@ module hgm_fair_arb
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int PAYLOAD_DEPTH = NUM_OFFERS * PAYLOAD_SLOTS;
   localparam int PAYLOAD_ADDR_W = $clog2(PAYLOAD_DEPTH);
+  localparam int OFFER_BITS = $clog2(NUM_OFFERS);
   localparam int RESOURCES = 3;
   localparam int RES_BEATS = 0;
   localparam int RES_SLOTS = 1;
   localparam int RES_ACC = 2;
+  localparam int ROOMS = 2;
+  localparam int ROOM_GATHER = 0;
+  localparam int ROOM_ACC = 1;
 
   initial begin
     if (NUM_QUEUES > MAX_QUEUES || (NUM_TAGS & (NUM_TAGS - 1)) != 0
         || (RB_SLOTS & (RB_SLOTS - 1)) != 0 || TAG_BITS > TAG_W || SLOT_BITS > SLOT_W
-        || ACC_BITS > ACC_W) begin
+        || ACC_BITS > ACC_W || OFFER_DEPTH != 2) begin
       $error("hgm_fair_arb: unsupported parameters");
     end
   end
@@ -55,13 +60,22 @@ module hgm_fair_arb
   logic [BEATS_W-1:0] job_beats[NUM_QUEUES][JOB_SLOTS];
   logic [ACC_CLASS_W-1:0] job_acc_class[NUM_QUEUES][JOB_SLOTS];
   logic [COST_W-1:0] job_largest[NUM_QUEUES][JOB_SLOTS];
-  logic [BEATS_W-1:0] floor_beats[NUM_QUEUES];
-  logic [ACC_CLASS_W-1:0] floor_acc_class[NUM_QUEUES];
-  logic [COST_W-1:0] largest[NUM_QUEUES];
-  logic [CAP_W-1:0] cap[NUM_QUEUES][RESOURCES];
+  logic [CAP_HELD_W-1:0] cap[NUM_QUEUES][RESOURCES];
   logic [CREDIT_W-1:0] credit[NUM_QUEUES];
   logic [DEFICIT_W-1:0] limit[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] has_credit;
+
+  // Credit scan, one queue per cycle
+  logic [QUEUE_BITS-1:0] scan_queue;
+  logic scan_read_valid;
+  logic [QUEUE_BITS-1:0] scan_read_queue;
+  logic [WEIGHT_W-1:0] scan_weight;
+  logic [QUANTUM_W-1:0] scan_quantum;
+  logic [COST_W-1:0] scan_read_largest;
+  logic scan_product_valid;
+  logic [QUEUE_BITS-1:0] scan_product_queue;
+  logic [CREDIT_W-1:0] scan_credit;
+  logic [COST_W-1:0] scan_largest;
 
   // Abort view, registered so that no abort input reaches req.take
   logic [JOB_SLOTS-1:0] kill[NUM_QUEUES];
@@ -89,8 +103,7 @@ module hgm_fair_arb
   logic [BEATS_W-1:0] gather_beats[NUM_QUEUES][STREAMS];
   logic [BURSTS_W-1:0] gather_bursts[NUM_QUEUES][STREAMS];
   logic [ACC_CLASS_W-1:0] head_class[NUM_QUEUES][STREAMS];
-  logic [ROOM_W-1:0] usage[NUM_QUEUES][STREAMS][RESOURCES];
-  logic [ACC_BITS-1:0] head_block[NUM_QUEUES][STREAMS];
+  logic [ROOM_W-1:0] usage[NUM_QUEUES][STREAMS][ROOMS];
 
   // Eligibility
   logic [STREAMS-1:0] ready[NUM_QUEUES];
@@ -98,19 +111,36 @@ module hgm_fair_arb
   logic [NUM_QUEUES-1:0] work;
   logic [NUM_QUEUES-1:0] blocked;
   logic [JSLOT_W-1:0] blocked_job[NUM_QUEUES];
+  logic [STREAM_W-1:0] blocked_stream[NUM_QUEUES];
 
   // Resource counts and rooms
-  logic [ROOM_CALC_W-1:0] count[NUM_QUEUES][RESOURCES];
-  logic [ROOM_W-1:0] room[NUM_QUEUES][RESOURCES];
-  logic [NUM_QUEUES-1:0] beat_freed;
-  logic [NUM_QUEUES-1:0] slot_freed;
+  logic [HELD_W-1:0] count[NUM_QUEUES][RESOURCES];
+  logic [ROOM_W-1:0] room[NUM_QUEUES][ROOMS];
+  logic [ROOM_W-1:0] room_eff[NUM_QUEUES][ROOMS];
+  logic [HELD_W-1:0] next_count[NUM_QUEUES][RESOURCES];
+  logic [ROOM_W-1:0] next_room[NUM_QUEUES][ROOMS];
+  logic [ROOM_W-1:0] chosen_room[ROOMS];
+  logic [ROOM_W-1:0] chosen_use[ROOMS];
+  logic last_valid;
+  logic [QUEUE_BITS-1:0] last_queue;
+  logic [ROOM_W-1:0] last_use[ROOMS];
+  logic [ROOM_W-1:0] last_room[ROOMS];
+  logic beat_freed;
+  logic [QUEUE_W-1:0] beat_freed_queue;
+  logic slot_freed;
+  logic [QUEUE_W-1:0] slot_freed_queue;
+  logic acc_freed;
+  logic [QUEUE_BITS-1:0] acc_freed_queue;
+  logic [ACC_CLASS_W-1:0] acc_freed_class;
+  logic acc_swept;
+  logic [QUEUE_BITS-1:0] acc_swept_queue;
+  logic [ACC_CLASS_W-1:0] acc_swept_class;
   logic tag_freed;
-  logic slot_freed_any;
-  logic [ACC_COUNT_W-1:0] acc_freed[NUM_QUEUES];
-  logic [TAG_BITS-1:0] tag_head;
   logic [TAG_COUNT_W-1:0] tags_free;
   logic [SLOT_BITS-1:0] slot_head;
   logic [SLOT_COUNT_W-1:0] slots_free;
+  logic ids_plenty;
+  logic slots_plenty;
 
   // Allocator
   logic [ACC_CLASSES-1:0] own_fit[NUM_QUEUES];
@@ -139,6 +169,7 @@ module hgm_fair_arb
   logic [NUM_QUEUES-1:0] waiter_enter;
   logic [NUM_QUEUES-1:0] waiter_leave;
   logic [JSLOT_W-1:0] waiting_job[NUM_QUEUES];
+  logic [STREAM_W-1:0] waiting_stream[NUM_QUEUES];
 
   // Scheduler
   logic [STREAMS-1:0] chosen[NUM_QUEUES];
@@ -159,14 +190,11 @@ module hgm_fair_arb
   logic [ACC_BITS-1:0] commit_block;
   logic [BEATS_W-1:0] commit_beats;
   logic [BURSTS_W-1:0] commit_bursts;
-  logic [ACC_BITS-1:0] row_base[NUM_QUEUES][STREAMS];
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
   logic [STREAMS-1:0] row_base_valid[NUM_QUEUES];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [TAG_BITS-1:0] commit_tag;
   logic [SLOT_BITS-1:0] commit_slot;
-  logic [ACC_BITS-1:0] commit_base;
   logic [PENDING_W-1:0] pending[NUM_QUEUES][JOB_SLOTS];
 
   // Payload join and grant queue
@@ -174,9 +202,12 @@ module hgm_fair_arb
   logic [QUEUE_BITS-1:0] join_queue;
   logic [STREAM_W-1:0] join_stream;
   offer_t join_offer;
-  logic [TAG_BITS-1:0] join_tag;
   logic [SLOT_BITS-1:0] join_slot;
-  logic [ACC_BITS-1:0] join_base;
+  logic join_needs_block;
+  logic [ACC_BITS-1:0] join_block;
+  logic [ACC_BITS-1:0] row_read_base;
+  logic row_hit;
+  logic [ACC_BITS-1:0] row_hit_base;
   payload_t join_payload;
   grant_t joined;
   logic queue_valid;
@@ -195,17 +226,27 @@ module hgm_fair_arb
     return COST_W'((bytes + (DIM_W + 3)'(62)) >> 5);
   endfunction
 
-  // Room left after a use, held between 0 and ROOM_MAX
-  function automatic logic [ROOM_W-1:0] room_of(input logic [ROOM_CALC_W-1:0] spare,
-                                                input logic [ROOM_W-1:0] use_now);
-    logic signed [ROOM_CALC_W-1:0] left;
-    left = $signed(spare) - $signed(ROOM_CALC_W'(use_now));
-    if (left < 0) begin
+  // Room under a cap, held between 0 and ROOM_MAX
+  function automatic logic [ROOM_W-1:0] room_of(input logic [CAP_HELD_W-1:0] cap_value,
+                                                input logic [HELD_W-1:0] held);
+    logic [CAP_HELD_W:0] left;
+    left = {1'b0, cap_value} - (CAP_HELD_W + 1)'(held);
+    if (left[CAP_HELD_W]) begin
       return '0;
-    end else if (left > $signed(ROOM_CALC_W'(ROOM_MAX))) begin
+    end else if (left[CAP_HELD_W-1:ROOM_W] != '0) begin
       return ROOM_W'(ROOM_MAX);
     end
     return ROOM_W'(left);
+  endfunction
+
+  // Effective cap, never below the floor. No count exceeds HELD_W bits, so a cap is held
+  // saturated at CAP_HELD_MAX, which still leaves the full room above any count.
+  function automatic logic [CAP_HELD_W-1:0] cap_of(input logic [CAP_W-1:0] cap_value,
+                                                   input logic [CAP_HELD_W-1:0] floor_value);
+    logic [CAP_HELD_W-1:0] held_cap;
+    held_cap = (cap_value > CAP_W'(CAP_HELD_MAX)) ? CAP_HELD_W'(CAP_HELD_MAX)
+        : CAP_HELD_W'(cap_value);
+    return (held_cap > floor_value) ? held_cap : floor_value;
   endfunction
 
   // Store job limits at dispatch
@@ -229,16 +270,13 @@ module hgm_fair_arb
     end
   end
 
-  // Effective caps, credit and deficit limit
+  // Effective caps
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [BEATS_W-1:0] beats_floor;
       logic [ACC_CLASS_W-1:0] class_floor;
-      logic [COST_W-1:0] cost_floor;
-      logic [CAP_W-1:0] acc_floor;
       beats_floor = '0;
       class_floor = '0;
-      cost_floor  = '0;
       for (int j = 0; j < JOB_SLOTS; j++) begin
         if (job_beats[q][j] > beats_floor) begin
           beats_floor = job_beats[q][j];
@@ -246,33 +284,59 @@ module hgm_fair_arb
         if (job_acc_class[q][j] > class_floor) begin
           class_floor = job_acc_class[q][j];
         end
-        if (job_largest[q][j] > cost_floor) begin
-          cost_floor = job_largest[q][j];
-        end
       end
-      acc_floor = CAP_W'(1) << floor_acc_class[q];
       if (!rst_n) begin
-        floor_beats[q] <= '0;
-        floor_acc_class[q] <= '0;
-        largest[q] <= '0;
-        credit[q] <= '0;
-        limit[q] <= '0;
-        has_credit[q] <= 1'b0;
         for (int r = 0; r < RESOURCES; r++) begin
           cap[q][r] <= '0;
         end
       end else begin
-        floor_beats[q] <= beats_floor;
-        floor_acc_class[q] <= class_floor;
-        largest[q] <= cost_floor;
-        cap[q][RES_BEATS] <= (cfg.qcfg[q].cap_beats > CAP_W'(floor_beats[q]))
-            ? cfg.qcfg[q].cap_beats : CAP_W'(floor_beats[q]);
-        cap[q][RES_SLOTS] <= (cfg.qcfg[q].cap_slots > CAP_W'(floor_beats[q]))
-            ? cfg.qcfg[q].cap_slots : CAP_W'(floor_beats[q]);
-        cap[q][RES_ACC] <= (cfg.qcfg[q].cap_acc > acc_floor) ? cfg.qcfg[q].cap_acc : acc_floor;
-        credit[q] <= cfg.qcfg[q].weight * cfg.qcfg[q].quantum;
-        limit[q] <= DEFICIT_W'(credit[q]) + DEFICIT_W'(largest[q]);
-        has_credit[q] <= cfg.qcfg[q].weight != '0 && cfg.qcfg[q].quantum != '0;
+        cap[q][RES_BEATS] <= cap_of(cfg.qcfg[q].cap_beats, CAP_HELD_W'(beats_floor));
+        cap[q][RES_SLOTS] <= cap_of(cfg.qcfg[q].cap_slots, CAP_HELD_W'(beats_floor));
+        cap[q][RES_ACC] <= cap_of(cfg.qcfg[q].cap_acc, CAP_HELD_W'(1) << class_floor);
+      end
+    end
+  end
+
+  // Scan the queues for credit and deficit limit, one queue per cycle through a three-stage
+  // pipeline, so one multiplier serves all queues. A weight or quantum write acts within
+  // NUM_QUEUES + 3 cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_queue <= '0;
+      scan_read_valid <= 1'b0;
+      scan_product_valid <= 1'b0;
+    end else begin
+      scan_queue <= (int'(scan_queue) == NUM_QUEUES - 1) ? '0 : scan_queue + 1'b1;
+      scan_read_valid <= 1'b1;
+      scan_product_valid <= scan_read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (scan_queue == QUEUE_BITS'(q)) begin
+        scan_weight <= cfg.qcfg[q].weight;
+        scan_quantum <= cfg.qcfg[q].quantum;
+        scan_read_largest <= (job_largest[q][0] > job_largest[q][1]) ? job_largest[q][0]
+            : job_largest[q][1];
+      end
+    end
+    scan_read_queue <= scan_queue;
+    scan_product_queue <= scan_read_queue;
+    scan_credit <= scan_weight * scan_quantum;
+    scan_largest <= scan_read_largest;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        credit[q] <= '0;
+        limit[q] <= '0;
+        has_credit[q] <= 1'b0;
+      end else if (scan_product_valid && scan_product_queue == QUEUE_BITS'(q)) begin
+        credit[q] <= scan_credit;
+        limit[q] <= DEFICIT_W'(scan_credit) + DEFICIT_W'(scan_largest);
+        has_credit[q] <= scan_credit != '0;
       end
     end
   end
@@ -304,10 +368,7 @@ module hgm_fair_arb
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream
       localparam int Index = q * STREAMS + s;
 
-      hgm_arb_offer #(
-          .DEPTH (OFFER_DEPTH),
-          .COST_W(COST_W)
-      ) u_offer (
+      hgm_arb_offer u_offer (
           .clk       (clk),
           .rst_n     (rst_n),
           .push      (req.push[Index] && rst_n),
@@ -317,7 +378,6 @@ module hgm_fair_arb
           .head_valid(head_valid[q][s]),
           .head_dead (head_dead[q][s]),
           .head_offer(head_offer[q][s]),
-          .head_cost (head_cost[q][s]),
           .live_jobs (live_jobs[q][s]),
           .overflow  (overflow[Index])
       );
@@ -337,13 +397,20 @@ module hgm_fair_arb
         gather_beats[q][s] = head_offer[q][s].empty ? '0 : head_offer[q][s].beats;
         gather_bursts[q][s] = head_offer[q][s].empty ? '0 : head_offer[q][s].bursts;
         head_class[q][s] = acc_class;
-        usage[q][s][RES_BEATS] = ROOM_W'(gather_beats[q][s]);
-        usage[q][s][RES_SLOTS] = ROOM_W'(gather_beats[q][s]);
-        usage[q][s][RES_ACC] = needs_block[q][s] ? ROOM_W'(1) << acc_class : '0;
-        head_block[q][s] = own_fit[q][acc_class] ? own_base[q][acc_class] : cand_base[acc_class];
+        usage[q][s][ROOM_GATHER] = ROOM_W'(gather_beats[q][s]);
+        usage[q][s][ROOM_ACC] = needs_block[q][s] ? ROOM_W'(1) << acc_class : '0;
+        head_cost[q][s] = head_offer[q][s].empty ? head_offer[q][s].write_beats
+            : COST_W'(head_offer[q][s].beats);
+        if (head_cost[q][s] == '0) begin
+          head_cost[q][s] = COST_W'(1);
+        end
       end
     end
   end
+
+  // A free count too large for any request covers every head
+  assign ids_plenty = tags_free > TAG_COUNT_W'((1 << BURSTS_W) - 1);
+  assign slots_plenty = slots_free > SLOT_COUNT_W'((1 << BEATS_W) - 1);
 
   // Eligibility of every head against rooms and blocks that include the last grant
   always_comb begin
@@ -351,6 +418,7 @@ module hgm_fair_arb
       work[q] = backlog[q];
       blocked[q] = 1'b0;
       blocked_job[q] = '0;
+      blocked_stream[q] = '0;
       for (int s = 0; s < STREAMS; s++) begin
         logic live;
         logic rooms_ok;
@@ -359,15 +427,14 @@ module hgm_fair_arb
         logic [ACC_CLASS_W-1:0] acc_class;
         acc_class = head_class[q][s];
         live = head_valid[q][s] && !head_dead[q][s];
-        rooms_ok = usage[q][s][RES_BEATS] <= room[q][RES_BEATS]
-            && usage[q][s][RES_SLOTS] <= room[q][RES_SLOTS]
-            && usage[q][s][RES_ACC] <= room[q][RES_ACC];
+        rooms_ok = usage[q][s][ROOM_GATHER] <= room_eff[q][ROOM_GATHER]
+            && usage[q][s][ROOM_ACC] <= room_eff[q][ROOM_ACC];
         shared_ok = shared_allowed[q] && cand_ok[acc_class];
         shared_wait = shared_allowed[q] && cand_pending[acc_class];
         ready[q][s] = live && !barred[q][head_offer[q][s].job] && rooms_ok
             && (!needs_block[q][s] || own_fit[q][acc_class] || shared_ok);
-        fits[q][s] = TAG_COUNT_W'(gather_bursts[q][s]) <= tags_free
-            && SLOT_COUNT_W'(gather_beats[q][s]) <= slots_free;
+        fits[q][s] = (ids_plenty || gather_bursts[q][s] <= BURSTS_W'(tags_free))
+            && (slots_plenty || gather_beats[q][s] <= BEATS_W'(slots_free));
         if (live) begin
           work[q] = 1'b1;
         end
@@ -375,6 +442,7 @@ module hgm_fair_arb
             && !own_fit[q][acc_class] && !shared_ok && !shared_wait && !blocked[q]) begin
           blocked[q] = 1'b1;
           blocked_job[q] = head_offer[q][s].job;
+          blocked_stream[q] = STREAM_W'(s);
         end
       end
     end
@@ -410,37 +478,39 @@ module hgm_fair_arb
     commit_queue = '0;
     commit_stream = '0;
     commit_offer = '0;
-    commit_needs_block = 1'b0;
-    commit_block = '0;
-    commit_beats = '0;
-    commit_bursts = '0;
     commit_read = 1'b0;
+    for (int r = 0; r < ROOMS; r++) begin
+      chosen_room[r] = '0;
+    end
     for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (chosen[q] != '0) begin
+        commit_queue = commit_queue | QUEUE_BITS'(q);
+        commit_read  = 1'b1;
+        for (int r = 0; r < ROOMS; r++) begin
+          chosen_room[r] = chosen_room[r] | next_room[q][r];
+        end
+      end
       for (int s = 0; s < STREAMS; s++) begin
         if (chosen[q][s]) begin
-          commit_queue = commit_queue | QUEUE_BITS'(q);
           commit_stream = commit_stream | STREAM_W'(s);
-          commit_offer = commit_offer | head_offer[q][s];
-          commit_needs_block = commit_needs_block | needs_block[q][s];
-          commit_block = commit_block | head_block[q][s];
-          commit_beats = commit_beats | gather_beats[q][s];
-          commit_bursts = commit_bursts | gather_bursts[q][s];
-          commit_read = 1'b1;
+          commit_offer  = commit_offer | head_offer[q][s];
         end
       end
     end
   end
 
-  // Resources of the grant. An empty row slice takes no tag, slot or block.
+  // Resources of the grant. An empty row slice takes no ID, slot or block.
   always_comb begin
-    commit_tag  = commit_offer.empty ? '0 : tag_head;
+    logic [ACC_CLASS_W-1:0] acc_class;
+    acc_class = commit_offer.acc_class;
+    commit_needs_block = commit_offer.first && !commit_offer.empty;
+    commit_beats = commit_offer.empty ? '0 : commit_offer.beats;
+    commit_bursts = commit_offer.empty ? '0 : commit_offer.bursts;
     commit_slot = commit_offer.empty ? '0 : slot_head;
-    commit_base = '0;
-    if (commit_needs_block) begin
-      commit_base = commit_block;
-    end else if (!commit_offer.empty) begin
-      commit_base = row_base[commit_queue][commit_stream];
-    end
+    commit_block = own_fit[commit_queue][acc_class] ? own_base[commit_queue][acc_class]
+        : cand_base[acc_class];
+    chosen_use[ROOM_GATHER] = ROOM_W'(commit_beats);
+    chosen_use[ROOM_ACC] = commit_needs_block ? ROOM_W'(1) << acc_class : '0;
   end
 
   // Read the payload of the chosen head. Its data arrives with the registered grant in the
@@ -470,17 +540,44 @@ module hgm_fair_arb
     join_queue  <= commit_queue;
     join_stream <= commit_stream;
     join_offer  <= commit_offer;
-    join_tag    <= commit_tag;
     join_slot   <= commit_slot;
-    join_base   <= commit_base;
+    join_needs_block <= commit_needs_block;
+    join_block  <= commit_block;
+  end
+
+  // Block bases of the open row slices, one entry per stream. A base is written from the join
+  // stage, so a read in that same cycle takes the joined block instead.
+  hgm_ram_1r1w #(
+      .WIDTH  (ACC_BITS),
+      .DEPTH  (NUM_OFFERS),
+      .REGFILE(1'b1)
+  ) u_row_base (
+      .clk    (clk),
+      .wr_en  (join_valid && join_needs_block),
+      .wr_addr(OFFER_BITS'({join_queue, join_stream})),
+      .wr_data(join_block),
+      .rd_en  (commit_read),
+      .rd_addr(OFFER_BITS'({commit_queue, commit_stream})),
+      .rd_data(row_read_base)
+  );
+
+  always_ff @(posedge clk) begin
+    row_hit <= join_valid && join_needs_block && join_queue == commit_queue
+        && join_stream == commit_stream;
+    row_hit_base <= join_block;
   end
 
   always_comb begin
     joined.qid = QUEUE_W'(join_queue);
     joined.req = join_request(join_offer, join_payload, join_stream);
-    joined.tag = TAG_W'(join_tag);
     joined.slot = SLOT_W'(join_slot);
-    joined.acc_base = ACC_W'(join_base);
+    if (join_needs_block) begin
+      joined.acc_base = ACC_W'(join_block);
+    end else if (join_offer.empty) begin
+      joined.acc_base = '0;
+    end else begin
+      joined.acc_base = ACC_W'(row_hit ? row_hit_base : row_read_base);
+    end
   end
 
   // Grant queue towards the gather issuer. A grant is joined one cycle after its commit, so
@@ -527,97 +624,124 @@ module hgm_fair_arb
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      for (int s = 0; s < STREAMS; s++) begin
-        if (granted[q][s] && needs_block[q][s]) begin
-          row_base[q][s] <= head_block[q][s];
-        end
-      end
-    end
-  end
 
   // Register the returns
   always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic [ACC_COUNT_W-1:0] acc_out;
-      acc_out = '0;
-      if (freed_valid && freed_queue == QUEUE_BITS'(q)) begin
-        acc_out = ACC_COUNT_W'(1) << freed_class;
-      end
-      if (swept_valid && swept_queue == QUEUE_BITS'(q)) begin
-        acc_out = acc_out + (ACC_COUNT_W'(1) << swept_class);
-      end
-      if (!rst_n) begin
-        beat_freed[q] <= 1'b0;
-        slot_freed[q] <= 1'b0;
-        acc_freed[q]  <= '0;
-      end else begin
-        beat_freed[q] <= free.beat_valid && free.beat_queue == QUEUE_W'(q);
-        slot_freed[q] <= free.slot_valid && free.slot_queue == QUEUE_W'(q);
-        acc_freed[q]  <= acc_out;
-      end
-    end
     if (!rst_n) begin
+      beat_freed <= 1'b0;
+      slot_freed <= 1'b0;
+      acc_freed <= 1'b0;
+      acc_swept <= 1'b0;
       tag_freed <= 1'b0;
-      slot_freed_any <= 1'b0;
     end else begin
+      beat_freed <= free.beat_valid;
+      slot_freed <= free.slot_valid;
+      acc_freed <= freed_valid;
+      acc_swept <= swept_valid;
       tag_freed <= free.tag_valid;
-      slot_freed_any <= free.slot_valid;
     end
+    beat_freed_queue <= free.beat_queue;
+    slot_freed_queue <= free.slot_queue;
+    acc_freed_queue <= freed_queue;
+    acc_freed_class <= freed_class;
+    acc_swept_queue <= swept_queue;
+    acc_swept_class <= swept_class;
   end
 
   // Tag and slot rings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_head   <= '0;
       tags_free  <= TAG_COUNT_W'(NUM_TAGS);
       slot_head  <= '0;
       slots_free <= SLOT_COUNT_W'(RB_SLOTS);
     end else begin
       if (commit) begin
-        tag_head  <= tag_head + TAG_BITS'(commit_bursts);
         slot_head <= slot_head + SLOT_BITS'(commit_beats);
       end
       tags_free <= tags_free + TAG_COUNT_W'(tag_freed)
           - (commit ? TAG_COUNT_W'(commit_bursts) : '0);
-      slots_free <= slots_free + SLOT_COUNT_W'(slot_freed_any)
+      slots_free <= slots_free + SLOT_COUNT_W'(slot_freed)
           - (commit ? SLOT_COUNT_W'(commit_beats) : '0);
     end
   end
 
-  // Per-queue counts and the room left under each cap. The room is saturated and
-  // prepared for every stream, so the grant only selects it.
+  // Per-queue counts and rooms, up to the grant of the previous cycle. That grant is held
+  // separately with the room it leaves in its own queue, so no adder waits for the grant.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int r = 0; r < RESOURCES; r++) begin
+        logic [HELD_W-1:0] freed;
+        logic [HELD_W-1:0] added;
+        freed = '0;
+        unique case (r)
+          RES_BEATS: freed = HELD_W'(beat_freed && beat_freed_queue == QUEUE_W'(q));
+          RES_SLOTS: freed = HELD_W'(slot_freed && slot_freed_queue == QUEUE_W'(q));
+          default: begin
+            if (acc_freed && acc_freed_queue == QUEUE_BITS'(q)) begin
+              freed = HELD_W'(1) << acc_freed_class;
+            end
+            if (acc_swept && acc_swept_queue == QUEUE_BITS'(q)) begin
+              freed = freed + (HELD_W'(1) << acc_swept_class);
+            end
+          end
+        endcase
+        added = '0;
+        if (last_valid && last_queue == QUEUE_BITS'(q)) begin
+          added = HELD_W'(last_use[(r == RES_ACC) ? ROOM_ACC : ROOM_GATHER]);
+        end
+        next_count[q][r] = count[q][r] + added - freed;
+      end
+    end
+  end
+
+  // Beats and slots take the same use, so only the smaller of their rooms is kept
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [ROOM_W-1:0] beats_room;
+      logic [ROOM_W-1:0] slots_room;
+      beats_room = room_of(cap[q][RES_BEATS], next_count[q][RES_BEATS]);
+      slots_room = room_of(cap[q][RES_SLOTS], next_count[q][RES_SLOTS]);
+      next_room[q][ROOM_GATHER] = (beats_room < slots_room) ? beats_room : slots_room;
+      next_room[q][ROOM_ACC] = room_of(cap[q][RES_ACC], next_count[q][RES_ACC]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int r = 0; r < RESOURCES; r++) begin
-        logic [ROOM_CALC_W-1:0] freed;
-        logic [ROOM_CALC_W-1:0] kept;
-        logic [ROOM_CALC_W-1:0] spare;
-        logic [ROOM_CALC_W-1:0] used;
-        logic [ROOM_W-1:0] next_room;
-        unique case (r)
-          RES_BEATS: freed = ROOM_CALC_W'(beat_freed[q]);
-          RES_SLOTS: freed = ROOM_CALC_W'(slot_freed[q]);
-          default:   freed = ROOM_CALC_W'(acc_freed[q]);
-        endcase
-        kept = count[q][r] - freed;
-        spare = ROOM_CALC_W'(cap[q][r]) - kept;
-        used = '0;
-        next_room = room_of(spare, '0);
-        for (int s = 0; s < STREAMS; s++) begin
-          if (granted[q][s]) begin
-            used = ROOM_CALC_W'(usage[q][s][r]);
-            next_room = room_of(spare, usage[q][s][r]);
-          end
-        end
         if (!rst_n) begin
           count[q][r] <= '0;
-          room[q][r]  <= '0;
         end else begin
-          count[q][r] <= kept + used;
-          room[q][r]  <= next_room;
+          count[q][r] <= next_count[q][r];
         end
+      end
+      for (int r = 0; r < ROOMS; r++) begin
+        if (!rst_n) begin
+          room[q][r] <= '0;
+        end else begin
+          room[q][r] <= next_room[q][r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+    end else begin
+      last_valid <= commit;
+    end
+    last_queue <= commit_queue;
+    for (int r = 0; r < ROOMS; r++) begin
+      last_use[r]  <= chosen_use[r];
+      last_room[r] <= (chosen_room[r] > chosen_use[r]) ? chosen_room[r] - chosen_use[r] : '0;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int r = 0; r < ROOMS; r++) begin
+        room_eff[q][r] = (last_valid && last_queue == QUEUE_BITS'(q)) ? last_room[r] : room[q][r];
       end
     end
   end
@@ -654,11 +778,14 @@ module hgm_fair_arb
       .swept_class (swept_class)
   );
 
-  // Waiters for shared space
+  // Waiters for shared space. A queue leaves only when the stream it waits for gets its
+  // block. Leaving on a block of another stream, taken from the queue's own reservation,
+  // would send the queue to the back of the order each time and can starve a large block.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       waiter_enter[q] = blocked[q] && has_credit[q];
-      waiter_leave[q] = (commit && commit_needs_block && commit_queue == QUEUE_BITS'(q))
+      waiter_leave[q] = (commit && commit_needs_block && commit_queue == QUEUE_BITS'(q)
+          && commit_stream == waiting_stream[q])
           || abort.jobs[q][waiting_job[q]] || abort.flush[q];
     end
   end
@@ -667,8 +794,10 @@ module hgm_fair_arb
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n) begin
         waiting_job[q] <= '0;
+        waiting_stream[q] <= '0;
       end else if (waiter_enter[q] && !waiting[q]) begin
         waiting_job[q] <= blocked_job[q];
+        waiting_stream[q] <= blocked_stream[q];
       end
     end
   end

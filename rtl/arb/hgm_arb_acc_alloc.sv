@@ -50,15 +50,17 @@ module hgm_arb_acc_alloc
 );
 
   localparam int SMALL_CLASSES = 2;
+  localparam int OWNER_W = QUEUE_BITS + JSLOT_W + ACC_CLASS_W;
 
   logic [ACC_VECTORS-1:0] free_map;
   logic [ACC_VECTORS-1:0] free_now;
 
-  // Owner of every allocated block, at its base vector
+  // Owner of every allocated block, at its base vector. Writer returns read the queue from
+  // one RAM and the sweep reads the whole owner from another.
   logic [ACC_VECTORS-1:0] owner_valid;
-  logic [QUEUE_BITS-1:0] owner_queue[ACC_VECTORS];
-  logic [JSLOT_W-1:0] owner_job[ACC_VECTORS];
-  logic [ACC_CLASS_W-1:0] owner_class[ACC_VECTORS];
+  logic [OWNER_W-1:0] owner_write;
+  logic [QUEUE_BITS-1:0] writer_owner;
+  logic [OWNER_W-1:0] sweep_owner;
 
   logic claim_last_valid;
   logic [ACC_BITS-1:0] claim_last_base;
@@ -75,6 +77,10 @@ module hgm_arb_acc_alloc
   logic [JOB_SLOTS-1:0] sweep_mask[NUM_QUEUES];
   logic sweep_active;
   logic sweep_hit;
+  logic sweep_read_valid;
+  logic [ACC_BITS-1:0] sweep_read_base;
+  logic [JOB_SLOTS-1:0] sweep_read_busy[NUM_QUEUES];
+  logic [JSLOT_W-1:0] swept_job;
 
   logic [ACC_CLASSES-1:0] search_found;
   logic [ACC_BITS-1:0] search_base[ACC_CLASSES];
@@ -220,8 +226,39 @@ module hgm_arb_acc_alloc
     writer_class <= free_class;
   end
 
+  // Owner RAMs, written one cycle after the grant
+  assign owner_write = {claim_last_queue, claim_last_job, claim_last_class};
+
+  hgm_ram_1r1w #(
+      .WIDTH  (QUEUE_BITS),
+      .DEPTH  (ACC_VECTORS),
+      .REGFILE(1'b1)
+  ) u_writer_owner (
+      .clk    (clk),
+      .wr_en  (claim_last_valid),
+      .wr_addr(claim_last_base),
+      .wr_data(claim_last_queue),
+      .rd_en  (free_valid),
+      .rd_addr(free_base),
+      .rd_data(writer_owner)
+  );
+
+  hgm_ram_1r1w #(
+      .WIDTH  (OWNER_W),
+      .DEPTH  (ACC_VECTORS),
+      .REGFILE(1'b1)
+  ) u_sweep_owner (
+      .clk    (clk),
+      .wr_en  (claim_last_valid),
+      .wr_addr(claim_last_base),
+      .wr_data(owner_write),
+      .rd_en  (sweep_active),
+      .rd_addr(sweep_pointer),
+      .rd_data(sweep_owner)
+  );
+
   assign freed_valid = writer_valid;
-  assign freed_queue = owner_queue[writer_base];
+  assign freed_queue = writer_owner;
   assign freed_class = writer_class;
 
   // Sweep one owner entry per cycle after a release
@@ -233,13 +270,28 @@ module hgm_arb_acc_alloc
         sweep_active = 1'b1;
       end
     end
-    swept_queue = owner_queue[sweep_pointer];
-    swept_class = owner_class[sweep_pointer];
-    sweep_hit = sweep_active && owner_valid[sweep_pointer]
-        && sweep_busy[swept_queue][owner_job[sweep_pointer]]
-        && !(writer_valid && writer_base == sweep_pointer);
+  end
+
+  // Read the owner in one cycle and act on it in the next. A block valid at the read cannot
+  // be claimed again before the next cycle, so only a writer return in between must be
+  // excluded.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_read_valid <= 1'b0;
+    end else begin
+      sweep_read_valid <= sweep_active && owner_valid[sweep_pointer]
+          && !(writer_valid && writer_base == sweep_pointer);
+    end
+    sweep_read_base <= sweep_pointer;
+    sweep_read_busy <= sweep_busy;
+  end
+
+  always_comb begin
+    {swept_queue, swept_job, swept_class} = sweep_owner;
+    sweep_hit = sweep_read_valid && sweep_read_busy[swept_queue][swept_job]
+        && !(writer_valid && writer_base == sweep_read_base);
     swept_valid = sweep_hit;
-    swept_base = sweep_pointer;
+    swept_base = sweep_read_base;
   end
 
   always_ff @(posedge clk) begin
@@ -275,7 +327,7 @@ module hgm_arb_acc_alloc
         end else if ((writer_valid && covers(
                 ACC_BITS'(v), writer_base, writer_class
             )) || (sweep_hit && covers(
-                ACC_BITS'(v), sweep_pointer, swept_class
+                ACC_BITS'(v), sweep_read_base, swept_class
             ))) begin
           free_map[v] <= 1'b1;
         end
@@ -292,18 +344,10 @@ module hgm_arb_acc_alloc
         if (claim_last_valid && claim_last_base == ACC_BITS'(v)) begin
           owner_valid[v] <= 1'b1;
         end else if ((writer_valid && writer_base == ACC_BITS'(v))
-            || (sweep_hit && sweep_pointer == ACC_BITS'(v))) begin
+            || (sweep_hit && sweep_read_base == ACC_BITS'(v))) begin
           owner_valid[v] <= 1'b0;
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (claim_last_valid) begin
-      owner_queue[claim_last_base] <= claim_last_queue;
-      owner_job[claim_last_base]   <= claim_last_job;
-      owner_class[claim_last_base] <= claim_last_class;
     end
   end
 

@@ -38,9 +38,11 @@ module hgm_arb_drr #(
   logic [STREAMS-1:0] own_choice[NUM_QUEUES];
   logic [STREAMS-1:0] new_choice[NUM_QUEUES];
   logic [STREAM_BITS-1:0] rotation[NUM_QUEUES];
-  logic [DEFICIT_W-1:0] own_less[NUM_QUEUES][STREAMS];
+  logic [COST_W-1:0] own_cost[NUM_QUEUES];
+  logic [COST_W-1:0] new_cost[NUM_QUEUES];
+  logic [DEFICIT_W-1:0] own_less[NUM_QUEUES];
   logic [DEFICIT_W-1:0] credited[NUM_QUEUES];
-  logic [DEFICIT_W-1:0] credited_less[NUM_QUEUES][STREAMS];
+  logic [DEFICIT_W-1:0] credited_less[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] any_new;
   logic [NUM_QUEUES-1:0] above;
   logic [NUM_QUEUES-1:0] high;
@@ -81,21 +83,40 @@ module hgm_arb_drr #(
     return result;
   endfunction
 
-  // Candidates of every queue, for its own turn and for a new turn
+  // Candidates of every queue, for its own turn and for a new turn. The deficit after a
+  // grant is prepared from the queue's own choice, so the grant only selects it.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [DEFICIT_W:0] sum;
+      logic [DEFICIT_W+1:0] over;
+      logic own_large;
+      logic sum_large;
       sum = (DEFICIT_W + 1)'(deficit[q]) + (DEFICIT_W + 1)'(credit[q]);
-      credited[q] = (sum > (DEFICIT_W + 1)'(limit[q])) ? limit[q] : DEFICIT_W'(sum);
+      over = (DEFICIT_W + 2)'(limit[q]) - (DEFICIT_W + 2)'(sum);
+      credited[q] = over[DEFICIT_W+1] ? limit[q] : DEFICIT_W'(sum);
+
+      // Compare with the cost on its own width, a wider deficit covers any cost
+      own_large = deficit[q][DEFICIT_W-1:COST_W] != '0;
+      sum_large = sum[DEFICIT_W:COST_W] != '0;
       for (int s = 0; s < STREAMS; s++) begin
-        own_ok[q][s] = ready[q][s] && deficit[q] >= DEFICIT_W'(cost[q][s]);
-        new_ok[q][s] = ready[q][s] && credit[q] != '0 && sum >= (DEFICIT_W + 1)'(cost[q][s]);
-        own_less[q][s] = deficit[q] - DEFICIT_W'(cost[q][s]);
-        credited_less[q][s] = (credited[q] > DEFICIT_W'(cost[q][s]))
-            ? credited[q] - DEFICIT_W'(cost[q][s]) : '0;
+        own_ok[q][s] = ready[q][s] && (own_large || deficit[q][COST_W-1:0] >= cost[q][s]);
+        new_ok[q][s] = ready[q][s] && credit[q] != '0
+            && (sum_large || sum[COST_W-1:0] >= cost[q][s]);
       end
       own_choice[q] = first_from(own_ok[q], rotation[q]);
       new_choice[q] = first_from(new_ok[q], rotation[q]);
+      own_cost[q] = '0;
+      new_cost[q] = '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        own_cost[q] = own_cost[q] | (own_choice[q][s] ? cost[q][s] : '0);
+        new_cost[q] = new_cost[q] | (new_choice[q][s] ? cost[q][s] : '0);
+      end
+      own_less[q] = deficit[q] - DEFICIT_W'(own_cost[q]);
+      begin
+        logic [DEFICIT_W:0] left;
+        left = (DEFICIT_W + 1)'(credited[q]) - (DEFICIT_W + 1)'(new_cost[q]);
+        credited_less[q] = left[DEFICIT_W] ? '0 : DEFICIT_W'(left);
+      end
       any_new[q] = new_ok[q] != '0;
       at_pointer[q] = pointer == QUEUE_BITS'(q);
       above[q] = QUEUE_BITS'(q) > pointer;
@@ -191,18 +212,11 @@ module hgm_arb_drr #(
       if (!rst_n || clear[q]) begin
         deficit[q] <= '0;
       end else if (own_turn) begin
-        for (int s = 0; s < STREAMS; s++) begin
-          if (grant[q][s]) begin
-            deficit[q] <= own_less[q][s];
-          end
+        if (grant[q] != '0) begin
+          deficit[q] <= own_less[q];
         end
       end else if (winner[q] && found) begin
-        deficit[q] <= credited[q];
-        for (int s = 0; s < STREAMS; s++) begin
-          if (grant[q][s]) begin
-            deficit[q] <= credited_less[q][s];
-          end
-        end
+        deficit[q] <= (grant[q] != '0) ? credited_less[q] : credited[q];
       end else if (passed[q]) begin
         deficit[q] <= work[q] ? credited[q] : '0;
       end else if (at_pointer[q] && !work[q]) begin

@@ -1,11 +1,8 @@
-// Offer register queue of one stream
+// Offer register pair of one stream
 
 module hgm_arb_offer
   import hgm_pkg::*;
-#(
-    parameter int DEPTH  = OFFER_DEPTH,
-    parameter int COST_W = WRITE_BEATS_W
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -17,10 +14,9 @@ module hgm_arb_offer
 
     input logic pop,
 
-    output logic                head_valid,
-    output logic                head_dead,
-    output offer_t              head_offer,
-    output logic   [COST_W-1:0] head_cost,
+    output logic   head_valid,
+    output logic   head_dead,
+    output offer_t head_offer,
 
     // Entries not yet killed, per job slot
     output logic [JOB_SLOTS-1:0] live_jobs,
@@ -28,88 +24,66 @@ module hgm_arb_offer
     output logic overflow
 );
 
-  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  // The head is always the older entry, so arbitration reads flops without a select
+  offer_t tail_offer;
+  logic   tail_valid;
+  logic   head_marked;
+  logic   tail_marked;
+  logic   popped;
+  logic   head_load;
 
-  offer_t entry[DEPTH];
-  logic [COST_W-1:0] cost[DEPTH];
-  logic [DEPTH-1:0] dead;
-  logic [DEPTH-1:0] occupied;
-  logic [PTR_W-1:0] read_ptr;
-  logic [PTR_W-1:0] write_ptr;
-  logic popped;
-
-  // Charge of a request in beats, at least one
-  function automatic logic [COST_W-1:0] charge(input logic empty,
-                                               input logic [WRITE_BEATS_W-1:0] write_beats,
-                                               input logic [BEATS_W-1:0] beats);
-    logic [COST_W-1:0] result;
-    result = empty ? COST_W'(write_beats) : COST_W'(beats);
-    return (result == '0) ? COST_W'(1) : result;
-  endfunction
-
-  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
-    return (int'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
-  endfunction
-
-  // Entries stay in place and the pointers move, so a pop loads only the read pointer
-  assign head_valid = occupied[read_ptr];
-  assign head_offer = entry[read_ptr];
-  assign head_cost = cost[read_ptr];
-  assign head_dead = dead[read_ptr] || kill[entry[read_ptr].job];
   assign popped = pop && head_valid;
-  assign overflow = push && occupied[write_ptr] && !(popped && write_ptr == read_ptr);
+  assign head_dead = head_marked || kill[head_offer.job];
+  assign overflow = push && head_valid && tail_valid && !popped;
+
+  // Route a push to the head when the head is free after this cycle
+  assign head_load = popped || !head_valid;
 
   always_comb begin
     live_jobs = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      if (occupied[i] && !dead[i]) begin
-        live_jobs[entry[i].job] = 1'b1;
-      end
+    if (head_valid && !head_marked) begin
+      live_jobs[head_offer.job] = 1'b1;
+    end
+    if (tail_valid && !tail_marked) begin
+      live_jobs[tail_offer.job] = 1'b1;
     end
   end
 
-  // Pointers and occupancy
+  // Occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_ptr  <= '0;
-      write_ptr <= '0;
-      occupied  <= '0;
+      head_valid <= 1'b0;
+      tail_valid <= 1'b0;
+    end else if (head_load) begin
+      head_valid <= tail_valid || push;
+      tail_valid <= tail_valid && push;
     end else begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (push && write_ptr == PTR_W'(i)) begin
-          occupied[i] <= 1'b1;
-        end else if (popped && read_ptr == PTR_W'(i)) begin
-          occupied[i] <= 1'b0;
-        end
-      end
-      if (push) begin
-        write_ptr <= next_ptr(write_ptr);
-      end
-      if (popped) begin
-        read_ptr <= next_ptr(read_ptr);
-      end
+      tail_valid <= tail_valid || push;
     end
   end
 
+  // Entries
   always_ff @(posedge clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      if (push && write_ptr == PTR_W'(i)) begin
-        entry[i] <= push_offer;
-        cost[i]  <= charge(push_offer.empty, push_offer.write_beats, push_offer.beats);
-      end
+    if (head_load) begin
+      head_offer <= tail_valid ? tail_offer : push_offer;
+    end
+    if (push) begin
+      tail_offer <= push_offer;
     end
   end
 
   // Kill marks stay with an entry after the abort is released
   always_ff @(posedge clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      if (!rst_n) begin
-        dead[i] <= 1'b0;
-      end else if (push && write_ptr == PTR_W'(i)) begin
-        dead[i] <= kill[push_offer.job];
+    if (!rst_n) begin
+      head_marked <= 1'b0;
+      tail_marked <= 1'b0;
+    end else begin
+      if (head_load) begin
+        head_marked <= tail_valid ? tail_marked || kill[tail_offer.job] : kill[push_offer.job];
       end else begin
-        dead[i] <= dead[i] || kill[entry[i].job];
+        head_marked <= head_dead;
       end
+      tail_marked <= push ? kill[push_offer.job] : tail_marked || kill[tail_offer.job];
     end
   end
 
