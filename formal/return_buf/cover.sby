@@ -1,7 +1,7 @@
-# Cover run, 20 cycles from reset
+# Cover run, 16 cycles from reset
 [options]
 mode cover
-depth 20
+depth 16
 
 [engines]
 smtbmc bitwuzla

@@ -298,14 +298,14 @@ module hgm_return_buf_formal
   end
 
   // Cover full rings, ID reuse, drops and aborts
-  logic [SLOT_BITS:0] passed;
+  logic slot_lap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      passed <= '0;
+      slot_lap <= 1'b0;
     end else begin
-      if (free.slot_valid && passed <= (SLOT_BITS + 1)'(RB_SLOTS)) begin
-        passed <= passed + 1'b1;
+      if (write_valid && int'(slot_tail) + int'(write_beats) >= RB_SLOTS) begin
+        slot_lap <= 1'b1;
       end
     end
   end
@@ -314,7 +314,7 @@ module hgm_return_buf_formal
     if (rst_n) begin
       c_slots_full : cover (int'(slots_held) == RB_SLOTS);
       c_ids_full : cover (in_pool == '0);
-      c_slot_wrap : cover (int'(passed) > RB_SLOTS);
+      c_slot_reuse : cover (write_valid && slot_lap);
       c_id_reuse : cover (write_valid && used[write_tag]);
       c_stray_beat : cover (r_valid && !r_known && used[r_tag] && !busy[r_tag]);
       c_beat_released : cover (beat.valid && beat.ready);

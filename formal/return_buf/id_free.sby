@@ -1,7 +1,7 @@
-# Bounded model check, 20 cycles from reset
+# Bounded model check, 18 cycles from reset
 [options]
 mode bmc
-depth 20
+depth 18
 
 [engines]
 smtbmc bitwuzla

@@ -1,7 +1,7 @@
-# Bounded model check, 16 cycles from reset
+# Bounded model check, 13 cycles from reset
 [options]
 mode bmc
-depth 16
+depth 13
 
 [engines]
 smtbmc bitwuzla

@@ -17,6 +17,7 @@ module hgm_return_buf_chk
     parameter int RING_BOUND = 12,
     parameter int OUT_BOUND = 6,
     localparam int SLOT_BITS = $clog2(RB_SLOTS),
+    localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
     localparam int TAG_BITS = $clog2(NUM_TAGS),
     localparam int OUT_BITS = $clog2(OUT_DEPTH),
     localparam int MAX_BURST = 1 << BURST_BEATS_W,
@@ -70,6 +71,7 @@ module hgm_return_buf_chk
   typedef logic [SLOT_BITS-1:0] slot_index_t;
   typedef logic [TAG_BITS-1:0] tag_index_t;
   typedef logic [SIG_W-1:0] sig_t;
+  typedef logic [QUEUE_BITS-1:0] queue_index_t;
 
   // One R handshake on its way to landing
   typedef struct packed {
@@ -83,7 +85,7 @@ module hgm_return_buf_chk
     logic touched;
     tag_index_t tag;
     slot_index_t slot;
-    logic [QUEUE_W-1:0] queue;
+    logic [QUEUE_W-1:0] owner_queue;
     logic [JSLOT_W-1:0] job;
     logic [ROW_W-1:0] row;
     sig_t sig;
@@ -187,7 +189,7 @@ module hgm_return_buf_chk
         touched: held[id_queue[r_tag]][id_job[r_tag]],
         tag: r_tag,
         slot: id_next[r_tag],
-        queue: id_queue[r_tag],
+        owner_queue: id_queue[r_tag],
         job: id_job[r_tag],
         row: id_row[r_tag],
         sig: fold(r_data)
@@ -203,7 +205,7 @@ module hgm_return_buf_chk
         landing_q[k] <= '0;
       end else begin
         landing_q[k] <= landing[k-1];
-        landing_q[k].touched <= landing[k-1].touched || held[landing[k-1].queue][landing[k-1].job];
+        landing_q[k].touched <= landing[k-1].touched || held[landing[k-1].owner_queue][landing[k-1].job];
       end
     end
   end
@@ -235,13 +237,15 @@ module hgm_return_buf_chk
   // Find beats of the freed ID that have not landed yet
   logic tag_landing;
   logic [BURST_BEATS_W-1:0] freed_left;
+  tag_index_t free_index;
 
-  assign freed_left = id_left[tag_index_t'(free_tag)];
+  assign free_index = tag_index_t'(free_tag);
+  assign freed_left = id_left[free_index];
 
   always_comb begin
     tag_landing = 1'b0;
     for (int k = 0; k < LAND_LAG; k++) begin
-      if (landing[k].known && landing[k].tag == tag_index_t'(free_tag)) begin
+      if (landing[k].known && landing[k].tag == free_index) begin
         tag_landing = 1'b1;
       end
     end
@@ -272,11 +276,15 @@ module hgm_return_buf_chk
   logic [OUT_BITS-1:0] out_write;
   logic [OUT_BITS:0] out_count;
   logic beat_fire;
+  sig_t beat_sig;
   logic out_available;
+  /* verilator lint_off UNUSEDSIGNAL */
   expected_t out_front;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic front_match;
 
   assign beat_fire = beat_valid && beat_ready;
+  assign beat_sig = fold(beat_data);
   assign out_available = out_count != '0 || pass_live;
   assign out_front = out_count != '0 ? expected[out_read] : pass_entry;
   assign front_match = fold(
@@ -324,7 +332,7 @@ module hgm_return_buf_chk
       end
 
       if (free_tag_valid) begin
-        id_busy[tag_index_t'(free_tag)] <= 1'b0;
+        id_busy[free_index] <= 1'b0;
       end
 
       if (ar_valid && ar_ready) begin
@@ -379,7 +387,8 @@ module hgm_return_buf_chk
         slot_taken[head] <= 1'b0;
         slot_filled[head] <= 1'b0;
         head <= head + 1'b1;
-        job_slots[head_queue][head_job] <= job_slots[head_queue][head_job] - 1'b1;
+        job_slots[queue_index_t'(head_queue)][head_job] <=
+            job_slots[queue_index_t'(head_queue)][head_job] - 1'b1;
       end
 
       if (r_known) begin
@@ -408,10 +417,12 @@ module hgm_return_buf_chk
         request_start <= write_start;
         request_open <= !burst_entry.last_burst;
         if (!(pass && head_queue == write_queue && head_job == write_job)) begin
-          job_slots[write_queue][write_job] <= job_slots[write_queue][write_job]
+          job_slots[queue_index_t'(write_queue)][write_job] <=
+              job_slots[queue_index_t'(write_queue)][write_job]
               + (SLOT_BITS + 1)'(burst_entry.beats);
         end else begin
-          job_slots[write_queue][write_job] <= job_slots[write_queue][write_job]
+          job_slots[queue_index_t'(write_queue)][write_job] <=
+              job_slots[queue_index_t'(write_queue)][write_job]
               + (SLOT_BITS + 1)'(burst_entry.beats) - 1'b1;
         end
       end
@@ -432,13 +443,13 @@ module hgm_return_buf_chk
     aborted_waiting = '0;
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (id_busy[t] && id_dead_old[t] && id_left[t] != '0) begin
-        dead_waiting[id_queue[t]] = 1'b1;
+        dead_waiting[queue_index_t'(id_queue[t])] = 1'b1;
       end
     end
     for (int k = 0; k < OUT_DEPTH; k++) begin
       if ((OUT_BITS + 1)'(OUT_BITS'(k - int'(out_read))) < out_count && expected[k].seen
           && held_long[expected[k].meta.qid][expected[k].meta.job]) begin
-        aborted_waiting[expected[k].meta.qid] = 1'b1;
+        aborted_waiting[queue_index_t'(expected[k].meta.qid)] = 1'b1;
       end
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -446,7 +457,7 @@ module hgm_return_buf_chk
       fence_ok[q] = 1'b1;
       for (int j = 0; j < JOB_SLOTS; j++) begin
         if (abort_fence[q][j] != (job_slots[q][j]
-            != (SLOT_BITS + 1)'(pass && head_queue == q && head_job == j))) begin
+            != (SLOT_BITS + 1)'(pass && int'(head_queue) == q && int'(head_job) == j))) begin
           fence_ok[q] = 1'b0;
         end
       end
@@ -497,6 +508,38 @@ module hgm_return_buf_chk
     end
   end
 
+  // Name the landing-stage expectations
+  tag_index_t ar_tag;
+  logic ar_in_range;
+  logic free_in_range;
+  logic free_due;
+  tag_index_t free_due_tag;
+  logic beat_landed;
+  logic [QUEUE_W-1:0] beat_landed_queue;
+  logic id_error_due;
+  /* verilator lint_off UNUSEDSIGNAL */
+  landing_t faulting;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fault_match;
+  logic fault_due;
+
+  assign ar_tag = tag_index_t'(ar_id);
+  assign ar_in_range = {1'b0, ar_id} < (GATHER_ID_W + 1)'(NUM_TAGS);
+  assign free_in_range = {1'b0, free_tag} < (TAG_W + 1)'(NUM_TAGS);
+  assign free_due = landing[FREE_LAG].known && landing[FREE_LAG].last;
+  assign free_due_tag = landing[FREE_LAG].tag;
+  assign beat_landed = landing[EVENT_LAG].known;
+  assign beat_landed_queue = landing[EVENT_LAG].owner_queue;
+  assign id_error_due = landing[ERROR_LAG].unknown
+      || (landing[ERROR_LAG].known && landing[ERROR_LAG].last_wrong);
+  assign faulting = landing[FAULT_LAG];
+  assign fault_match = faulting.known && faulting.err && !faulting.dead
+      && fault_info.qid == faulting.owner_queue && fault_info.job == faulting.job
+      && fault_info.row == faulting.row && fault_info.nnz == '0
+      && fault_info.code == (faulting.resp == RESP_DECERR ? FAULT_GATHER_DECERR
+          : FAULT_GATHER_SLVERR);
+  assign fault_due = faulting.known && faulting.err && !faulting.dead && !faulting.touched;
+
   // Hold the beat port for the handshake check
   logic beat_stalled;
   beat_info_t beat_info_prev;
@@ -509,100 +552,95 @@ module hgm_return_buf_chk
       beat_stalled <= beat_valid && !beat_ready;
     end
     beat_info_prev <= beat_info;
-    beat_sig_prev  <= fold(beat_data);
+    beat_sig_prev  <= beat_sig;
   end
 
-  // Check the issuer side of the ID table
+  // Check the issuer and the arbiter
   a_write_id_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)!(burst_valid) || (write_in_range && !id_busy[write_tag]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !burst_valid || (write_in_range && !id_busy[write_tag]));
 
   a_write_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)!(burst_valid) || (burst_entry.beats != '0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !burst_valid || (burst_entry.beats != '0
       && BEATS_W'(burst_entry.beats) <= burst_entry.meta.beats
       && burst_entry.first_burst == !request_open
       && (!(burst_entry.first_burst && burst_entry.last_burst)
           || BEATS_W'(burst_entry.beats) == burst_entry.meta.beats)));
 
   a_write_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)!(burst_valid) || (write_slot == tail
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !burst_valid || (write_slot == tail
       && int'(owned_count) - int'(pass) + int'(burst_entry.beats) <= RB_SLOTS));
 
-  a_ar_written :
-  assert property (@(posedge clk) disable iff (!rst_n)!(ar_valid && ar_ready) || ({1'b0, ar_id} < (GATHER_ID_W + 1)'(NUM_TAGS)
-      && id_busy[tag_index_t'(ar_id)] && !id_armed[tag_index_t'(ar_id)]));
+  a_write_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ar_valid && ar_ready) || (ar_in_range && id_busy[ar_tag] && !id_armed[ar_tag]));
 
-  // Check that every beat lands in its own reserved slot, once
   a_write_fill_once :
-  assert property (@(posedge clk) disable iff (!rst_n)!(r_known) || (slot_owned[landing[0].slot] && !slot_taken[landing[0].slot]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !r_known || (slot_owned[arrival.slot] && !slot_taken[arrival.slot]));
 
-  // Check that every reserved slot is filled once and passes the head once
+  // Check that every reserved slot is filled and passes the head once, in order
   a_slot_r_ready :
   assert property (@(posedge clk) disable iff (!rst_n) r_ready);
 
   a_slot_pass_filled :
-  assert property (@(posedge clk) disable iff (!rst_n)!(pass) || (slot_owned[head] && slot_filled[head] && free_slot_queue == head_queue));
-
-  a_record_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) !(beat_valid) || (out_available));
-
-  a_record_beat_match :
-  assert property (@(posedge clk) disable iff (!rst_n) !(beat_valid) || (front_match));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pass || (slot_owned[head] && slot_filled[head] && free_slot_queue == head_queue));
 
   a_slot_out_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(out_count) + int'(pass_live) <= OUT_DEPTH);
 
   a_slot_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)!(beat_stalled) || (beat_valid && beat_info == beat_info_prev && fold(
-      beat_data
-  ) == beat_sig_prev));
-
-  // Check the landing events
-  a_event_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_beat_valid == landing[EVENT_LAG].known && beat_event == landing[EVENT_LAG].known
-      && (!free_beat_valid || (free_beat_queue == landing[EVENT_LAG].queue
-          && beat_event_queue == landing[EVENT_LAG].queue)));
+      !beat_stalled || (beat_valid && beat_info == beat_info_prev && beat_sig == beat_sig_prev));
 
-  a_event_id_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gather_id_error == (landing[ERROR_LAG].unknown
-      || (landing[ERROR_LAG].known && landing[ERROR_LAG].last_wrong)));
+  // Check that exactly the live records leave, each with its own beat
+  a_record_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_valid || out_available);
 
-  a_event_fault :
-  assert property (@(posedge clk) disable iff (!rst_n)!(fault_valid) || (landing[FAULT_LAG].known && landing[FAULT_LAG].err
-      && !landing[FAULT_LAG].dead && fault_info.qid == landing[FAULT_LAG].queue
-      && fault_info.job == landing[FAULT_LAG].job && fault_info.row == landing[FAULT_LAG].row
-      && fault_info.nnz == '0 && fault_info.code == (landing[FAULT_LAG].resp == RESP_DECERR
-          ? FAULT_GATHER_DECERR : FAULT_GATHER_SLVERR)));
+  a_record_beat_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_valid || front_match);
 
-  a_event_fault_raised :
-  assert property (@(posedge clk) disable iff (!rst_n)!(landing[FAULT_LAG].known && landing[FAULT_LAG].err && !landing[FAULT_LAG].dead
-      && !landing[FAULT_LAG].touched) || (fault_valid));
-
-  // Check that no ID is issued again while a beat of its burst can land
-  a_reuse_done :
-  assert property (@(posedge clk) disable iff (!rst_n)!(free_tag_valid) || ({1'b0, free_tag} < (TAG_W + 1)'(NUM_TAGS)
-      && id_busy[tag_index_t'(free_tag)] && freed_left == '0));
-
-  // Check that an ID returns once per burst, after its last beat
-  a_free_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_tag_valid == (landing[FREE_LAG].known && landing[FREE_LAG].last)
-      && (!free_tag_valid || tag_index_t'(free_tag) == landing[FREE_LAG].tag));
-
-  a_reuse_landed :
-  assert property (@(posedge clk) disable iff (!rst_n) !(free_tag_valid) || (!tag_landing));
-
-  // Check that the head drops exactly the stale, aborted and error records
   a_record_not_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) !(beat_valid) || (!out_front.over));
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_valid || !out_front.over);
 
   a_record_fence :
   assert property (@(posedge clk) disable iff (!rst_n) &fence_ok);
 
   a_drain_reported :
   assert property (@(posedge clk) disable iff (!rst_n) &drain_ok);
+
+  // Check the landing events
+  a_event_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_beat_valid == beat_landed && beat_event == beat_landed
+      && (!beat_landed || (free_beat_queue == beat_landed_queue
+          && beat_event_queue == beat_landed_queue)));
+
+  a_event_id_error :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_id_error == id_error_due);
+
+  a_event_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_valid || fault_match);
+
+  a_event_fault_raised :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_due || fault_valid);
+
+  // Check that no ID is issued again while a beat of its burst can land
+  a_reuse_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !free_tag_valid || (free_in_range && id_busy[free_index] && freed_left == '0));
+
+  a_reuse_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_tag_valid || !tag_landing);
+
+  // Check that an ID returns once per burst, after its last beat
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_tag_valid == free_due && (!free_tag_valid || free_index == free_due_tag));
 
   // Check the bounded waits, counted only while the consumer and the head
   // beat keep to their gaps
@@ -613,7 +651,7 @@ module hgm_return_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(out_wait) < OUT_BOUND);
 
   a_progress_reset :
-  assert property (@(posedge clk) !(!rst_n) || (!beat_valid));
+  assert property (@(posedge clk) rst_n || !beat_valid);
 
 endmodule
 
