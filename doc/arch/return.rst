@@ -447,21 +447,22 @@ records.
      - 2 queues, 2 IDs, 3 slots, slot cap 2, requests of one burst of 1 or 2
        beats or two bursts of 1 beat
      - 2,028,788
-     - 138 s
+     - 138 to 209 s
      - No error
    * - ``release_pipeline``
      - 2 queues, 2 IDs, 3 slots, bursts of 1 or 2 beats, output FIFO of 2
      - 456,516
-     - 112 s
+     - 112 to 162 s
      - No error
    * - ``release_pipeline`` with liveness
      - As above
      - 456,516
-     - 415 s
+     - 316 to 415 s
      - No error
 
-The times are for two threads on a shared machine. The sizes were cut to keep
-each run under five minutes. With four slots and both queues aborted, the
+The times are for two threads on a shared machine under varying load, and
+``make model`` took between 4.6 and 6.8 minutes in all. The sizes were cut to
+keep each run under five minutes. With four slots and both queues aborted, the
 message model reached 13.7 million states in 570 s on eight threads without an
 error and was stopped.
 

@@ -8,7 +8,7 @@ MURPHI_SOURCE = $(if $(wildcard dv/murphi/$*.m),dv/murphi/$*.m,$(MURPHI_BUILD)/$
 
 model: $(addprefix model-,$(MURPHI_MODELS))
 
-# The pipeline model's liveness proof takes about seven minutes, so make model leaves it out
+# The pipeline model's liveness proof takes five to seven minutes, so make model leaves it out
 model-liveness: model-release_pipeline_liveness
 
 model-release_pipeline_liveness: $(MURPHI_BUILD)/release_pipeline_liveness.m
