@@ -493,7 +493,9 @@ Findings
 The first five traces were found in the tag-ring design and became directed
 cases in ``dv/unit/return_buf``. The last three were found with IDs freed at
 landing. Their decisions are in the design above, and their directed cases are
-not written yet.
+not written yet. If you remove the stale flag from the message model, or take
+the stamp from the generation register in the pipeline model, the model fails
+within seconds on the trace of its finding.
 
 .. list-table::
    :header-rows: 1
