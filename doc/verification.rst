@@ -423,7 +423,17 @@ Invariants
      - Where it is checked
    * - Every return slot is filled and consumed exactly once
      - Return buffer checker (fill and release per slot), the return buffer's
-       unit test, and a SymbiYosys proof at a small size
+       unit test, and a SymbiYosys bounded proof at a small size (``slots``,
+       14 cycles)
+   * - No gather ID is reused while a beat of its burst can still land, and
+       every ID returns to the pool exactly once per burst
+     - Return buffer checker, and SymbiYosys bounded proofs at a small size
+       (``id_reuse`` and ``id_free``, 18 cycles)
+   * - No live record is dropped, and no beat of an aborted job is released
+       after its abort began
+     - Return buffer checker, which drops a record by the aborts seen at the
+       ports, the return buffer's unit test, and SymbiYosys bounded proofs at
+       small sizes (``records``, 13 cycles, and ``records_long``, 18 cycles)
    * - Every chain follows CSR order
      - Bit-exact comparison of every output with the model on order-sensitive
        sets (``cancellation.json`` and the random sets, where a swap of two

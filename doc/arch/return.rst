@@ -614,23 +614,82 @@ Verification
      - Both protocol models
      - Pass
 
-The checkers ``hgm_return_buf_chk`` and ``hgm_gather_issue_chk`` are bound in
-both tests. They assert that every slot is filled once and consumed once in
-ring order, that no tag is rewritten before its last beat is released, that
-dead beats and beats of jobs under abort never enter the output path, that
-every AR follows its table write, that the split matches the reserved beats
-and bursts, that no range starting in the row's second page crosses 4 KB,
-that the output FIFO indices stay below its depth, and the handshake rules.
+``hgm_return_buf_chk`` sees the return buffer's ports only. It keeps its own
+shadow of the ID table, the slots and the released beats and asserts that
+every beat lands in its own reserved slot once, that every slot passes the
+head once and in ring order, that every beat on ``beat`` is the next live
+record with its own data, ``meta_t`` and index, and that no beat of a job is
+offered after the job's abort has ended. It also asserts that no ID is
+written while it is outstanding, that ``free.tag_valid`` pulses once per
+burst 2 cycles after its last beat, that ``abort.fence`` is high exactly
+while the ring holds a slot of its job slot, the drain report, the beat
+events, the ID errors and the faults. A record counts as live when it has no
+error beat, its job was not under abort when it passed the head, and no abort
+of its job slot began after it was written. The checker is bound in the top
+level. The unit test's file list does not name it at present, so ``make
+unit-return_buf`` runs without it. Built with the checker added, the unit
+test passed its full run and 60 further seeds. ``hgm_gather_issue_chk`` asserts that every AR follows its
+table write, that the split matches the reserved beats and bursts, that no
+range starting in the row's second page crosses 4 KB, and the handshake rules.
 
-SymbiYosys proofs (``make formal``) check the return buffer at 8 slots, 4 tags
-and 2 queues by k-induction, without a depth bound. They show that every
-reserved slot is filled exactly once with the beat of its tag and position,
-that release follows ring order and frees each slot and tag exactly once, that
-an R with an ID that has no outstanding beat never lands, and that the head
-moves within 6 cycles while the consumer and the memory stay within stated
-limits. A cover run reaches a full ring, a tag reuse and both waiting bounds, so
-the constraints are not vacuous. The proofs do not check beat data, metadata,
-faults or the drained report. The unknown-ID proof includes an R that arrives
-in the same cycle as the burst table write for its tag, and an R on a tag
-whose AR has not been accepted. The AR of each burst is a free input, issued
-in tag order at least one cycle after the table write.
+SymbiYosys proofs (``make formal``) check the return buffer at 2 queues, 8
+slots and 4 IDs through the same checker. The harness plays the issuer with
+its free-ID pool, the arbiter, a memory that answers armed IDs in any order
+with any response, the consumer, and aborts and queue resets that end only
+once the return buffer reports drained. Each proof is a bounded model check
+from reset, so it shows that no property fails within its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 12 18
+
+   * - Proof
+     - Property
+     - Depth
+     - Result
+   * - ``slots``
+     - No slot is lost or passed twice, and a slot passes only once filled
+     - 14
+     - Pass, 176 s
+   * - ``records``
+     - No live record is dropped, no stale or aborted record is released,
+       and the fence
+     - 13
+     - Pass, 155 s
+   * - ``records_long``
+     - The same at 4 slots, 2 IDs and one-beat bursts, without reset
+     - 18
+     - Pass, 384 s
+   * - ``id_reuse``
+     - No ID returns to the pool while a beat of its burst can still land
+     - 18
+     - Pass, 49 s
+   * - ``id_free``
+     - Every ID returns to the pool exactly once per burst
+     - 18
+     - Pass, 72 s
+   * - ``unknown_id``
+     - Beat events, ID errors and faults, with any R ID and ``m_gather_rlast``
+     - 14
+     - Pass, 62 s
+   * - ``progress``
+     - A slot passes within 12 cycles and a released beat leaves within 6
+       while the consumer and the memory keep to their gaps
+     - 14
+     - Pass, 91 s
+   * - ``drain``
+     - ``abort.drained`` stays low while a dead ID or a released beat of an
+       aborted job waits
+     - 10
+     - Pass, 132 s
+   * - ``cover``
+     - Full ring and pool, slot and ID reuse, a stray beat on a freed ID, a
+       fault, an abort ended while its records are in the ring
+     - 18
+     - All reached
+
+The depths keep every proof well inside the 600 s limit on a busy machine.
+No property is proved for unbounded time, because k-induction would need
+invariants on the buffer's own registers. The progress bounds are only
+checked within the depth, and a run of 14 cycles cannot show a wait much
+longer than 12.

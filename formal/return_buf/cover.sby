@@ -1,7 +1,7 @@
-# Cover run, 16 cycles from reset
+# Cover run, 18 cycles from reset
 [options]
 mode cover
-depth 16
+depth 18
 
 [engines]
 smtbmc bitwuzla

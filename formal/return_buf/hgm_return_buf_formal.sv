@@ -299,11 +299,29 @@ module hgm_return_buf_formal
 
   // Cover full rings, ID reuse, drops and aborts
   logic slot_lap;
+  logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] left_behind;
+  logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] aborted_again;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_lap <= 1'b0;
+      left_behind <= '0;
+      aborted_again <= '0;
     end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (release_now[q] && (abort_held[q][j] || flush_held[q]) && abort.fence[q][j]) begin
+            left_behind[q][j] <= 1'b1;
+          end else if (!abort.fence[q][j]) begin
+            left_behind[q][j] <= 1'b0;
+          end
+          if (left_behind[q][j] && !release_now[q] && (abort_held[q][j] || flush_held[q])) begin
+            aborted_again[q][j] <= 1'b1;
+          end else if (!abort.fence[q][j]) begin
+            aborted_again[q][j] <= 1'b0;
+          end
+        end
+      end
       if (write_valid && int'(slot_tail) + int'(write_beats) >= RB_SLOTS) begin
         slot_lap <= 1'b1;
       end
@@ -321,6 +339,8 @@ module hgm_return_buf_formal
       c_fault : cover (fault.valid[FSRC_RETURN]);
       c_unknown_id : cover (status.gather_id_error);
       c_abort_released : cover (|release_now);
+      c_records_left : cover (|left_behind);
+      c_aborted_again : cover (|aborted_again);
       c_fence_wait : cover (|(dispatch_pick[0] & abort.fence[0] & ~present[0]));
     end
   end

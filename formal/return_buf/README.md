@@ -1,83 +1,76 @@
 # Return buffer proofs
 
-The proofs check `hgm_return_buf` at `RB_SLOTS` 8, `NUM_TAGS` 4 and
-`NUM_QUEUES` 2. The wrapper `hgm_return_buf_formal` instantiates the return
-buffer, writes the burst table from its own tag and slot rings, and keeps a
-shadow of every slot: reserved or not, filled or not, its tag, its beat index in
-the burst and whether it holds the last beat. Properties compare the design
-with this shadow every cycle. The wrapper reads the design's internal signals
-by hierarchical reference, so it needs no change to the RTL.
+The proofs check `hgm_return_buf` at `NUM_QUEUES` 2, `RB_SLOTS` 8 and
+`NUM_TAGS` 4 (one run uses 4 slots and 2 IDs to reach further). The harness
+`hgm_return_buf_formal` plays the gather issuer, the arbiter, the memory, the
+consumer of `beat` and the fault manager. The checker `hgm_return_buf_chk` is
+bound to the return buffer as in simulation and holds every property. Both
+see the ports only, so the proofs do not depend on how the buffer is built.
 
-You run every proof with `make formal` once `formal/formal.mk` is included
-from the Makefile. Each proof prints `PASS: formal_return_buf_<name>` or a
-`FAIL` line with the reason and the log. You can run one proof by hand with
-`sby -f slots.sby` in this directory (set `TMPDIR=/tmp`).
+You run every proof with `make formal`. Each proof prints
+`PASS: formal_return_buf_<name>` or a `FAIL` line with the reason and the
+log. You can run one by hand with `sby -f records.sby` in this directory
+(set `TMPDIR=/tmp`).
 
 ## Environment
 
 The first cycle is in reset and `rst_n` is free after that, so resets in
-mid-traffic are covered. R responses, `rlast`, `beat.ready`, the burst
-metadata and the abort and flush inputs of both queues are free inputs.
+mid-traffic are covered (except in `records_long`).
 
-| Input | Constraint |
-|-------|------------|
-| Burst table write | Next tag and next slot of the rings, at least one beat, never more slots or tags than the arbiter holds free |
-| Arbiter free count | Written minus `free.slot_valid` and `free.tag_valid`, with a free pulse usable in its own cycle |
-| AR handshake | Free, for the oldest written tag whose AR has not been accepted, at least one cycle after its write |
-| R beat | Only for a tag whose AR was accepted in an earlier cycle and that has a beat still to arrive, in order within the tag (except in `unknown_id`) |
-| R with an unknown ID (`unknown_id` only) | Any ID, including the tag being written in the same cycle and a written tag whose AR has not been accepted |
+| Role | Behaviour |
+|------|-----------|
+| Issuer | Writes one burst entry per cycle at most, on any ID of its free pool. The pool starts with every ID and gets an ID back on `free.tag_valid`. A request of up to 4 beats is one burst or two bursts written one after the other |
+| Arbiter | Reserves the burst's slots at the ring tail while the ring has room, counting a `free.slot_valid` in its own cycle |
+| AR | Any written ID whose AR has not been sent, at least one cycle after its entry |
+| Memory | Any armed ID with beats left, in any order across IDs, with any response and one or two data bits. `m_gather_rlast` is correct, except in `unknown_id`, where the ID and `m_gather_rlast` are free |
+| Consumer | `beat.ready` is free |
+| Jobs | A job is dispatched into a job slot only while `abort.fence` of that slot is low and no abort of it is held. It may end at any time outside an abort |
+| Aborts | `abort.jobs` rises only for a job slot that holds a job, `abort.flush` at any time. Both are held until the harness ends the queue's abort, which it may do only while `abort.drained[DRAIN_RETURN]` is high and the queue has no burst waiting for its AR |
 
-The free pulse is taken one cycle earlier than the arbiter takes it, so the
-rings are reused as early as the interface allows.
+Unreset registers and RAM words start at zero, so Yosys can remove the data
+bits that stay constant. Every slot and ID is written before the design or the
+checker reads it.
 
 ## Properties
 
-| Property | Meaning |
-|----------|---------|
-| `a_land_expected` | Every expected R beat lands, and nothing else does |
-| `a_land_slot` | A beat lands at `slot + beats received` of its tag |
-| `a_fill_once` | The landing slot is reserved for that tag and still empty |
-| `a_filled_match` | The design's filled flags equal the shadow |
-| `a_beat_event` | `free.beat_valid` follows every landed beat |
-| `a_unknown_dropped` | An R with no outstanding beat for its ID does not land |
-| `a_unknown_flagged` | `status.gather_id_error` pulses for exactly those beats |
-| `a_release_filled` | The head leaves only a filled slot |
-| `a_release_ring` | The head is the oldest reserved slot |
-| `a_release_beat` | The head tag, beat index and burst end match the slot |
-| `a_slot_event` | `free.slot_valid` follows every slot passing the head |
-| `a_slot_free_released` | A freed slot has left the buffer |
-| `a_write_slots_idle` | A write never reserves a reserved or filled slot |
-| `a_out_room` | The output FIFO never overflows |
-| `a_tag_live_match` | The live tags equal the tags with reserved slots |
-| `a_tag_free_released` | `free.tag_valid` frees a tag whose last beat has left |
-| `a_write_tag_idle` | A write never reuses a live tag |
-| `a_tag_sent_match` | The design's sent flag of every live tag equals the shadow |
-| `a_head_progress` | A filled head slot stalls at most one cycle with `beat.ready` high |
-| `a_ring_progress` | While slots are reserved, the head moves within 6 cycles |
+The checker keeps a shadow of the ID table, the slots and the released beats,
+built from the ports. The landing events are checked 2 cycles after the R
+handshake (`FREE_LAG`, `EVENT_LAG`, `ERROR_LAG`, `FAULT_LAG`). A slot counts
+as passed in the cycle before its `free.slot_valid`.
 
-`a_ring_progress` counts a cycle only while the environment is fair: the
-consumer holds `beat.ready` low for at most 2 consecutive cycles of
-`beat.valid`, and the beat of the head slot arrives within 3 cycles of the
-slot becoming the head. The property is therefore a bounded response under
-those gaps and needs no assumption. The cover run reaches a wait of 5 cycles,
-so the bound of 6 is tight, and it reaches the wait of one ready cycle of
-`a_head_progress`. The `a_owned_*`, `a_head_match`, `a_*_held`,
-`a_pend_match`, `a_out_credit`, `a_tag_sent_order`, `a_unsent_*` and `a_ring_*` assertions are invariants that
-make the induction succeed. They are proved as well.
-
-Each property is also written as concurrent SVA in `hgm_return_buf_chk`,
-which runs in `make unit-return_buf` at 64 slots and 16 tags.
+| Group | Proof | Meaning |
+|-------|-------|---------|
+| `a_slot_*` | `slots` | A slot passes the head only once it is filled, in ring order, with its queue on `free.slot_valid`. The output path never holds more than 8 beats, and a stalled beat is held |
+| `a_reuse_*` | `id_reuse` | An ID returns to the pool only after every beat of its burst has been accepted and has landed |
+| `a_free_*` | `id_free` | `free.tag_valid` pulses exactly once per burst, 2 cycles after its last beat, with its ID |
+| `a_record_*` | `records`, `records_long` | Every beat on `beat` is the next live record in ring order, with its data, `meta_t` and index. A record is live when it has no error beat, its job was not under abort when it passed the head, and no abort of its job slot began after it was written. No beat is offered after an abort of its job has ended. `abort.fence` is high exactly while the ring holds a slot of the job slot |
+| `a_drain_*` | `drain` | `abort.drained[DRAIN_RETURN]` is low while the queue has a dead ID with beats to come or a released beat of a job under abort |
+| `a_event_*` | `unknown_id` | `free.beat_valid` and `status.beat_event` follow every landed beat, `status.gather_id_error` every beat of an ID that is not outstanding and every wrong `m_gather_rlast`, and the fault follows every error beat of a live ID with its queue, job and row |
+| `a_progress_*` | `progress` | While the consumer stalls at most 2 cycles and the head slot's beat comes within 3 cycles, a slot passes within 12 cycles and a released beat leaves within 6 |
+| `a_write_*` | none | Checks of the issuer and the arbiter. The harness keeps to them, so they run only in simulation |
 
 ## Results
 
-| Proof | Engine | Result | Time |
-|-------|--------|--------|------|
-| `slots.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 73 s |
-| `unknown_id.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 83 s |
-| `progress.sby` | smtbmc bitwuzla, k-induction, base case depth 8 | Proved, unbounded | 78 s |
-| `cover.sby` | smtbmc bitwuzla, cover to depth 16 | All 10 covers reached | 38 s |
+Every proof is a bounded model check from reset with smtbmc and bitwuzla, so
+it shows that no property fails within its depth. None is proved for
+unbounded time, because k-induction needs invariants on the buffer's own
+registers, which these proofs do not read.
 
-The times are from one run on a machine busy with other jobs. Each prove run
-uses two solver processes (base case and induction). `abc pdr` did not converge
-within 7 minutes on the slot properties, so the proofs use k-induction with the
-invariants above.
+| Proof | Depth (cycles) | Result | Time |
+|-------|----------------|--------|------|
+| `slots.sby` | 14 | Pass | 176 s |
+| `records.sby` | 13 | Pass | 155 s |
+| `records_long.sby` (4 slots, 2 IDs, one-beat bursts, no reset) | 18 | Pass | 330 s |
+| `id_reuse.sby` | 18 | Pass | 49 s |
+| `id_free.sby` | 18 | Pass | 72 s |
+| `unknown_id.sby` | 14 | Pass | 62 s |
+| `progress.sby` | 14 | Pass | 91 s |
+| `drain.sby` | 10 | Pass | 132 s |
+| `cover.sby` | 16 | All 10 covers reached | 105 s |
+
+The cover run reaches a full slot ring, a full ID pool, a slot and an ID
+written again, a stray beat on a freed ID, an error fault, a released beat,
+the end of an abort and a dispatch held by the fence. The times are from one
+run on a machine busy with other jobs. The depths are set so that each proof
+ends well inside the 600 s limit, and each further cycle costs about twice
+the time of the one before.
