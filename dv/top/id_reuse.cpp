@@ -17,11 +17,13 @@ using hgm_model::Window;
 #ifdef HGM_REDUCED_BUILD
 constexpr unsigned kHeldQueues = 4;
 constexpr unsigned kReuseQueues = 4;
+constexpr uint32_t kReuseRows = 4;
 constexpr unsigned kRepeatFaults = 10;
 constexpr uint32_t kFaultingSlots = 12;
 #else
 constexpr unsigned kHeldQueues = 6;
 constexpr unsigned kReuseQueues = 6;
+constexpr uint32_t kReuseRows = 8;
 constexpr unsigned kRepeatFaults = 24;
 constexpr uint32_t kFaultingSlots = 24;
 #endif
@@ -243,7 +245,7 @@ void test_decerr_reuse(Harness& h) {
   auto top_up = [&] {
     for (unsigned q = 0; q < kReuseQueues; ++q) {
       if (h.queue(q).faulted) continue;
-      top_up_queue(h, q, 2, [&] { return columns_below(h, csr(8, 20, 60, tag++), clean_limit); });
+      top_up_queue(h, q, 2, [&] { return columns_below(h, csr(kReuseRows, 20, 60, tag++), clean_limit); });
     }
   };
   top_up();
