@@ -1,7 +1,7 @@
-# Cover run, 18 cycles from reset
+# Cover run, 20 cycles from reset
 [options]
 mode cover
-depth 18
+depth 20
 
 [engines]
 smtbmc bitwuzla

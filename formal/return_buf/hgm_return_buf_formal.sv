@@ -301,13 +301,16 @@ module hgm_return_buf_formal
   logic slot_lap;
   logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] left_behind;
   logic [NUM_QUEUES-1:0][JOB_SLOTS-1:0] aborted_again;
+  logic [NUM_QUEUES-1:0] released_prev;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_lap <= 1'b0;
       left_behind <= '0;
       aborted_again <= '0;
+      released_prev <= '0;
     end else begin
+      released_prev <= release_now;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int j = 0; j < JOB_SLOTS; j++) begin
           if (release_now[q] && (abort_held[q][j] || flush_held[q]) && abort.fence[q][j]) begin
@@ -341,6 +344,9 @@ module hgm_return_buf_formal
       c_abort_released : cover (|release_now);
       c_records_left : cover (|left_behind);
       c_aborted_again : cover (|aborted_again);
+      c_stale_passed :
+      cover (|(aborted_again[0] & ~abort.fence[0]) && abort_held[0] == '0 && !flush_held[0]
+          && !released_prev[0]);
       c_fence_wait : cover (|(dispatch_pick[0] & abort.fence[0] & ~present[0]));
     end
   end
