@@ -1291,6 +1291,193 @@ module tb_return_buf;
     random_returns = 0;
   endtask
 
+  // End a queue's aborts once drained
+  // Cases that time both ends of an abort clear auto_release and end it here,
+  // with the same drain and hold rules as release_aborts.
+  task automatic end_aborts(int q);
+    int start;
+    start = cycle;
+    while (!abort.drained[DRAIN_RETURN][q] || abort_hold_cycles[q] <= 3) begin
+      @(negedge clk);
+      if (cycle - start > 200) fail($sformatf("queue %0d never drained", q));
+    end
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      if (aborted(q, j)) blocked[job_of(q, j)] = 1;
+    end
+    flush_held[q] = 0;
+    abort_held[q][0] = 0;
+    abort_held[q][1] = 0;
+  endtask
+
+  // Wait for every landed beat's event
+  task automatic wait_landed();
+    int start;
+    start = cycle;
+    while (cmd_burst.size() != 0 || exp_beat_queue.size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > 100) fail("scripted beats never landed");
+    end
+  endtask
+
+  // Check that a stale burst was dropped
+  task automatic expect_stale_dropped(int n, int released_from, int released);
+    int b;
+    b = n % BURSTS;
+    if (!bu_stale[b]) fail($sformatf("burst %0d not written under abort", n));
+    for (int i = 0; i < bu_beats[b]; i++) begin
+      if (ser_free_cycle[(bu_first_serial[b]+i)%SERIALS] < 0) begin
+        fail($sformatf("slot of stale beat %0d never returned", bu_first_serial[b] + i));
+      end
+    end
+    if (delivered - released_from != released) begin
+      fail($sformatf("%0d beats released, expected %0d", delivered - released_from, released));
+    end
+    $display("return_buf: stale burst dropped and its slots returned");
+  endtask
+
+  // Queue reset during a held abort
+  // The flush rises while the fault abort of the same job is still held, with
+  // a stale record landed behind another queue's empty slot.
+  task automatic case_flush_in_fault_abort();
+    int n0;
+    int n1;
+    int n2;
+    int start;
+    $display("return_buf: directed case, queue reset during a held abort, stale record landed");
+    ready_mode = 1;
+    auto_release = 0;
+    fault_abort = 1;
+    start = delivered;
+
+    // Block the head and grant the faulting burst
+    n0 = expect_grant(2, 0, 1, 1, -1);
+    n1 = expect_grant(0, 1, 1, 1, 0);
+    wait_ar(n1);
+
+    // Hold the next burst entry until the job faults
+    write_percent = 0;
+    n2 = expect_grant(0, 1, 1, 1, -1);
+    send(n1, -1);
+    for (int i = 0; i < 100 && !abort_held[0][1]; i++) wait_cycles(1);
+    if (!abort_held[0][1]) fail("fault did not abort queue 0 job 1");
+    fault_abort = 0;
+    wait_cycles(2);
+    write_percent = 100;
+    wait_ar(n2);
+
+    // Land the stale beat, then reset the queue
+    send(n2, -1);
+    wait_landed();
+    flush_held[0] = 1;
+    wait_cycles(2);
+    if (!abort.flush[0] || !abort.jobs[0][1]) fail("flush and job abort not held together");
+    end_aborts(0);
+
+    // Unblock the head
+    wait_cycles(4);
+    if (!abort.fence[0][1]) fail("fence low with the stale record in the ring");
+    send(n0, -1);
+    wait_idle();
+    expect_stale_dropped(n2, start, 1);
+    auto_release = 1;
+  endtask
+
+  // Reset a queue twice over stale records
+  // The first abort is a queue reset, or a job abort as a fault would raise.
+  // It begins before the job's burst entry, and the second reset begins after
+  // it has ended, while the stale record still waits behind a slow beat.
+  task automatic case_second_reset(bit after_fault);
+    int n0;
+    int n1;
+    int start;
+    string first;
+    first = after_fault ? "job abort" : "queue reset";
+    $display("return_buf: directed case, queue reset after a %s, stale records in the ring", first);
+    ready_mode = 1;
+    auto_release = 0;
+    start = delivered;
+
+    // Block the head with a slow burst
+    n0 = expect_grant(3, 0, 2, 1, -1);
+    wait_ar(n0);
+
+    // Abort the job before its burst entry
+    write_percent = 0;
+    n1 = expect_grant(1, 0, 2, 1, -1);
+    if (after_fault) abort_held[1][0] = 1;
+    else flush_held[1] = 1;
+    abort_hold_cycles[1] = 0;
+    aborts++;
+    wait_cycles(3);
+    write_percent = 100;
+    wait_ar(n1);
+
+    // Land the stale beats and end the abort
+    send_all(n1);
+    wait_landed();
+    end_aborts(1);
+    wait_cycles(3);
+    if (!abort.fence[1][0]) fail("fence low with the stale records in the ring");
+
+    // Reset the queue again
+    flush_held[1] = 1;
+    abort_hold_cycles[1] = 0;
+    aborts++;
+    wait_cycles(2);
+    end_aborts(1);
+    wait_cycles(4);
+    if (!abort.fence[1][0]) fail("fence low with the stale records in the ring");
+
+    // Unblock the head
+    send_all(n0);
+    wait_idle();
+    expect_stale_dropped(n1, start, 2);
+    auto_release = 1;
+  endtask
+
+  // Write a burst entry in the first cycle of an abort
+  task automatic case_entry_at_abort();
+    int n0;
+    int n1;
+    int start;
+    $display("return_buf: directed case, burst entry in the first cycle of an abort");
+    ready_mode = 1;
+    auto_release = 0;
+    start = delivered;
+
+    // Block the head
+    n0 = expect_grant(2, 1, 1, 1, -1);
+    wait_ar(n0);
+
+    // Raise the abort and the entry together
+    write_percent = 0;
+    n1 = expect_grant(3, 1, 1, 1, -1);
+    wait_cycles(2);
+    if (abort.jobs[3][1] || burst.valid) fail("abort or burst entry early");
+    abort_held[3][1] = 1;
+    abort_hold_cycles[3] = 0;
+    aborts++;
+    write_percent = 100;
+    wait_cycles(1);
+    if (!abort.jobs[3][1] || !burst.valid || burst.tag != TAG_W'(bu_id[n1%BURSTS])) begin
+      fail("burst entry not in the first cycle of the abort");
+    end
+
+    // Land the beat, drain and end the abort
+    wait_ar(n1);
+    send(n1, -1);
+    wait_landed();
+    end_aborts(3);
+
+    // Unblock the head
+    wait_cycles(4);
+    if (!abort.fence[3][1]) fail("fence low with the stale record in the ring");
+    send(n0, -1);
+    wait_idle();
+    expect_stale_dropped(n1, start, 1);
+    auto_release = 1;
+  endtask
+
   // Send wrong RLAST values
   task automatic case_bad_last();
     $display("return_buf: directed case, RLAST against the beat count");
@@ -1410,6 +1597,10 @@ module tb_return_buf;
     case_stray_before_ar();
     case_stray_rearmed();
     case_reset_after_fault();
+    case_flush_in_fault_abort();
+    case_second_reset(0);
+    case_second_reset(1);
+    case_entry_at_abort();
     case_bad_last();
     case_full_rate();
     $display("return_buf: directed cases done, %0d beats released, %0d IDs reused at once",
