@@ -490,12 +490,21 @@ allowed more than the design allows it, so a pass also covers the design:
 Findings
 ^^^^^^^^
 
-The first five traces were found in the tag-ring design and became directed
-cases in ``dv/unit/return_buf``. The last three were found with IDs freed at
-landing. Their decisions are in the design above, and their directed cases are
-not written yet. If you remove the stale flag from the message model, or take
-the stamp from the generation register in the pipeline model, the model fails
-within seconds on the trace of its finding.
+The first five traces were found in the tag-ring design and the last three
+with IDs freed at landing. Every trace is a directed case in
+``dv/unit/return_buf`` under the name in the table, and the decisions are in
+the design above. The last three cases were also run against copies of
+``hgm_return_buf`` with the fault of their trace planted, and each failed
+because the stale beat was released. The queue reset during a held abort
+fails when every rising edge of ``abort.jobs`` and of ``abort.flush`` advances
+the generation. The second queue reset fails, after a queue reset and after a
+job abort, when the stale flag is removed or is cleared as the abort ends. The
+burst entry in the first cycle of an abort fails when the stamp is taken from
+the generation register. The first of these cases still passes with only the
+stale flag removed, because the flush rises while the job abort is held and the
+generation sees a single abort. If you remove the stale flag from the message
+model, or take the stamp from the generation register in the pipeline model,
+the model fails within seconds on the trace of its finding.
 
 .. list-table::
    :header-rows: 1
@@ -650,43 +659,44 @@ from reset, so it shows that no property fails within its depth.
    * - ``slots``
      - No slot is lost or passed twice, and a slot passes only once filled
      - 14
-     - Pass, 176 s
+     - Pass, 204 s
    * - ``records``
      - No live record is dropped, no stale or aborted record is released,
        and the fence
      - 13
-     - Pass, 155 s
+     - Pass, 195 s
    * - ``records_long``
      - The same at 4 slots, 2 IDs and one-beat bursts, without reset
      - 18
-     - Pass, 384 s
+     - Pass, 313 s
    * - ``id_reuse``
      - No ID returns to the pool while a beat of its burst can still land
      - 18
-     - Pass, 49 s
+     - Pass, 68 s
    * - ``id_free``
      - Every ID returns to the pool exactly once per burst
      - 18
-     - Pass, 72 s
+     - Pass, 79 s
    * - ``unknown_id``
      - Beat events, ID errors and faults, with any R ID and ``m_gather_rlast``
      - 14
-     - Pass, 62 s
+     - Pass, 60 s
    * - ``progress``
      - A slot passes within 12 cycles and a released beat leaves within 6
        while the consumer and the memory keep to their gaps
      - 14
-     - Pass, 91 s
+     - Pass, 81 s
    * - ``drain``
      - ``abort.drained`` stays low while a dead ID or a released beat of an
        aborted job waits
      - 10
-     - Pass, 132 s
+     - Pass, 104 s
    * - ``cover``
      - Full ring and pool, slot and ID reuse, a stray beat on a freed ID, a
-       fault, an abort ended while its records are in the ring
-     - 18
-     - All reached
+       fault, and a job slot aborted twice while the records of its first
+       abort wait in the ring, which then pass the head with no abort held
+     - 20
+     - All 13 reached, 71 s
 
 The depths keep every proof well inside the 600 s limit on a busy machine.
 No property is proved for unbounded time, because k-induction would need

@@ -58,19 +58,25 @@ registers, which these proofs do not read.
 
 | Proof | Depth (cycles) | Result | Time |
 |-------|----------------|--------|------|
-| `slots.sby` | 14 | Pass | 176 s |
-| `records.sby` | 13 | Pass | 155 s |
-| `records_long.sby` (4 slots, 2 IDs, one-beat bursts, no reset) | 18 | Pass | 330 s |
-| `id_reuse.sby` | 18 | Pass | 49 s |
-| `id_free.sby` | 18 | Pass | 72 s |
-| `unknown_id.sby` | 14 | Pass | 62 s |
-| `progress.sby` | 14 | Pass | 91 s |
-| `drain.sby` | 10 | Pass | 132 s |
-| `cover.sby` | 16 | All 10 covers reached | 105 s |
+| `slots.sby` | 14 | Pass | 204 s |
+| `records.sby` | 13 | Pass | 195 s |
+| `records_long.sby` (4 slots, 2 IDs, one-beat bursts, no reset) | 18 | Pass | 313 s |
+| `id_reuse.sby` | 18 | Pass | 68 s |
+| `id_free.sby` | 18 | Pass | 79 s |
+| `unknown_id.sby` | 14 | Pass | 60 s |
+| `progress.sby` | 14 | Pass | 81 s |
+| `drain.sby` | 10 | Pass | 104 s |
+| `cover.sby` | 20 | All 13 covers reached | 71 s |
 
 The cover run reaches a full slot ring, a full ID pool, a slot and an ID
 written again, a stray beat on a freed ID, an error fault, a released beat,
-the end of an abort and a dispatch held by the fence. The times are from one
+the end of an abort and a dispatch held by the fence. It also reaches, by
+cycle 12, an abort that ends while records of its job are still in the ring,
+a second abort or queue reset of the same job slot, and those records passing
+the head after that abort has ended too. With one-bit generations this is the
+case in which a stale record could look current. `records_long` reaches the
+same case by cycle 12 at its own size and finds no such record released
+within 18 cycles. The times are from one
 run on a machine busy with other jobs. The depths are set so that each proof
 ends well inside the 600 s limit, and each further cycle costs about twice
 the time of the one before.
