@@ -637,9 +637,11 @@ error beat, its job was not under abort when it passed the head, and no abort
 of its job slot began after it was written. The checker is bound in the top
 level. The unit test's file list does not name it at present, so ``make
 unit-return_buf`` runs without it. Built with the checker added, the unit
-test passed its full run and 60 further seeds. ``hgm_gather_issue_chk`` asserts that every AR follows its
-table write, that the split matches the reserved beats and bursts, that no
-range starting in the row's second page crosses 4 KB, and the handshake rules.
+test passed its full run and 60 further seeds.
+
+``hgm_gather_issue_chk`` asserts that every AR follows its table write, that
+the split matches the reserved beats and bursts, that no range starting in
+the row's second page crosses 4 KB, and the handshake rules.
 
 SymbiYosys proofs (``make formal``) check the return buffer at 2 queues, 8
 slots and 4 IDs through the same checker. The harness plays the issuer with
