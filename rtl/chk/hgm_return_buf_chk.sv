@@ -251,7 +251,8 @@ module hgm_return_buf_chk
     end
   end
 
-  // Decide the slot that passes the head
+  // Decide the slot that passes the head. It passed in the cycle before its
+  // free.slot_valid, so the abort test uses the aborts of that cycle.
   logic pass;
   logic [QUEUE_W-1:0] head_queue;
   logic [JSLOT_W-1:0] head_job;
@@ -287,10 +288,8 @@ module hgm_return_buf_chk
   assign beat_sig = fold(beat_data);
   assign out_available = out_count != '0 || pass_live;
   assign out_front = out_count != '0 ? expected[out_read] : pass_entry;
-  assign front_match = fold(
-      beat_data
-  ) == out_front.sig && beat_info.meta == out_front.meta && beat_info.index == out_front.index &&
-      !beat_info.err;
+  assign front_match = beat_sig == out_front.sig && beat_info.meta == out_front.meta
+      && beat_info.index == out_front.index && !beat_info.err;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -316,7 +315,7 @@ module hgm_return_buf_chk
     end
   end
 
-  // Update the ID table: free, then arm, landing and write
+  // Update the ID table, with the burst entry last
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_busy <= '0;
@@ -358,7 +357,7 @@ module hgm_return_buf_chk
     end
   end
 
-  // Update the slots: pass, then landing and write
+  // Update the slots, with the burst entry last
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_owned <= '0;
@@ -432,7 +431,9 @@ module hgm_return_buf_chk
     end
   end
 
-  // Find the drain and fence state of each queue
+  // Find the drain and fence state of each queue. A dead mark or an abort
+  // counts against the drain report only from its second cycle, because the
+  // buffer registers both before it reports.
   logic [NUM_QUEUES-1:0] dead_waiting;
   logic [NUM_QUEUES-1:0] aborted_waiting;
   logic [NUM_QUEUES-1:0] drain_ok;
