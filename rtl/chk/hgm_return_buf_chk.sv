@@ -432,7 +432,7 @@ module hgm_return_buf_chk
   end
 
   // Find the drain and fence state of each queue. A dead mark or an abort
-  // counts against the drain report only from its second cycle, because the
+  // counts against the drain report only after a cycle or two, because the
   // buffer registers both before it reports.
   logic [NUM_QUEUES-1:0] dead_waiting;
   logic [NUM_QUEUES-1:0] aborted_waiting;
