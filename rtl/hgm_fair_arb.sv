@@ -160,9 +160,9 @@ module hgm_fair_arb
   logic [ACC_CLASS_W-1:0] swept_class;
 
   // Waiters
+  logic [NUM_QUEUES-1:0] waiting;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
-  logic [NUM_QUEUES-1:0] waiting;
   logic [NUM_QUEUES-1:0] waiter_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0] shared_allowed;
@@ -429,8 +429,10 @@ module hgm_fair_arb
         live = head_valid[q][s] && !head_dead[q][s];
         rooms_ok = usage[q][s][ROOM_GATHER] <= room_eff[q][ROOM_GATHER]
             && usage[q][s][ROOM_ACC] <= room_eff[q][ROOM_ACC];
-        shared_ok = shared_allowed[q] && cand_ok[acc_class];
-        shared_wait = shared_allowed[q] && cand_pending[acc_class];
+        shared_ok = shared_allowed[q] && cand_ok[acc_class]
+            && (!waiting[q] || waiting_stream[q] == STREAM_W'(s));
+        shared_wait = shared_allowed[q] && cand_pending[acc_class]
+            && (!waiting[q] || waiting_stream[q] == STREAM_W'(s));
         ready[q][s] = live && !barred[q][head_offer[q][s].job] && rooms_ok
             && (!needs_block[q][s] || own_fit[q][acc_class] || shared_ok);
         fits[q][s] = (ids_plenty || gather_bursts[q][s] <= BURSTS_W'(tags_free))
@@ -778,9 +780,10 @@ module hgm_fair_arb
       .swept_class (swept_class)
   );
 
-  // Waiters for shared space. A queue leaves only when the stream it waits for gets its
-  // block. Leaving on a block of another stream, taken from the queue's own reservation,
-  // would send the queue to the back of the order each time and can starve a large block.
+  // Waiters for shared space. While a queue waits, only the stream it waits for may take
+  // shared space, and the queue leaves only when that stream gets its block. Otherwise the
+  // queue's other streams fragment the shared space with small blocks, or send the queue
+  // to the back of the order with blocks of their own, and a large block can starve.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       waiter_enter[q] = blocked[q] && has_credit[q];
