@@ -2,10 +2,11 @@ Fair arbiter
 ~~~~~~~~~~~~
 
 ``hgm_fair_arb`` decides which request goes to the gather issuer next and hands
-it the resources it needs: a run of tags, a run of return-buffer slots and, for
-the first request of a row slice, an accumulator block. It grants at most one
-request per cycle and can grant in every cycle. It is built from five
-sub-modules:
+it the resources it needs: a run of return-buffer slots, one gather ID per
+burst and, for the first request of a row slice, an accumulator block. The
+arbiter only counts the gather IDs. The gather issuer takes the IDs themselves
+from its own pool. The arbiter grants at most one request per cycle and can
+grant in every cycle. It is built from five sub-modules:
 
 .. list-table::
    :header-rows: 1
@@ -14,11 +15,11 @@ sub-modules:
    * - Module
      - Contents
    * - ``hgm_arb_offer``
-     - Offer register queue of one (queue, stream), with kill marks
+     - Offer register pair of one (queue, stream), with kill marks
    * - ``hgm_arb_drr``
      - Deficit counters, round-robin pointer, stream rotation and the grant
    * - ``hgm_arb_acc_alloc``
-     - Free bitmap, per-class candidates, owner table and abort sweep
+     - Free bitmap, per-class candidates, owner RAMs and abort sweep
    * - ``hgm_arb_block_search``
      - Two-stage search for one size class of the shared space
    * - ``hgm_arb_waiters``
@@ -35,9 +36,11 @@ weight and ``addr_low``. Offers wait in registers. Payloads wait in one RAM
 behind ``hgm_ram_1r1w`` with ``PAYLOAD_SLOTS`` (4) entries per (queue, stream),
 256 entries at full size, addressed by ``{queue, stream, slot}``.
 
-The CSR streamer pushes offers into an offer register queue per (queue,
+The CSR streamer pushes offers into an offer register pair per (queue,
 stream), ``OFFER_DEPTH`` (2) entries deep, at index ``queue * STREAMS +
-stream`` of ``req_if``. It drives ``push`` and ``offer`` from flops and never
+stream`` of ``req_if``. The older entry always sits in the head register, so
+arbitration reads flops without a select, and the arbiter refuses to build with
+any other ``OFFER_DEPTH``. The streamer drives ``push`` and ``offer`` from flops and never
 has more than ``OFFER_DEPTH`` entries of a stream that are neither taken nor
 dropped. The payload of each request is written through a single write port,
 one request per cycle, as the streamer's refill pipeline produces them:
@@ -98,7 +101,7 @@ Every decision is taken in one cycle from registers, so no input port reaches
 head is ready when it is live (not killed), its job slot is not barred by an
 abort or a sweep, it fits the queue's caps, and, if it needs a block, a block
 is available from the queue's own reservation or from the shared candidate of
-its class. It fits when the free tag and slot counts cover it.
+its class. It fits when the free ID and slot counts cover it.
 
 The queue that holds the turn keeps it while it has a ready head whose cost is
 within its deficit, and the first such head in stream rotation is chosen. When
@@ -107,19 +110,24 @@ pointer, in round-robin order with the old pointer last, that has a ready head
 within its deficit plus one credit. The chosen request is granted when it fits
 and the grant path has room (see below). Otherwise it is held: the pointer
 stays on its queue, no other queue is chosen, and the same request is chosen
-again in the next cycle. A large request is therefore never starved of tags or slots by
-small ones. A held request that stops being ready (a cap, its block, an abort)
+again in the next cycle. A large request is therefore never starved of IDs or
+slots by small ones. A held request that stops being ready (a cap, its block, an abort)
 ends the turn at once.
 
 The caps, the free counts and the block candidates all include the grant of the
-previous cycle, so back-to-back grants can never overrun them. The room left
-under each cap is kept in a saturated 6-bit register, and the room after a
-grant is prepared for every stream of the queue before the grant is known.
-The grant only selects it. The same holds for the deficit, where the
-difference after a grant is prepared for every stream, once for the queue's
-own turn and once for a new turn. What remains after the grant is decided is a
-one-hot select, so the grant path is one compare of deficit and cost per
-stream, a rotation over four streams, and one find-first over the queues.
+previous cycle, so back-to-back grants can never overrun them. Each queue keeps
+its counts and two rooms in saturated 6-bit registers, one for gather beats
+(the smaller of the beat and slot rooms, because both take the same use) and
+one for accumulator vectors. These registers include every grant up to the one
+before the previous cycle. The grant of the previous cycle is held on its own
+with the rooms it leaves in its queue, computed from the chosen queue's next
+rooms before the grant is known. A head of that queue is checked against the
+held rooms, and a head of any other queue against its own registers. The
+deficit after a grant is prepared from each queue's own choice of stream, once
+for its own turn and once for a new turn. What remains after the grant is
+decided is a one-hot select, so the grant path is one compare of deficit and
+cost per stream, a rotation over four streams, and one find-first over the
+queues.
 
 The payload RAM is read in every cycle that a head is chosen, at the chosen
 head's address, which is known before the grant. In the cycle after a grant
@@ -130,9 +138,10 @@ the queue only when the gather issuer does not accept it, and later grants
 wait behind it. The arbiter grants only while the join stage and the queue
 hold at most one grant together. Both are registers, so the condition adds no
 input to the grant path, and grants are held and offered exactly as by a
-two-entry skid buffer. The tag and slot of a grant are the heads of the tag
-and slot rings. An empty row slice takes neither and is granted with
-tag and slot 0.
+two-entry skid buffer. The slot of a grant is the head of the slot ring. A
+grant reserves ``bursts`` gather IDs from the free ID count, and every
+``free.tag_valid`` returns one, so the count never lets the issuer's pool run
+dry. An empty row slice takes no ID and no slot and is granted with slot 0.
 
 The RAM is written at least one cycle before it is read for a new offer, and a
 slot freed by a take is written again no earlier than the cycle after the
@@ -179,6 +188,12 @@ A queue with weight 0 or quantum 0 gains no credit and never wins a turn, even
 with deficit left over. Its requests stay in their registers until you raise
 the weight.
 
+The credit ``WEIGHT * QUANTUM`` and the limit of each queue are computed by one
+multiplier that visits the queues in turn, one per cycle through a three-stage
+pipeline. A weight or quantum write, or a new largest request, therefore acts
+within ``NUM_QUEUES + 3`` cycles (19 at full size). After reset no queue has a
+credit until the scan has reached it.
+
 Caps
 ^^^^
 
@@ -189,9 +204,17 @@ within ``CAP_BEATS``, ``CAP_SLOTS`` and ``CAP_ACC``. A cap never acts below the
 largest request of the queue's dispatched jobs. For beats and slots this floor
 is the larger ``max_beats`` of the two job slots, and for vectors it is
 ``2^max_acc_class``. The floors are taken from each dispatch on ``job_if``, so
-a lowered cap takes full effect from the next dispatch. Cap, weight and
-quantum writes act within four cycles of the register change. Returns are
+a lowered cap takes full effect from the next dispatch. Cap writes act within
+four cycles of the register change. A cap is held saturated at 2,047, which
+changes no room because no count exceeds 1,023 at full size. Returns are
 registered, so a freed beat, slot or vector counts one cycle after it arrives.
+
+No count is cleared by an abort or a queue reset. Beats come back on
+``free.beat_valid`` as they land, slots on ``free.slot_valid`` as the ring head
+releases or drops them, and vectors when the output writer or the sweep frees
+their block. A queue that is aborted again and again therefore never holds more
+slots than its cap allowed when they were granted, even while slots of its
+aborted jobs wait in the ring.
 
 A first request that fails its vector cap waits in its register. The queue's
 other streams carry on, and their rows free the vectors it needs.
@@ -227,11 +250,17 @@ inside the candidate of a larger class. A discarded candidate reads as pending.
 A shared class can therefore hand out a block every third cycle.
 
 An owner table holds the queue, job slot and class of every live block at its
-base vector. ``free.acc_valid`` returns a block one cycle after it arrives.
-When ``abort.release_q`` pulses for a queue, the jobs it aborted are swept. A
-pointer walks the owner table one entry per cycle for ``ACC_VECTORS`` cycles and
-frees every block those jobs still own. Requests of a job slot under sweep are
-not granted, so blocks of a new job in that slot are never swept.
+base vector. A valid bit per vector stays in flops, and the owner fields are
+written one cycle after the grant into two copies behind ``hgm_ram_1r1w``, one
+read by returns and one by the sweep. ``free.acc_valid`` reads the owner queue
+in the cycle it arrives and returns the block one cycle later. When
+``abort.release_q`` pulses for a queue, the jobs it aborted are swept. A pointer
+walks the owner table one entry per cycle for ``ACC_VECTORS`` cycles, reads each
+owner in one cycle and frees the block in the next if one of those jobs still
+owns it. A block valid at the read cannot be claimed again before the next
+cycle, so only a return of that block in between is excluded. Requests of a job
+slot under sweep are not granted, so blocks of a new job in that slot are never
+swept.
 
 Waiter order
 ^^^^^^^^^^^^
@@ -242,14 +271,20 @@ give, no candidate of that class is pending, and the queue has a credit. The
 waiters are kept in arrival order by an age matrix. Queues that join in the
 same cycle are ordered by their distance from the round-robin pointer. While
 any queue waits, only the oldest waiter may take a block from the shared
-space. Other queues can still use their own reservation. A waiter leaves when
-it is granted a block, or when the job it waits for is aborted or the queue is
-reset. The oldest waiter always gets a block in the end, because its own
+space, and only for the stream it waits for. Every queue can still use its own
+reservation. A waiter leaves when the stream it waits for is granted its block,
+or when the job it waits for is aborted or the queue is reset. A block granted
+to another stream of the same queue does not end the wait. Without these two
+rules the queue's other streams could fragment the shared space with small
+blocks, or send the queue to the back of the order with each block they take,
+and a large block could wait without bound. The oldest waiter always gets a block in the end, because its own
 reservation empties once its own rows finish.
 
 Requests of row slices that already own a block never look at the allocator or
-the waiters. The block base of each (queue, stream) row slice is stored at its
-first grant and returned in ``grant.acc_base`` for the rest of the slice.
+the waiters. The block base of each (queue, stream) row slice is written from
+the join stage of its first grant into a RAM behind ``hgm_ram_1r1w``, read at
+the chosen head's address, and returned in ``grant.acc_base`` for the rest of
+the slice. A read in the cycle of the write takes the joined block instead.
 
 Abort and queue reset
 ^^^^^^^^^^^^^^^^^^^^^
@@ -259,9 +294,10 @@ cycle after they rise, every entry of an aborted job, or every entry of a
 reset queue, carries a kill mark that stays with it after the release. A
 killed entry is never granted and is dropped as soon as it is the oldest of its
 stream. An entry can still be granted in the first cycle of its job's abort.
-Such a grant is counted as pending for ``drained``, and its tags are marked
-dead by the return buffer like any tag granted while the abort is held. A
-granted request is never taken back.
+Such a grant is counted as pending for ``drained``. The gather issuer still
+issues its bursts, and the return buffer marks their IDs dead and drops their
+records at release, as for any burst of an aborted job. A granted request is
+never taken back.
 
 ``abort.drained[DRAIN_ARB][q]`` is high when no unkilled entry of an aborted
 job of the queue is held or being pushed, and no grant of such a job waits in
@@ -284,9 +320,10 @@ register and of the payload RAM from the ports and asserts:
   the payload last written for its slot, and the grant queue has room for
   every joined grant;
 * every pushed request costs at most the largest request of its job;
-* no queue exceeds a cap except by the floor, tags and slots are granted in
-  ring order and never over-allocated, no two live blocks overlap, and shared
-  space goes to the oldest waiter;
+* no queue exceeds a cap except by the floor, at every grant and across
+  repeated aborts, slots are granted in ring order and never over-allocated,
+  the reserved gather IDs stay between 0 and ``NUM_TAGS``, no two live blocks
+  overlap, and shared space goes to the oldest waiter;
 * every deficit stays within the largest credit plus the largest request the
   queue has had since reset;
 * a queue that keeps a ready head and a credit is granted before other queues
@@ -301,9 +338,12 @@ holds.
 The unit test ``make unit-fair_arb`` runs the arbiter at the reduced size and at
 full size against models of the streamer (with its own offer credits, two
 staged requests and random payload slots per stream, and one payload write per
-cycle), return buffer and output writer. Every grant is compared with the whole
-request that was taken, payload included. Its checks are computed from the
-models, not from the design.
+cycle), return buffer and output writer. The return model lands beats in any
+order across requests, frees a gather ID on ``free.tag_valid`` with the last
+beat of each burst, and releases slots in ring order. It takes the IDs of each
+grant from its own pool and fails if the pool is empty. Every grant is compared
+with the whole request that was taken, payload included. Its checks are
+computed from the models, not from the design.
 
 .. list-table::
    :header-rows: 1
@@ -341,6 +381,11 @@ models, not from the design.
      - Sixteen aborts of one or both jobs and queue resets, at both sizes
      - No take a cycle or more into an abort, drops only of killed requests,
        drain, every block back (leak check)
+   * - ``abort_slot_cap``
+     - Reduced size, eight aborts of queue 1 with ``CAP_SLOTS`` at 12, memory
+       latency 150 to 400 cycles and a slow ring head
+     - Slots held at half of the aborts or more, and queue 1 never over 12
+       slots
    * - ``grant_rate``
      - Full size, short latency, one queue of 1-beat requests alone, then
        fifteen queues of 1-beat and one of 17-beat requests
@@ -371,11 +416,17 @@ models, not from the design.
      - 1.000 per cycle
      - at least 0.95
    * - Grant rate, sixteen queues (bound by the one-beat return model)
-     - 0.867 per cycle
+     - 0.941 per cycle
      -
    * - Share of the 17-beat queue, ``grant_rate`` sixteen queues
-     - 0.0620 to 0.0628
+     - 0.0621 to 0.0629
      - 0.0594 to 0.0656
+   * - Longest wait of a first request for its block, reduced ``waiters``
+     - 10,978 cycles
+     - 20,000
+   * - Most slots held by queue 1, ``abort_slot_cap``
+     - 12
+     - 12
 
 ``formal/fair_arb/drr_bound.sby`` proves with ``abc pdr``, without a depth
 bound, three properties of ``hgm_arb_drr`` alone with three queues of two
@@ -387,41 +438,144 @@ is granted per cycle. Caps, the allocator and the offer registers are not part
 of the proof. Run it with ``make formal`` or ``sby -f drr_bound.sby`` in that
 folder.
 
-Timing
-^^^^^^
+Timing and area
+^^^^^^^^^^^^^^^
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
 arbiter and times it at the slow corner before placement, with 30% of the
-period as input and output delay on every port.
+period as input and output delay on every port. The arbiter is budgeted at
+60,000 ``make synth`` cells at full size.
 
-.. list-table::
+.. list-table:: Full-size unit timing (``syn/unit_timing.sh``)
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 30 30
 
-   * - Path group
-     - Worst slack
-     - Example
-   * - Input or register to output
-     - +99.6 ps
-     - ``u_drr.deficit`` to ``req.take``
-   * - Register to register
-     - +363.6 ps
-     - ``u_acc_alloc.claim_last_valid`` to a per-queue count
-   * - Input to output
-     - none
+   * - Measure
+     - Before the rework
+     - After
+   * - Cells
+     - 116,578
+     - 68,836
+   * - Worst slack at 2,083 ps
+     - +44.5 ps
+     - +167.7 ps
+
+The figures before the rework are those of the tag-ring arbiter, which gave
+103,467 cells in the full-size ``make synth``. The figures after the rework were
+taken before the last change to the waiter rule (only the waiting stream takes
+shared space), which adds about 1,300 cells in the Yosys count below. The
+arbiter therefore still misses its budget of 60,000 cells. The full ``make
+synth`` has not been run on it. The worst path after the rework runs
+from ``u_acc_alloc.claim_last_base`` through the fit in the queue's own
+reservation and the scheduler to ``req.take``.
+
+The flow flattens the unit, so the statistic per module below comes from Yosys
+with ``read_slang`` at full size: ``synth -noabc`` with the hierarchy kept, then
+``dfflibmap`` and ``abc`` onto the ASAP7 slow-corner libraries and ``stat``. It
+counts fewer cells than the flow (18% fewer before the rework and 25% after),
+because the flow maps for speed and adds buffers. Both columns were taken the
+same way, the first with the tag ring head already removed and the second on
+the final version.
+
+.. list-table:: Cells per module at full size (Yosys ``synth``, ASAP7 mapping)
+   :header-rows: 1
+   :widths: 34 10 14 14 14 14
+
+   * - Module
+     - Copies
+     - Cells before
+     - Flops before
+     - Cells after
+     - Flops after
+   * - ``hgm_fair_arb`` (own logic)
+     - 1
+     - 42,844
+     - 4,010
+     - 22,512
+     - 2,588
+   * - ``hgm_arb_offer``
+     - 64
+     - 19,840
+     - 4,288
+     - 12,544
+     - 3,200
+   * - ``hgm_arb_drr``
+     - 1
+     - 15,166
+     - 309
+     - 9,315
+     - 309
+   * - ``hgm_arb_acc_alloc``
+     - 1
+     - 13,916
+     - 2,553
+     - 4,914
+     - 794
+   * - ``hgm_arb_block_search``
+     - 4
+     - 638
+     - 75
+     - 638
+     - 75
+   * - ``hgm_fifo`` (grant queue)
+     - 1
+     - 1,518
+     - 377
+     - 1,518
+     - 377
+   * - ``hgm_arb_waiters``
+     - 1
+     - 1,139
+     - 256
+     - 1,135
+     - 256
+   * - ``hgm_ram_1r1w`` (macros count one cell each)
+     - 1 and 4
+     - 299
+     - 1
+     - 344
+     - 3
+   * - Total
      -
+     - 95,360
+     - 11,869
+     - 52,920
+     - 7,602
 
-The full-size arbiter has 199,127 cells (27,069 um2), of which 30,017 are
-flip-flops. The offer registers hold most of them, 128 entries of ``req_t``. The
-worst path ends in a chain of five fanout buffers that the synthesis netlist
-places in front of ``req.take``.
+Each step of the rework keeps state that is written and read one entry a cycle
+behind ``hgm_ram_1r1w``, or removes work that was repeated per stream:
+
+* Each offer register pair keeps its older entry in a fixed head register, so
+  no select sits between the head and the arbitration logic, and the cost of
+  a request is derived from the head instead of being stored.
+* ``hgm_arb_drr`` selects the cost of each queue's own choice first and
+  prepares one deficit per queue for its own turn and one for a new turn,
+  instead of one per stream. Its compares work on the cost width.
+* The owner table of the allocator moved from flops into two register-file
+  copies, and the sweep reads an owner in one cycle and frees it in the next.
+* The block bases of the open row slices moved into a register-file RAM.
+* The rooms are computed once per queue, not once per stream, from counts of
+  ``HELD_W`` (10) bits and caps held saturated at 2,047. Beats and slots share
+  one room.
+* One multiplier computes every queue's credit and limit in turn.
+
+The arbiter holds 11 register-file macros at full size: six for the payload
+RAM, two for each owner copy and one for the row bases.
+
+Most of the cells left are in the 64 offer register pairs, which must stay in
+flops because every stream can push in the same cycle, and in the compares per
+stream and per queue that one grant per cycle needs. The next cuts would
+evaluate the own turn only for the queue at the pointer, and check accumulator
+room once per queue and class rather than once per stream.
 
 Top-level shares
 ^^^^^^^^^^^^^^^^
 
 The figures below come from the full build with ``+verilator+rand+reset+2
 +verilator+seed+7``, run as ``make top-target1_util top-target2_fair
-top-target3_isolation top-target4_latency``.
+top-target3_isolation top-target4_latency``. They were measured with the
+tag-ring arbiter and have not been run again since the gather-ID change and
+the area rework.
 
 .. list-table::
    :header-rows: 1
