@@ -292,7 +292,7 @@ module hgm_fair_arb
       end else begin
         cap[q][RES_BEATS] <= cap_of(cfg.qcfg[q].cap_beats, CAP_HELD_W'(beats_floor));
         cap[q][RES_SLOTS] <= cap_of(cfg.qcfg[q].cap_slots, CAP_HELD_W'(beats_floor));
-        cap[q][RES_ACC] <= cap_of(cfg.qcfg[q].cap_acc, CAP_HELD_W'(1) << class_floor);
+        cap[q][RES_ACC]   <= cap_of(cfg.qcfg[q].cap_acc, CAP_HELD_W'(1) << class_floor);
       end
     end
   end
@@ -409,7 +409,7 @@ module hgm_fair_arb
   end
 
   // A free count too large for any request covers every head
-  assign ids_plenty = tags_free > TAG_COUNT_W'((1 << BURSTS_W) - 1);
+  assign ids_plenty   = tags_free > TAG_COUNT_W'((1 << BURSTS_W) - 1);
   assign slots_plenty = slots_free > SLOT_COUNT_W'((1 << BEATS_W) - 1);
 
   // Eligibility of every head against rooms and blocks that include the last grant
@@ -477,10 +477,10 @@ module hgm_fair_arb
   // Select the chosen head. The choice is one-hot and known before the grant, so the wide
   // select and the payload read do not load the grant and take nets.
   always_comb begin
-    commit_queue = '0;
+    commit_queue  = '0;
     commit_stream = '0;
-    commit_offer = '0;
-    commit_read = 1'b0;
+    commit_offer  = '0;
+    commit_read   = 1'b0;
     for (int r = 0; r < ROOMS; r++) begin
       chosen_room[r] = '0;
     end
@@ -539,12 +539,12 @@ module hgm_fair_arb
   end
 
   always_ff @(posedge clk) begin
-    join_queue  <= commit_queue;
+    join_queue <= commit_queue;
     join_stream <= commit_stream;
-    join_offer  <= commit_offer;
-    join_slot   <= commit_slot;
+    join_offer <= commit_offer;
+    join_slot <= commit_slot;
     join_needs_block <= commit_needs_block;
-    join_block  <= commit_block;
+    join_block <= commit_block;
   end
 
   // Block bases of the open row slices, one entry per stream. A base is written from the join
@@ -570,8 +570,8 @@ module hgm_fair_arb
   end
 
   always_comb begin
-    joined.qid = QUEUE_W'(join_queue);
-    joined.req = join_request(join_offer, join_payload, join_stream);
+    joined.qid  = QUEUE_W'(join_queue);
+    joined.req  = join_request(join_offer, join_payload, join_stream);
     joined.slot = SLOT_W'(join_slot);
     if (join_needs_block) begin
       joined.acc_base = ACC_W'(join_block);
@@ -603,15 +603,15 @@ module hgm_fair_arb
       .count    (grant_count)
   );
 
-  assign grant_room = grant_count == '0 || (grant_count == GRANT_COUNT_W'(1) && !join_valid);
+  assign grant_room   = grant_count == '0 || (grant_count == GRANT_COUNT_W'(1) && !join_valid);
 
   // Pass the joined grant straight to the port while the queue is empty, so a grant leaves
   // in the cycle after its take. The RAM output reaches the port through one mux.
   assign grant_bypass = grant_count == '0;
-  assign grant.info = grant_bypass ? joined : queue_info;
+  assign grant.info   = grant_bypass ? joined : queue_info;
 
   // Keep the grant port quiet while rst_n is low, the queue clears only at the first reset edge
-  assign grant.valid = (join_valid || queue_valid) && rst_n;
+  assign grant.valid  = (join_valid || queue_valid) && rst_n;
 
   // Block bases of the open row slices
   always_ff @(posedge clk) begin
@@ -632,22 +632,22 @@ module hgm_fair_arb
     if (!rst_n) begin
       beat_freed <= 1'b0;
       slot_freed <= 1'b0;
-      acc_freed <= 1'b0;
-      acc_swept <= 1'b0;
-      tag_freed <= 1'b0;
+      acc_freed  <= 1'b0;
+      acc_swept  <= 1'b0;
+      tag_freed  <= 1'b0;
     end else begin
       beat_freed <= free.beat_valid;
       slot_freed <= free.slot_valid;
-      acc_freed <= freed_valid;
-      acc_swept <= swept_valid;
-      tag_freed <= free.tag_valid;
+      acc_freed  <= freed_valid;
+      acc_swept  <= swept_valid;
+      tag_freed  <= free.tag_valid;
     end
     beat_freed_queue <= free.beat_queue;
     slot_freed_queue <= free.slot_queue;
-    acc_freed_queue <= freed_queue;
-    acc_freed_class <= freed_class;
-    acc_swept_queue <= swept_queue;
-    acc_swept_class <= swept_class;
+    acc_freed_queue  <= freed_queue;
+    acc_freed_class  <= freed_class;
+    acc_swept_queue  <= swept_queue;
+    acc_swept_class  <= swept_class;
   end
 
   // Tag and slot rings
@@ -689,7 +689,7 @@ module hgm_fair_arb
         endcase
         added = '0;
         if (last_valid && last_queue == QUEUE_BITS'(q)) begin
-          added = HELD_W'(last_use[(r == RES_ACC) ? ROOM_ACC : ROOM_GATHER]);
+          added = HELD_W'(last_use[(r==RES_ACC)?ROOM_ACC : ROOM_GATHER]);
         end
         next_count[q][r] = count[q][r] + added - freed;
       end

@@ -105,8 +105,8 @@ module hgm_arb_drr #(
       end
       own_choice[q] = first_from(own_ok[q], rotation[q]);
       new_choice[q] = first_from(new_ok[q], rotation[q]);
-      own_cost[q] = '0;
-      new_cost[q] = '0;
+      own_cost[q]   = '0;
+      new_cost[q]   = '0;
       for (int s = 0; s < STREAMS; s++) begin
         own_cost[q] = own_cost[q] | (own_choice[q][s] ? cost[q][s] : '0);
         new_cost[q] = new_cost[q] | (new_choice[q][s] ? cost[q][s] : '0);

@@ -913,7 +913,7 @@ module tb_fair_arb_env
 
       // Land one beat, and free its ID at the last beat of a burst
       free.beat_valid <= 1'b0;
-      free.tag_valid  <= 1'b0;
+      free.tag_valid <= 1'b0;
       begin
         int ready_list[$];
         ready_list.delete();

@@ -343,8 +343,9 @@ task automatic test_abort_slot_cap();
     abort_queue(q, mask, 1'b0);
   end
   repeat (1000) @(posedge clk);
-  $display("[%s] abort_slot_cap: queue %0d held at most %0d slots, cap %0d, %0d of 8 aborts with slots held",
-           NAME, q, slots_peak[q], cap, held_rounds);
+  $display(
+      "[%s] abort_slot_cap: queue %0d held at most %0d slots, cap %0d, %0d of 8 aborts with slots held",
+      NAME, q, slots_peak[q], cap, held_rounds);
   if (held_rounds < 4) begin
     fail($sformatf("only %0d of 8 aborts found slots held in the ring", held_rounds));
   end
