@@ -635,9 +635,12 @@ while the ring holds a slot of its job slot, the drain report, the beat
 events, the ID errors and the faults. A record counts as live when it has no
 error beat, its job was not under abort when it passed the head, and no abort
 of its job slot began after it was written. The checker is bound in the top
-level. The unit test's file list does not name it at present, so ``make
-unit-return_buf`` runs without it. Built with the checker added, the unit
-test passed its full run and 60 further seeds.
+level, where the reduced-build tests ``stray_ids``, ``random_s1``,
+``random_stall_s10``, ``decerr_reuse``, ``repeat_faults``,
+``abort_outstanding``, ``held_ar_abort`` and ``reset_storm`` pass with it.
+The full build has not been run with it. The unit test's file list does not
+name it at present, so ``make unit-return_buf`` runs without it. Built with
+the checker added, the unit test passed its full run and 60 further seeds.
 
 ``hgm_gather_issue_chk`` asserts that every AR follows its table write, that
 the split matches the reserved beats and bursts, that no range starting in
