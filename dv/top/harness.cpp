@@ -5,6 +5,7 @@
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <algorithm>
 
@@ -78,6 +79,14 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
   top_ = std::make_unique<Vhgm_top>(context_.get(), "TOP");
   assert_continue_ = context_->commandArgsPlusMatch("hgm_assert_continue")[0] != '\0';
 
+  // Another latency draw for the memory models, with the same test contents
+  uint64_t memory_seed = seed;
+  const char* reseed = context_->commandArgsPlusMatch("hgm_memory_seed=");
+  if (reseed[0] != '\0') {
+    memory_seed ^= std::strtoull(reseed + std::strlen("+hgm_memory_seed="), nullptr, 0) * 0x9E3779B97F4A7C15ull;
+    std::printf("[%s] memory models reseeded with %s\n", test_name.c_str(), reseed + std::strlen("+hgm_memory_seed="));
+  }
+
   auto fail_hook = [this](const std::string& message) { fail(message); };
   lite_ = std::make_unique<AxiLiteMaster>(fail_hook, seed ^ 0x11);
 
@@ -107,7 +116,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
     if (window_beats_.size() <= slot) window_beats_.resize(slot + 1, std::vector<uint64_t>(16, 0));
     ++window_beats_[slot][owner];
   };
-  gather = std::make_unique<AxiSlave>(gather_config, memory, gather_hooks, seed ^ 0x22);
+  gather = std::make_unique<AxiSlave>(gather_config, memory, gather_hooks, memory_seed ^ 0x22);
 
   // Memory port: descriptors, CSR arrays, output rows and records
   PortConfig mem_config;
@@ -190,7 +199,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
       job.may_succeed = false;
     }
   };
-  mem_port = std::make_unique<AxiSlave>(mem_config, memory, mem_hooks, seed ^ 0x33);
+  mem_port = std::make_unique<AxiSlave>(mem_config, memory, mem_hooks, memory_seed ^ 0x33);
 
   // Reset and check the identity registers
   chip_reset(8);
