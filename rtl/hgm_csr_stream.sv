@@ -5,7 +5,10 @@ module hgm_csr_stream
   import hgm_csr_pkg::*;
 #(
     parameter int NUM_QUEUES = 16,
-    parameter int CSR_CHUNKS = 64
+    parameter int CSR_CHUNKS = 64,
+    parameter int ROW_QUEUE_DEPTH = ROW_FIFO_DEPTH,
+    parameter int SEGMENT_QUEUE_DEPTH = SEG_FIFO_DEPTH,
+    parameter int OFFER_QUEUE_DEPTH = OFFER_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +28,9 @@ module hgm_csr_stream
   initial begin
     if (NUM_QUEUES > MAX_QUEUES || NUM_QUEUES > (1 << TAG_ROWPTR_BIT)
         || CSR_CHUNKS > (1 << CHUNK_W) || CSR_CHUNKS > (1 << TAG_ROWPTR_BIT)
-        || (CSR_CHUNKS & (CSR_CHUNKS - 1)) != 0 || CSR_CHUNKS < 2 * NUM_QUEUES) begin
+        || (CSR_CHUNKS & (CSR_CHUNKS - 1)) != 0 || CSR_CHUNKS < 2 * NUM_QUEUES
+        || ROW_QUEUE_DEPTH < 1 || SEGMENT_QUEUE_DEPTH < 1
+        || OFFER_QUEUE_DEPTH < 1 || OFFER_QUEUE_DEPTH > OFFER_DEPTH) begin
       $error("hgm_csr_stream: unsupported parameters");
     end
   end
@@ -420,7 +425,7 @@ module hgm_csr_stream
     hgm_csr_store #(
         .WIDTH  (2 * NNZ_W),
         .SIDE_W (1),
-        .DEPTH  (ROW_FIFO_DEPTH),
+        .DEPTH  (ROW_QUEUE_DEPTH),
         .STREAMS(STREAMS),
         .JOBS   (JOB_SLOTS)
     ) u_rows (
@@ -447,7 +452,7 @@ module hgm_csr_stream
     hgm_csr_store #(
         .WIDTH  ($bits(segment_t)),
         .SIDE_W (1),
-        .DEPTH  (SEG_FIFO_DEPTH),
+        .DEPTH  (SEGMENT_QUEUE_DEPTH),
         .STREAMS(STREAMS),
         .JOBS   (JOB_SLOTS)
     ) u_segments (
@@ -483,6 +488,7 @@ module hgm_csr_stream
 
       hgm_csr_lane #(
           .CSR_CHUNKS(CSR_CHUNKS),
+          .OFFERS    (OFFER_QUEUE_DEPTH),
           .STREAM    (s)
       ) u_lane (
           .clk        (clk),

@@ -158,11 +158,12 @@ Offers
 ^^^^^^
 
 Every stream has its own register queue of ``OFFER_DEPTH`` (2) entries in the
-arbiter, at index ``queue * 4 + stream`` of ``hgm_req_if``. The stream pushes
+arbiter, at index ``queue * 4 + stream`` of ``hgm_req_if``, and uses
+``OFFER_QUEUE_DEPTH`` of them (2 by default). The stream pushes
 its oldest staged request from flops (``req.push`` and ``req.offer``) and keeps
 a count of its entries in the arbiter. A push counts from the cycle it is on
 the wire, and ``req.take`` or ``req.drop`` of the stream frees one entry in the
-same cycle, so the count never exceeds two. A stream with a staged request
+same cycle, so the count never exceeds ``OFFER_QUEUE_DEPTH``. A stream with a staged request
 therefore refills its register queue in the cycle after a take, and the
 arbiter can grant a queue back to back across its streams and twice in a row
 from one stream.
@@ -299,10 +300,79 @@ chunks are freed once every beat read for them has landed, and row-pointer
 beats still on their way are dropped as they land. Aborts always cover a job
 and every younger job of the queue, so an older job keeps its buffered
 pointers and the reader can go on with it. ``abort.drained[DRAIN_CSR]``
-is asserted once none of this remains for the aborted jobs and the arbiter has
-taken or dropped every entry of them that was pushed, at the earliest in
-the fourth cycle of the abort. ``abort.flush`` aborts both jobs of the queue, and the queue's
-streams are cleared at ``release_q``.
+is asserted once none of this remains for the aborted jobs, at the earliest in
+the fourth cycle of the abort. It also waits until the arbiter has dropped the
+aborted entries at the front of each register queue. An aborted entry behind
+a live entry of the older job is not waited for. The arbiter keeps its kill
+mark past the release and drops it when it reaches the front, and the stream
+counts it in its push credit until then. ``abort.flush`` aborts both jobs of
+the queue, and the queue's streams are cleared at ``release_q``.
+
+While an abort of the queue is live, none of its streams reads a row or
+segment or asks for a refill, the older job's included. The older job carries
+on after the release.
+
+Forward progress
+^^^^^^^^^^^^^^^^
+
+Every stream makes progress at any depth of its stores, its offer queue and the
+pool, down to one entry each and two chunks per queue. The table lists what the
+streamer waits for and why each of these comes back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Wait
+     - Why it comes back
+   * - Row-pointer, column or value beat
+     - Its landing place is reserved before the address is sent, and every
+       read is answered
+   * - Refill of a stream
+     - The pipeline picks among the eligible streams in round robin, one per
+       cycle
+   * - Room in a stream's row or segment store
+     - The stream reads its next entry as its current row or segment finishes
+   * - Room in a stream's offer queue, and payload slots
+     - The arbiter takes or drops the oldest entry
+   * - Take of a request that is not the first of its row slice
+     - Its row slice owns a block, and slots and IDs always come back
+   * - Accumulator block for a first request
+     - Blocks are held by row slices whose first request was taken, and these
+       finish (below)
+   * - Chunk for the walker
+     - The chunk rules above, under which a row slice with a block always gets
+       one
+   * - Row start of the younger job
+     - The older job's streams never wait for the younger job
+   * - Release of an abort
+     - The drain waits only for state of the aborted jobs, for landing beats
+       and for aborted entries at the front of the offer queues
+
+Take the oldest row slice of a queue whose requests are not all taken. Every
+row slice before it has finished, so its stream holds nothing older and reads
+its rows and segments as they arrive, and no row start hold applies to it.
+The walker has walked past it or is inside it, and then pushes into a store
+that this stream empties. A block it waits for is held by a row slice whose
+first request was taken. That row slice is fully staged, or the walker is
+inside it and takes chunks under the reserve of its queue. Its remaining
+requests need only slots, IDs and refills, so it finishes and frees its block.
+The oldest row slice therefore always finishes, and the argument repeats for
+the next one.
+
+A deeper store only makes the walker stop less often. Before the drain rule
+above, the following loop could stop a queue at the shipped depths. A queue
+runs an older job A and a younger job B, and B is aborted. One stream's offer
+queue holds the first request of a row of A with an entry of B behind it. The
+accumulator blocks that the request needs are held by rows of B, which the
+arbiter sweeps only at the release, or by a row of A on another stream that
+needs refills, which no stream gets while the abort is live. The drain waited
+for the arbiter to drop the entry of B, which could leave only after the
+request of A ahead of it was taken. With the segment store held two entries
+short of its depth, ``make unit-csr_stream_full`` met this loop in its random
+phase. Queue 15 had a one-nonzero row of A ahead of an entry of B on stream 2,
+with its two blocks held by a row of A on stream 1 (11 nonzeros to go) and a
+row of B on stream 3.
 
 Storage
 ^^^^^^^
@@ -373,31 +443,44 @@ Sizes
      - Size
    * - Row-pointer beats per queue, outstanding or buffered
      - 4, and 2 fetched words
-   * - Row queue per stream
+   * - Row queue per stream (``ROW_QUEUE_DEPTH``)
      - 4 rows, and the current row
-   * - Segment queue per stream
+   * - Segment queue per stream (``SEGMENT_QUEUE_DEPTH``)
      - 16 segments, and the front segment
    * - Requests per stream, in the pipeline, staged or in the arbiter
-     - 4 (2 staged, at most 2 in the arbiter)
+     - 4 (2 staged, at most ``OFFER_QUEUE_DEPTH`` of 2 in the arbiter)
+   * - Chunks in the pool (``CSR_CHUNKS``)
+     - 64 in the full build, 16 in the reduced build
+
+The depths in brackets are parameters of ``hgm_csr_stream``. The top level
+keeps the values above. Every depth may be set as low as one entry and the pool
+as low as two chunks per queue (a power of two), and every stream still makes
+progress, at a lower rate. A store of depth one still moves a one-bit index,
+so its RAM holds two entries per stream.
 
 Verification
 ^^^^^^^^^^^^
 
-Two unit testbenches share one source. ``make unit-csr_stream`` runs the
+Three unit testbenches share one source. ``make unit-csr_stream`` runs the
 reduced build (four queues, 16 chunks) and ``make unit-csr_stream_full`` the
-full build (16 queues, 64 chunks). The memory model returns beats after a
+full build (16 queues, 64 chunks). ``make unit-csr_stream_min`` runs 16 queues
+with every buffer at its smallest depth: 32 chunks, and one entry in each row
+store, segment store and offer queue. It checks everything the others check
+except the offer rate, which it only reports. The memory model returns beats after a
 random latency, reorders them across tags and keeps each tag in order. It
 fails the test on any read whose 32 bytes hold no used row pointer, column or
 value of the job named on the read. For a job with a decreasing pointer, the
 used column and value entries reach up to the larger of ``rowptr[rows]`` and
 the start pointer of the faulting row. The
 arbiter model keeps the register queue of every stream, fails the test on a
-push beyond the depth of two or a push of a job that was under abort in the
+push beyond the stream's offer depth or a push of a job that was under abort in the
 cycle before, and takes at most one oldest entry per cycle at random. It holds
 a limited number of accumulator blocks per queue, and a first request waits
-while none is free and other streams go on. It drops the entries of aborted
-jobs after a random delay, and fails the test if the streamer reports drained
-while an entry of an aborted job is still in a register queue. Every taken
+while none is free and other streams go on. It marks the entries of aborted
+jobs dead, keeps the mark past the release, drops a dead entry at the front of
+a register queue after a random delay, and fails the test if the streamer
+reports drained while an entry of an aborted job is at the front of a register
+queue. Every taken
 request is compared with a per-stream expected sequence computed from full
 64-bit addresses. The run covers one-queue FP32 sums,
 random jobs of every format and mode with empty, short, long and wide rows,

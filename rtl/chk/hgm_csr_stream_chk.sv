@@ -6,6 +6,7 @@ module hgm_csr_stream_chk
 #(
     parameter int NUM_QUEUES = 16,
     parameter int CSR_CHUNKS = 64,
+    parameter int OFFERS = OFFER_DEPTH,
     localparam int HELD_W = $clog2(CSR_CHUNKS) + 1,
     localparam int OFFER_BITS = $clog2(NUM_QUEUES * STREAMS)
 ) (
@@ -104,10 +105,10 @@ module hgm_csr_stream_chk
 
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream
       localparam int L = q * STREAMS + s;
-      localparam int SENT_W = $clog2(OFFER_DEPTH + 2);
+      localparam int SENT_W = $clog2(OFFERS + 2);
 
-      req_t sent[OFFER_DEPTH];
-      logic [PAYLOAD_SLOT_W-1:0] sent_slot[OFFER_DEPTH];
+      req_t sent[OFFERS];
+      logic [PAYLOAD_SLOT_W-1:0] sent_slot[OFFERS];
       logic [SENT_W-1:0] sent_count;
       logic [PAYLOAD_SLOTS-1:0] written;
       logic [PAYLOAD_SLOTS-1:0] in_arbiter;
@@ -133,7 +134,7 @@ module hgm_csr_stream_chk
           push_payload = payload;
         end
         in_arbiter = '0;
-        for (int i = 0; i < OFFER_DEPTH; i++) begin
+        for (int i = 0; i < OFFERS; i++) begin
           if (SENT_W'(i) < sent_count) begin
             in_arbiter[sent_slot[i]] = 1'b1;
           end
@@ -170,12 +171,12 @@ module hgm_csr_stream_chk
         logic [SENT_W-1:0] index;
         index = sent_count - SENT_W'(take[L] || drop[L]);
         if (take[L] || drop[L]) begin
-          for (int i = 0; i < OFFER_DEPTH - 1; i++) begin
+          for (int i = 0; i < OFFERS - 1; i++) begin
             sent[i] <= sent[i+1];
             sent_slot[i] <= sent_slot[i+1];
           end
         end
-        for (int i = 0; i < OFFER_DEPTH; i++) begin
+        for (int i = 0; i < OFFERS; i++) begin
           if (push[L] && index == SENT_W'(i)) begin
             sent[i] <= join_request(offer[L], push_payload, STREAM_W'(s));
             sent_slot[i] <= offer[L].slot;
@@ -186,7 +187,7 @@ module hgm_csr_stream_chk
       // Credit: never more entries than the arbiter holds, and a take or drop
       // only of an entry that was pushed
       a_credit :
-      assert property (@(posedge clk) disable iff (!rst_n) sent_count <= SENT_W'(OFFER_DEPTH));
+      assert property (@(posedge clk) disable iff (!rst_n) sent_count <= SENT_W'(OFFERS));
       a_take_pushed :
       assert property (@(posedge clk) disable iff (!rst_n)
           take[L] || drop[L] |-> sent_count != '0 && !(take[L] && drop[L]));
@@ -262,7 +263,8 @@ endmodule
 
 bind hgm_csr_stream hgm_csr_stream_chk #(
     .NUM_QUEUES(NUM_QUEUES),
-    .CSR_CHUNKS(CSR_CHUNKS)
+    .CSR_CHUNKS(CSR_CHUNKS),
+    .OFFERS    (OFFER_QUEUE_DEPTH)
 ) u_csr_stream_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -5,6 +5,7 @@ module hgm_csr_lane
   import hgm_csr_pkg::*;
 #(
     parameter int CSR_CHUNKS = 64,
+    parameter int OFFERS = OFFER_DEPTH,
     parameter int STREAM = 0
 ) (
     input logic clk,
@@ -62,7 +63,8 @@ module hgm_csr_lane
 
   localparam int CHUNK_BITS = $clog2(CSR_CHUNKS);
   localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
-  localparam int SENT_COUNT_W = $clog2(OFFER_DEPTH + 1);
+  localparam int STREAM_DEPTH = HEAD_DEPTH + OFFERS;
+  localparam int SENT_COUNT_W = $clog2(OFFERS + 1);
   localparam int FLIGHT_W = $clog2(STREAM_DEPTH + 1);
 
   // Staged request: its offer, and the row slice that block ownership follows
@@ -73,8 +75,8 @@ module hgm_csr_lane
   } head_t;
 
   initial begin
-    if (STREAM_DEPTH > PAYLOAD_SLOTS) begin
-      $error("hgm_csr_lane: fewer payload slots than requests in flight");
+    if (STREAM_DEPTH > PAYLOAD_SLOTS || OFFERS < 1 || OFFERS > OFFER_DEPTH) begin
+      $error("hgm_csr_lane: unsupported offer depth");
     end
   end
 
@@ -93,11 +95,12 @@ module hgm_csr_lane
   logic [JOB_SLOTS-1:0] pending_jobs;
   logic [JOB_SLOTS-1:0] heads_hold;
   logic [PAYLOAD_SLOTS-1:0] slots_held;
-  sent_t sent[OFFER_DEPTH];
-  logic [PAYLOAD_SLOT_W-1:0] sent_slot[OFFER_DEPTH];
+  sent_t sent[OFFERS];
+  logic [PAYLOAD_SLOT_W-1:0] sent_slot[OFFERS];
   logic [SENT_COUNT_W-1:0] sent_count;
   logic [SENT_COUNT_W-1:0] sent_after;
   logic sent_pop;
+  logic sent_live;
   logic [FLIGHT_W-1:0] in_flight;
   logic [FLIGHT_W-1:0] in_flight_after;
   logic next_front_valid;
@@ -162,7 +165,7 @@ module hgm_csr_lane
 
   assign eligible = active && in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
       && !staged_stop && (empty_unit || (seg_front_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
-  assign urgent = in_flight_after < FLIGHT_W'(OFFER_DEPTH);
+  assign urgent = in_flight_after < FLIGHT_W'(OFFERS);
 
   assign blocked = !active || in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any
       || staged_stop;
@@ -284,7 +287,7 @@ module hgm_csr_lane
     if (!rst_n || flush) begin
       push <= 1'b0;
     end else begin
-      push <= next_front_valid && sent_after < SENT_COUNT_W'(OFFER_DEPTH)
+      push <= next_front_valid && sent_after < SENT_COUNT_W'(OFFERS)
           && !stopped[next_front_job] && !drop_jobs[next_front_job];
     end
   end
@@ -303,12 +306,12 @@ module hgm_csr_lane
     logic [SENT_COUNT_W-1:0] sent_index;
     sent_index = sent_count - SENT_COUNT_W'(sent_pop);
     if (sent_pop) begin
-      for (int i = 0; i < OFFER_DEPTH - 1; i++) begin
+      for (int i = 0; i < OFFERS - 1; i++) begin
         sent[i] <= sent[i+1];
         sent_slot[i] <= sent_slot[i+1];
       end
     end
-    for (int i = 0; i < OFFER_DEPTH; i++) begin
+    for (int i = 0; i < OFFERS; i++) begin
       if (push && sent_index == SENT_COUNT_W'(i)) begin
         sent[i] <= '{
             job: heads[0].offer.job,
@@ -356,7 +359,7 @@ module hgm_csr_lane
         slots_held[heads[i].offer.slot] = 1'b1;
       end
     end
-    for (int i = 0; i < OFFER_DEPTH; i++) begin
+    for (int i = 0; i < OFFERS; i++) begin
       if (SENT_COUNT_W'(i) < sent_count) begin
         slots_held[sent_slot[i]] = 1'b1;
       end
@@ -377,10 +380,16 @@ module hgm_csr_lane
         heads_hold[heads[i].offer.job] = 1'b1;
       end
     end
+    // An aborted entry behind a live one of the older job is left to the
+    // arbiter, which keeps its kill mark past the release. Waiting for it would
+    // close a loop through the accumulator blocks of the aborted rows, which are
+    // swept only at the release.
     sent_jobs = '0;
-    for (int i = 0; i < OFFER_DEPTH; i++) begin
-      if (SENT_COUNT_W'(i) < sent_count) begin
+    sent_live = 1'b0;
+    for (int i = 0; i < OFFERS; i++) begin
+      if (SENT_COUNT_W'(i) < sent_count && !sent_live) begin
         sent_jobs[sent[i].job] = 1'b1;
+        sent_live = !drop_jobs[sent[i].job];
       end
     end
     for (int j = 0; j < JOB_SLOTS; j++) begin

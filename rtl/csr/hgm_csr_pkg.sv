@@ -8,7 +8,6 @@ package hgm_csr_pkg;
   localparam int ROW_FIFO_DEPTH = 4;
   localparam int SEG_FIFO_DEPTH = 16;
   localparam int HEAD_DEPTH = 2;
-  localparam int STREAM_DEPTH = HEAD_DEPTH + OFFER_DEPTH;
   localparam int CHUNK_WORDS = 8;
   localparam int WORD_W = 3;
   localparam int BEAT_ADDR_W = ADDR_W - 5;

@@ -34,7 +34,8 @@ module hgm_csr_store #(
     output logic [JOBS-1:0] holds_job[STREAMS]
 );
 
-  localparam int ENTRIES = STREAMS * DEPTH;
+  // A depth of one still moves a one-bit index, so it gets two entries per stream
+  localparam int ENTRIES = STREAMS << INDEX_BITS;
   localparam int ADDR_BITS = STREAM_BITS + INDEX_BITS;
 
   logic [INDEX_BITS-1:0] read_index[STREAMS];
@@ -63,7 +64,7 @@ module hgm_csr_store #(
   logic [WIDTH-1:0] ram_data;
 
   initial begin
-    if ((DEPTH & (DEPTH - 1)) != 0 || (STREAMS & (STREAMS - 1)) != 0) begin
+    if (DEPTH < 1 || (DEPTH & (DEPTH - 1)) != 0 || (STREAMS & (STREAMS - 1)) != 0) begin
       $error("hgm_csr_store: DEPTH and STREAMS must be powers of two");
     end
   end

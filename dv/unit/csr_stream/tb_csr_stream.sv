@@ -11,7 +11,11 @@ module tb_csr_stream #(
     // Lowest accepted supply of the shape phase, in requests per 1000 cycles
     parameter int SHAPE_RATE_MIN = 473,
     // Longest accepted gap from a take to the queue's next offer, in cycles
-    parameter int GAP_MAX = 416
+    parameter int GAP_MAX = 416,
+    // Buffer depths of the streamer
+    parameter int ROW_DEPTH = hgm_csr_pkg::ROW_FIFO_DEPTH,
+    parameter int SEGMENT_DEPTH = hgm_csr_pkg::SEG_FIFO_DEPTH,
+    parameter int OFFERS = hgm_pkg::OFFER_DEPTH
 );
   import hgm_pkg::*;
 
@@ -50,8 +54,11 @@ module tb_csr_stream #(
   hgm_abort_if #(.NUM_QUEUES(NQ)) abort ();
 
   hgm_csr_stream #(
-      .NUM_QUEUES(NQ),
-      .CSR_CHUNKS(NC)
+      .NUM_QUEUES         (NQ),
+      .CSR_CHUNKS         (NC),
+      .ROW_QUEUE_DEPTH    (ROW_DEPTH),
+      .SEGMENT_QUEUE_DEPTH(SEGMENT_DEPTH),
+      .OFFER_QUEUE_DEPTH  (OFFERS)
   ) u_dut (
       .clk   (clk),
       .rst_n (rst_n),
@@ -107,6 +114,8 @@ module tb_csr_stream #(
   // Arbiter model: offer register queue of every stream, and the abort view the
   // streamer had in the previous cycle
   req_t offers[NQ][STREAMS][$];
+  // Kill marks, which stay with an entry after its abort is released
+  bit offer_dead[NQ][STREAMS][$];
   payload_t payloads[NQ*STREAMS][PAYLOAD_SLOTS];
   bit payload_fresh[NQ*STREAMS][PAYLOAD_SLOTS];
   logic [JOB_SLOTS-1:0] drop_seen[NQ];
@@ -624,6 +633,7 @@ module tb_csr_stream #(
       for (int s = 0; s < STREAMS; s++) begin
         lane_owns[q][s] = 1'b0;
         offers[q][s].delete();
+        offer_dead[q][s].delete();
       end
       drop_seen[q] = '0;
       blocks_free[q] = block_limit[q];
@@ -764,13 +774,17 @@ module tb_csr_stream #(
     return abort.jobs[q][j] || abort.flush[q];
   endfunction
 
+  function automatic bit front_dead(int q, int s);
+    return offer_dead[q][s][0] || job_dropped(q, offers[q][s][0].job);
+  endfunction
+
   // Oldest entry of a stream that the arbiter may grant now. A first request
   // needs a free accumulator block, so it waits while other streams go on.
   function automatic bit takeable(int q, int s);
     req_t r;
     if (offers[q][s].size() == 0) return 1'b0;
     r = offers[q][s][0];
-    if (job_dropped(q, r.job)) return 1'b0;
+    if (front_dead(q, s)) return 1'b0;
     return !(r.first && !r.empty && blocks_free[q] == 0);
   endfunction
 
@@ -790,7 +804,7 @@ module tb_csr_stream #(
 
   function automatic bit has_offer(int q);
     for (int s = 0; s < STREAMS; s++) begin
-      if (offers[q][s].size() != 0 && !job_dropped(q, offers[q][s][0].job)) return 1'b1;
+      if (offers[q][s].size() != 0 && !front_dead(q, s)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -798,6 +812,7 @@ module tb_csr_stream #(
   function automatic void take_entry(int q, int s);
     req_t r;
     r = offers[q][s].pop_front();
+    void'(offer_dead[q][s].pop_front());
     req.take[q*STREAMS+s] = 1'b1;
     model_stream[q] = (s + 1) % STREAMS;
     check_take(q, r);
@@ -845,15 +860,16 @@ module tb_csr_stream #(
       end
     end
 
-    // Drop aborted entries from the front at random times
+    // Mark the entries of aborted jobs, and drop dead entries from the front at
+    // random times
     for (int q = 0; q < NQ; q++) begin
       for (int s = 0; s < STREAMS; s++) begin
-        if (offers[q][s].size() != 0 && job_dropped(
-                q, offers[q][s][0].job
-            ) && rand_range(
-                0, 99
-            ) < drop_pct) begin
+        foreach (offers[q][s][i]) begin
+          if (job_dropped(q, offers[q][s][i].job)) offer_dead[q][s][i] = 1'b1;
+        end
+        if (offers[q][s].size() != 0 && front_dead(q, s) && rand_range(0, 99) < drop_pct) begin
           void'(offers[q][s].pop_front());
+          void'(offer_dead[q][s].pop_front());
           req.drop[q*STREAMS+s] = 1'b1;
           drops++;
         end
@@ -873,7 +889,7 @@ module tb_csr_stream #(
             if (takeable(q, s)) begin
               other = 1'b1;
               if (rand_range(0, 99) < take_pct) lanes.push_back(q * STREAMS + s);
-            end else if (offers[q][s].size() != 0 && !job_dropped(q, offers[q][s][0].job)) begin
+            end else if (offers[q][s].size() != 0 && !front_dead(q, s)) begin
               waiting = 1'b1;
             end
           end
@@ -946,13 +962,14 @@ module tb_csr_stream #(
             fail($sformatf("q%0d stream %0d pushes job %0d a cycle into its abort", q, s, r.job));
           end
           offers[q][s].push_back(r);
-          if (offers[q][s].size() > OFFER_DEPTH) begin
+          offer_dead[q][s].push_back(drop_seen[q][r.job]);
+          if (offers[q][s].size() > OFFERS) begin
             fail($sformatf(
                  "q%0d stream %0d holds %0d offers, over the depth of %0d",
                  q,
                  s,
                  offers[q][s].size(),
-                 OFFER_DEPTH
+                 OFFERS
                  ));
           end
         end
@@ -992,13 +1009,15 @@ module tb_csr_stream #(
             fail($sformatf("q%0d drained with a read of job %0d outstanding", q, reads[i].job));
           end
         end
+        // Entries behind a live one stay in the arbiter with their kill mark
         for (int s = 0; s < STREAMS; s++) begin
           foreach (offers[q][s][i]) begin
-            if (abort_flush[q] || abort_mask[q][offers[q][s][i].job]) begin
-              fail($sformatf(
-                   "q%0d drained with a request of job %0d in the arbiter", q, offers[q][s][i].job
-                   ));
-            end
+            if (!job_dropped(q, offers[q][s][i].job)) break;
+            fail($sformatf(
+                 "q%0d drained with a request of job %0d at the front of the arbiter",
+                 q,
+                 offers[q][s][i].job
+                 ));
           end
         end
         abort.release_q[q] = 1'b1;

@@ -1,0 +1,14 @@
+--top-module tb_csr_stream_min
+-GNQ=16
+-GNC=32
+-GROW_DEPTH=1
+-GSEGMENT_DEPTH=1
+-GOFFERS=1
+-f rtl/hgm.f
+-f rtl/csr.f
+rtl/chk/hgm_csr_stream_chk.sv
+rtl/chk/hgm_csr_fifo_chk.sv
+rtl/chk/hgm_csr_store_chk.sv
+rtl/chk/hgm_csr_beats_chk.sv
+dv/unit/csr_stream/tb_csr_stream.sv
+dv/unit/csr_stream_min/tb_csr_stream_min.sv
