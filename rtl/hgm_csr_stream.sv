@@ -129,6 +129,10 @@ module hgm_csr_stream
   logic [JOB_SLOTS-1:0] lane_busy[LANES_TOTAL];
   logic [JOB_SLOTS-1:0] lane_sent[LANES_TOTAL];
   logic [PAYLOAD_SLOT_W-1:0] lane_fill_slot[LANES_TOTAL];
+  logic [LANES_TOTAL-1:0] lane_front_valid;
+  logic [JSLOT_W-1:0] lane_front_job[LANES_TOTAL];
+  logic [ROW_W-1:0] lane_front_row[LANES_TOTAL];
+  logic [JOB_SLOTS-1:0] lane_hold[LANES_TOTAL];
 
   // Refill pipeline
   logic fill_valid;
@@ -332,6 +336,10 @@ module hgm_csr_stream
     logic [SLICE_W-1:0] slot_last_slice[JOB_SLOTS];
     logic [WORD_W-1:0] slot_offset[JOB_SLOTS];
     logic [31:0] slot_end[JOB_SLOTS];
+    logic [JSLOT_W-1:0] queue_front_job[STREAMS];
+    logic [ROW_W-1:0] queue_front_row[STREAMS];
+    logic [JOB_SLOTS-1:0] queue_busy_jobs[STREAMS];
+    logic [JOB_SLOTS-1:0] queue_hold[STREAMS];
 
     for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
       assign slot_last_slice[j] = job_info[q][j].last_slice;
@@ -485,6 +493,10 @@ module hgm_csr_stream
       assign queue_owner_row[s] = lane_owner_row[L];
       assign queue_owner_slice[s] = lane_owner_slice[L];
       assign queue_owner_job[s] = lane_owner_job[L];
+      assign queue_front_job[s] = lane_front_job[L];
+      assign queue_front_row[s] = lane_front_row[L];
+      assign queue_busy_jobs[s] = lane_busy[L];
+      assign lane_hold[L] = queue_hold[s];
 
       hgm_csr_lane #(
           .CSR_CHUNKS(CSR_CHUNKS),
@@ -515,6 +527,10 @@ module hgm_csr_stream
           .fill_req   (fill_req),
           .fill_drop  (fill_drop && fill_lane == LANE_BITS'(L)),
           .fill_slot  (lane_fill_slot[L]),
+          .front_valid(lane_front_valid[L]),
+          .front_job  (lane_front_job[L]),
+          .front_row  (lane_front_row[L]),
+          .hold_first (lane_hold[L]),
           .push       (req.push[L]),
           .offer      (req.offer[L]),
           .take       (req.take[L]),
@@ -527,6 +543,18 @@ module hgm_csr_stream
           .sent_jobs  (lane_sent[L])
       );
     end
+
+    // Row starts of the younger job
+    hgm_csr_order u_order (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .younger    (newest_slot[q]),
+        .lane_busy  (queue_busy_jobs),
+        .front_valid(lane_front_valid[q*STREAMS+:STREAMS]),
+        .front_job  (queue_front_job),
+        .front_row  (queue_front_row),
+        .hold_first (queue_hold)
+    );
   end
 
   // Row-pointer beats of every queue

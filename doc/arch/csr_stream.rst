@@ -25,6 +25,8 @@ port.
    * - ``hgm_csr_lane``
      - One row stream with its current row, front segment, cursor, two staged
        requests, push credit and block ownership flag
+   * - ``hgm_csr_order``
+     - Row starts of the younger job of one queue
    * - ``hgm_csr_store``
      - Row or segment queues of the four streams of one queue, in one RAM
    * - ``hgm_csr_fifo``
@@ -196,6 +198,31 @@ A stream does not push a request of a job that has stopped on a fault, or of a
 job that was under abort in the cycle before. An entry pushed in the first
 cycle of an abort is dropped by the arbiter. ``req.backlog[q]`` is registered,
 ignores jobs under abort and does not count requests already in the arbiter.
+
+Row starts across jobs
+^^^^^^^^^^^^^^^^^^^^^^
+
+The four streams of a queue drift apart, because their rows differ in length.
+A stream that reaches the next job while another still has rows of the older
+job would take grants from those rows in the stream rotation of the arbiter,
+and the older job would complete only when its slowest stream had been served
+one grant in four. The job slot that its completion frees is what the next
+dispatch waits for, so the younger job could run out of rows before that
+dispatch arrived.
+
+To avoid this, the streams hold back row starts of the younger job. While the
+older job has work in two or more streams of the queue, no stream pushes the
+first request of a row slice of the younger job. With one stream of the older
+job left, only the younger stream on the lowest row may push it. Requests
+after the first of a row slice are never held, so a stream that owns a block
+always finishes its row slice. A held stream takes no refill for the row
+start either, because a staged request that cannot be pushed would let the
+refills behind it overflow the staging. The older job then gets about half of
+its queue's grants or more, and the hits of one row stay at least two streams
+apart. ``hgm_csr_order`` works this out per queue from each stream's work per
+job and the row of its next push, two cycles late. The delay can let a row
+start through as the count of older streams falls, which only loosens the
+order.
 
 Chunk rules
 ^^^^^^^^^^^

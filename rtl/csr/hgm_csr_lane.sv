@@ -46,6 +46,12 @@ module hgm_csr_lane
     // Payload slot that the next fill takes
     output logic [PAYLOAD_SLOT_W-1:0] fill_slot,
 
+    // Row of the next push, and jobs whose row starts are held back
+    output logic                 front_valid,
+    output logic [  JSLOT_W-1:0] front_job,
+    output logic [    ROW_W-1:0] front_row,
+    input  logic [JOB_SLOTS-1:0] hold_first,
+
     // Offer register queue of this stream in the arbiter
     output logic   push,
     output offer_t offer,
@@ -106,6 +112,7 @@ module hgm_csr_lane
   logic next_front_valid;
   logic staged_stop;
   logic [JSLOT_W-1:0] next_front_job;
+  logic start_held;
 
   logic row_load;
   logic row_finish;
@@ -163,12 +170,17 @@ module hgm_csr_lane
   // staging before the abort arrives.
   assign staged_stop = (head_count != '0) && stopped[heads[0].offer.job];
 
+  // A held row start is not refilled at all, because a staged request that
+  // could not be pushed would let the refills behind it overflow the staging
+  assign start_held = hold_first[job] && remaining == nnz;
+
   assign eligible = active && in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
-      && !staged_stop && (empty_unit || (seg_front_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
+      && !staged_stop && !start_held
+      && (empty_unit || (seg_front_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
   assign urgent = in_flight_after < FLIGHT_W'(OFFERS);
 
   assign blocked = !active || in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any
-      || staged_stop;
+      || staged_stop || start_held;
 
   assign refill = '{
           job: job,
@@ -271,9 +283,14 @@ module hgm_csr_lane
     end
   end
 
+  // Oldest row still to be pushed
+  assign front_valid = (head_count != '0) || active;
+  assign front_job   = (head_count != '0) ? heads[0].offer.job : job;
+  assign front_row   = (head_count != '0) ? heads[0].row : row;
+
   // Push the next front entry while the arbiter has room for it. The count of
   // entries in the arbiter includes the push on the wire.
-  assign sent_after = sent_count + SENT_COUNT_W'(push) - SENT_COUNT_W'(sent_pop);
+  assign sent_after  = sent_count + SENT_COUNT_W'(push) - SENT_COUNT_W'(sent_pop);
 
   always_comb begin
     next_front_valid = (head_kept != '0) || fill_valid;
