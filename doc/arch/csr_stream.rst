@@ -529,8 +529,8 @@ dimension-128 rows (1 to 64 rows per job, 0 to 80 nonzeros per row), every
 offer taken at once and a memory latency of 192 to 384 cycles. Job contents
 come from a generator of their own, so this phase sees the same jobs in every
 run and build. The rate counts from the first dispatch to the last take, so
-job starts are included. Both testbenches fail below 0.25 requests per cycle,
-which four-beat rows need for a fully used gather port.
+job starts are included. The reduced and full testbenches fail below 0.25
+requests per cycle, which four-beat rows need for a fully used gather port.
 
 .. list-table::
    :header-rows: 1
@@ -540,11 +540,14 @@ which four-beat rows need for a fully used gather port.
      - Requests per cycle
      - Cycles for 12,973 requests
    * - Reduced (4 queues, 16 chunks)
-     - 0.301
-     - 43,018
+     - 0.305
+     - 42,517
    * - Full (16 queues, 64 chunks)
      - 0.584
-     - 22,186
+     - 22,200
+   * - Smallest buffers (16 queues, 32 chunks, depths of one)
+     - 0.071
+     - 180,681
 
 The reduced build is limited by its 16 chunks. A chunk stays allocated for
 about one memory latency plus the time its nonzeros wait for their stream, so
@@ -580,25 +583,26 @@ latency. After 5,000 cycles of warm-up it measures two 30,000-cycle windows.
      - Result
      - Limit
    * - Supply, requests per cycle
-     - 0.931
+     - 0.934
      - at least 0.473
    * - Longest gap from a take to the next offer
-     - 25 cycles
+     - 8 cycles
      - at most 416
    * - Mean gap from a take to the next offer
      - 1.01 cycles
      -
    * - Worst beat share error under the model arbiter
-     - 0.26%
+     - 0.69%
      - under 5%
 
 The longest gap depends on the job contents and on the memory latencies drawn.
 Runs of this phase with four other latency draws of the same jobs, outside the
-test, gave 6 to 77 cycles. The long gaps come from a queue that holds one chunk
+test and before the row start hold, gave 6 to 77 cycles. The hold was not run
+with other draws. The long gaps come from a queue that holds one chunk
 or none and waits for a free chunk beyond the reserves of the other queues.
 
 With one-beat requests (BF16 or FP16 rows of dimension 32), the small queues
-would need 15/16 requests per cycle, and the 0.931 measured here falls short of
+would need 15/16 requests per cycle, and the 0.934 measured here falls short of
 it. The limit is the pool, where about 15 chunks are held back as reserves
 and the rest stay allocated for one memory latency plus the time their
 nonzeros wait for their streams.
