@@ -224,6 +224,39 @@ job and the row of its next push, two cycles late. The delay can let a row
 start through as the count of older streams falls, which only loosens the
 order.
 
+The table gives ``make top-target1_util`` at the stated seed and with five
+other latency draws of its memory models (``+hgm_memory_seed=N`` on the
+simulator command line), without and with the hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Memory draw
+     - Without the hold
+     - With the hold
+   * - Stated seed
+     - 91.73%
+     - 94.52%
+   * - 1
+     - 91.72%
+     - 94.87%
+   * - 2
+     - 91.99%
+     - 94.89%
+   * - 3
+     - 92.07%
+     - 95.58%
+   * - 4
+     - 91.91%
+     - 95.30%
+   * - 5
+     - 91.84%
+     - 94.66%
+   * - Mean of the six
+     - 91.88%
+     - 94.97%
+
 Chunk rules
 ^^^^^^^^^^^
 
