@@ -72,7 +72,10 @@ endif
 # Unit testbenches: dv/unit/NAME/tb.f, optional gen.py. Short runs, so -O1
 UNIT_DIR := $(BUILD)/unit$(SIM_SUFFIX)
 
-$(UNIT_DIR)/%/sim: $(RTL_FILES) $(COVER_SOURCES) $$(wildcard dv/unit/$$*/*) Makefile
+# A testbench may list sources of another unit's folder in its tb.f
+UNIT_SOURCES = $(wildcard dv/unit/$(1)/*) $(filter dv/%,$(shell cat dv/unit/$(1)/tb.f 2>/dev/null))
+
+$(UNIT_DIR)/%/sim: $(RTL_FILES) $(COVER_SOURCES) $$(call UNIT_SOURCES,$$*) Makefile
 	@mkdir -p $(@D)
 	@echo "unit: building $*"
 	@{ $(VERILATOR) --cc --exe --main --timing $(SIM_FLAGS) $(COVER_FLAGS) $(SPLIT_FLAGS) \
