@@ -352,6 +352,131 @@ Cases C12 to C17 were first listed as known issues and fixed later.
        abort mask is cleared in reset as well.
      - Unit ``csr_stream`` (one-cycle reset with a row-pointer fetch granted), top-level ``reset_traffic``
 
+Review of the gather-ID change
+------------------------------
+
+Rows of one and two beats measured a third of the port while a gather ID was
+held until its beats were released in ring order. The design was changed so
+that an ID is freed when its burst's last beat lands, and the burst record
+stays with the burst's first slot until release. One reader who had no part in
+the change reviewed it against the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A one-beat burst of job J is accepted, written and its ID freed in the
+       cycle after, and the abort of J reaches the return buffer in the first
+       of those cycles. A mark on landed records misses the slot, a mark on
+       dead IDs comes too late, and the beat is released into a block that may
+       already belong to another queue. A burst with some beats landed fails
+       the same way.
+     - Corruption
+     - Every record carries its job slot's one-bit generation, and an abort
+       advances it, so the release drops every record of an aborted job whole.
+       A record written in the first cycle of an abort is stamped with the
+       generation after that cycle. An abort that finds only stale records of
+       the slot keeps the generation, and no job is dispatched into a slot
+       while the ring holds any of its records (the fence).
+     - Unit ``return_buf`` (aborts in the cycle before, of and after a landing
+       of one-beat and multi-beat bursts, ``case_flush_in_fault_abort``,
+       ``case_second_reset``, ``case_entry_at_abort``), unit ``desc_fetch``
+       (fence), protocol models, proof ``formal_records``, top-level
+       ``random_s1`` and ``repeat_faults``
+   * - G2
+     - Queue A's burst on ID 5 takes DECERR on its last beat, ID 5 is freed and
+       issued to queue B. A fault or abort lookup through a stale owner copy
+       faults B, or marks B's burst dead so that B's row loses a term or never
+       finishes.
+     - Wrong tenant faulted, hang
+     - The ID table keeps the owner (queue and job slot) and is read in the
+       landing stage with the beat. It is written with the burst entry, armed
+       at the AR handshake and checked against RLAST. The interface states
+       what a stray beat on a freed and reissued ID can do.
+     - Unit ``return_buf`` (errors on first, middle and last beats with the ID
+       reused at once), top-level ``decerr_reuse``, proofs ``formal_id_reuse``
+       and ``formal_unknown_id``
+   * - G3
+     - A three-beat request is granted slots 100 to 102 and the abort arrives
+       before its AR. If the issuer drops the burst, slot 100 is never filled,
+       the release stops for every queue and the ID leaks.
+     - Hang
+     - The issuer issues every granted burst, and the release drops it by its
+       record.
+     - Unit ``gather_issue`` (aborts), top-level ``held_ar_abort`` (AR held
+       back across a queue reset)
+   * - G4
+     - Queue A with a slot cap of 32 holds 24 landed slots of a faulted job
+       behind another queue's slow beat. Returning the slot count at drain lets
+       A take 24 more and hold 56 slots against its cap until the head passes.
+     - Cap invariant broken, isolation
+     - A queue's slot count comes back only when the head releases or drops
+       its slots, and its beat count at landing. No count is cleared by an
+       abort.
+     - Arbiter checker (slot cap) in every top-level test, top-level
+       ``repeat_faults`` and ``target3_isolation``
+   * - G5
+     - The budget counted only the memory latency. An ID is held about 298
+       cycles from grant to reuse, so two-beat rows reach about 0.86 and
+       one-beat rows about 0.43 beats per cycle, and most rows of up to 64
+       bytes take two beats at a 4-byte offset.
+     - Missed rate not stated
+     - The interface gives both figures and their dependence on alignment.
+     - Top-level ``util_sweep`` (FP32 dimensions 16 and 32 and BF16
+       dimensions 32 and 64, aligned and at a 4-byte offset)
+
+Streamer progress and area
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - An older job runs while the younger job of the queue is aborted. A
+       stream's offer queue holds the first request of an older-job row that
+       needs an accumulator block, with an entry of the aborted job behind it,
+       and both of the queue's blocks are held, one by a stalled older row and
+       one by a row of the aborted job. The aborted job's blocks are freed
+       only at the release, the stalled row gets no refill while the abort is
+       live, and the streamer reported drained only once the arbiter had
+       dropped the aborted entry, which could only leave after the older
+       request in front of it. A segment store two entries shorter reached
+       this within the random phase of the full-size streamer test, and the
+       shipped depths can reach it too.
+     - Hang
+     - The streamer's drain waits only for aborted entries at the front of
+       each offer queue. An aborted entry behind a live one is left to the
+       arbiter, which keeps its kill mark past the release. The buffer depths
+       are parameters of the streamer, and its progress argument is written
+       down.
+     - Unit ``csr_stream_min`` (every buffer at depth one, random phase),
+       ``csr_stream_full``
+   * - P2
+     - Nothing bounds how far a queue's four streams drift apart. A stream
+       that runs ahead starts rows of the younger job and takes grants and
+       blocks from the rows of the older one, so the older job completes
+       late, the next dispatch waits for its job slot, and every stream can
+       run dry. Target 1 fell from 92.51% to 91.73%.
+     - Missed rate
+     - Row starts of a queue's younger job are held back while two or more
+       streams still hold work of the older job, and with one left only the
+       younger stream on the lowest row may start. Requests after a row's
+       first are never held.
+     - Top-level ``target1_util`` (94.52% at the stated seed, 94.97% over six
+       latency draws)
+
 Other changes to the plan
 -------------------------
 
