@@ -387,7 +387,7 @@ the change reviewed it against the requirements and the plan.
      - Unit ``return_buf`` (aborts in the cycle before, of and after a landing
        of one-beat and multi-beat bursts, ``case_flush_in_fault_abort``,
        ``case_second_reset``, ``case_entry_at_abort``), unit ``desc_fetch``
-       (fence), protocol models, proof ``formal_records``, top-level
+       (fence), protocol models, proof ``formal_return_buf_records``, top-level
        ``random_s1`` and ``repeat_faults``
    * - G2
      - Queue A's burst on ID 5 takes DECERR on its last beat, ID 5 is freed and
@@ -400,8 +400,8 @@ the change reviewed it against the requirements and the plan.
        at the AR handshake and checked against RLAST. The interface states
        what a stray beat on a freed and reissued ID can do.
      - Unit ``return_buf`` (errors on first, middle and last beats with the ID
-       reused at once), top-level ``decerr_reuse``, proofs ``formal_id_reuse``
-       and ``formal_unknown_id``
+       reused at once), top-level ``decerr_reuse``, proofs ``formal_return_buf_id_reuse``
+       and ``formal_return_buf_unknown_id``
    * - G3
      - A three-beat request is granted slots 100 to 102 and the abort arrives
        before its AR. If the issuer drops the burst, slot 100 is never filled,
