@@ -703,7 +703,10 @@ from reset, so it shows that no property fails within its depth.
      - 20
      - All 13 reached, 71 s
 
-The depths keep every proof well inside the 600 s limit on a busy machine.
+A copy of the checker that ignores aborts begun after a record was written
+fails ``records`` at cycle 11, so that proof reaches records dropped by
+their generation. The depths keep every proof well inside the 600 s limit on
+a busy machine.
 No property is proved for unbounded time, because k-induction would need
 invariants on the buffer's own registers. The progress bounds are only
 checked within the depth, and a run of 14 cycles cannot show a wait much
