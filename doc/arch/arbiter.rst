@@ -455,17 +455,15 @@ period as input and output delay on every port. The arbiter is budgeted at
      - After
    * - Cells
      - 116,578
-     - 68,836
+     - 70,114
    * - Worst slack at 2,083 ps
      - +44.5 ps
-     - +167.7 ps
+     - +163.8 ps
 
 The figures before the rework are those of the tag-ring arbiter, which gave
-103,467 cells in the full-size ``make synth``. The figures after the rework were
-taken before the last change to the waiter rule (only the waiting stream takes
-shared space), which adds about 1,300 cells in the Yosys count below. The
-arbiter therefore still misses its budget of 60,000 cells. The full ``make
-synth`` has not been run on it. The worst path after the rework runs
+103,467 cells in the full-size ``make synth``. The arbiter therefore still
+misses its budget of 60,000 cells. The full ``make synth`` has not been run on
+it. The worst path after the rework runs
 from ``u_acc_alloc.claim_last_base`` through the fit in the queue's own
 reservation and the scheduler to ``req.take``.
 
