@@ -1322,8 +1322,10 @@ as follows.
    * - RW* write while the queue is not DISABLED or not idle
      - Ignored and answered SLVERR
    * - Weight, quantum or cap written while jobs run
-     - Takes effect at the next arbitration of the queue. Work already
-       granted is not recalled
+     - A cap takes effect at the next arbitration of the queue. A weight or
+       quantum takes effect within 20 cycles, because the arbiter works out
+       the queues' credits one queue per cycle. Work already granted is not
+       recalled
    * - Cap lowered below the largest request of a dispatched job
      - The effective cap of the running jobs is the larger of the register
        and that request (and at least 2 chunks). The full cut applies from
