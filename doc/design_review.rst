@@ -477,6 +477,20 @@ Streamer progress and area
      - Top-level ``target1_util`` (94.52% at the stated seed, 94.97% over six
        latency draws)
 
+   * - P3
+     - At full size ``make synth`` gave the fair arbiter 103,467 cells against
+       a budget of 60,000, most of it flops holding per-stream offers, costs
+       and deficits and per-queue tables for 64 streams.
+     - Missed area budget
+     - Request costs are derived from the offer head, one deficit is worked
+       out per queue, the block owners and row bases sit in register files,
+       rooms are computed once per queue and one multiplier computes the
+       queues' credits in turn. Unit synthesis gives 70,114 cells, still over
+       the budget (see the README's known issues). The CSR streamer is still
+       at its earlier size.
+     - ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` at full size, unit
+       ``fair_arb``
+
 Other changes to the plan
 -------------------------
 
