@@ -98,10 +98,10 @@ data pins only and 30% of the period as port delay.
 
 | Item | Figure | Limit | Run |
 |---|---|---|---|
-| Target 1, gather utilisation, one queue BF16 dim 128 | 91.73% | at least 90% | `make top-target1_util` |
-| Target 2, worst relative share error | 0.39% | under 5% | `make top-target2_fair` |
-| Target 3, share change with one queue faulting | 0.36%, outputs bit-identical, 24 aborts, worst abort 418 cycles | under 2% | `make top-target3_isolation` |
-| Target 4, loaded over unloaded latency | 1.89 (3,940 over 2,083 cycles) | at most 4 | `make top-target4_latency` |
+| Target 1, gather utilisation, one queue BF16 dim 128 | 95.14% | at least 90% | `make top-target1_util` |
+| Target 2, worst relative share error | 0.16% | under 5% | `make top-target2_fair` |
+| Target 3, share change with one queue faulting | 0.26%, outputs bit-identical, 27 aborts, worst abort 389 cycles | under 2% | `make top-target3_isolation` |
+| Target 4, loaded over unloaded latency | 1.95 (3,940 over 2,016 cycles) | at most 4 | `make top-target4_latency` |
 | Abort, last gather beat to fault record B | 1,072 cycles worst in the full build, 1,170 in the reduced build | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
 | Utilisation, one queue, FP32 dim 64 and 1,024 | 97.74%, 96.58% | full rate | `make top-util_sweep` |
 | Utilisation, one queue, BF16 dim 32, 128 and 1,024 | 32.88%, 96.67%, 96.72% | full rate | `make top-util_sweep` |
@@ -118,24 +118,24 @@ data pins only and 30% of the period as port delay.
 | Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
 | Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix, the gather issuer's two-page change and the return buffer's shared FIFO |
 | Reduced build, whole design (857,303 cells, 131,150 um2) | +277.7 ps, none failing (worst in `hgm_csr_stream`) | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision as `make synth` |
-| Worst slack, `hgm_fair_arb` (116,578 cells, 6 register files) | +44.5 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f`, before the grant queue was cut to two entries |
-| Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced` |
+| Worst slack, `hgm_fair_arb` (70,114 cells) | +163.8 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
+| Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced`, before the arbiter's area rework |
 | Worst slack, `hgm_csr_stream` (701,921 cells) | +215.2 ps | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f`, before the stream queues moved into RAMs |
 | Worst slack, `hgm_csr_stream`, reduced (127,762 cells, 24 register files) | +161.4 ps | 0 | `HGM_BUILD=reduced syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
 | Worst slack, `hgm_out_writer` (83,834 cells) | +187.8 ps | 0 | `syn/unit_timing.sh hgm_out_writer rtl/out.f` |
 | Worst slack, `hgm_align_conv` (149,774 cells) | +240.7 ps | 0 | `syn/unit_timing.sh hgm_align_conv rtl/dp.f` |
-| Worst slack, `hgm_desc_fetch` (45,253 cells) | +253.8 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
+| Worst slack, `hgm_desc_fetch` (45,548 cells) | +268.5 ps | 0 | `syn/unit_timing.sh hgm_desc_fetch rtl/front.f` |
 | Worst slack, `hgm_fma32` (11,092 cells) | +582.6 ps | 0 | `syn/unit_timing.sh` |
 | Worst slack, `hgm_reduce` (43,484 cells without lanes) | +510.1 ps | 0 | `syn/unit_timing.sh` |
-| Worst slack, `hgm_return_buf` (74,508 cells, 35 register files, 74,925 with its own FIFO copy) | +544.9 ps, +310.5 ps before the script resizes the drivers of its high-fanout nets | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
-| Worst slack, `hgm_gather_issue` (37,255 cells, 37,914 with the third page) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
+| Worst slack, `hgm_return_buf` (78,122 cells, 44 register files) | +403.4 ps, +361.7 ps before the script resizes the drivers of its high-fanout nets | 0 | `syn/unit_timing.sh hgm_return_buf rtl/ret.f` |
+| Worst slack, `hgm_gather_issue` (42,506 cells, 5,373 of them the ID pool) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
 | Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
 | Gate-level netlist, reduced build | 857,303 cells, 363,311 of them in the top, 0 driver conflicts | | `make gls-netlist` (4,437 s, 4.2 GB peak) |
 | Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 105 s and 8.0 GB to compile, 154 s to run) |
 | Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records, each in the same cycle as on the RTL | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run) |
-| Layout, `hgm_fma32` (11,329 cells) | WC setup +554.0 ps, hold +48.3 ps, BC setup +1,057.9 ps, hold +26.3 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop |
+| Layout, `hgm_fma32` (10,720 cells, 1,464.6 um2) | WC setup +500.5 ps, hold +65.2 ps, BC setup +1,017.2 ps, hold +38.3 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (155 min, 3.6 GB, with other builds on the machine) |
 | Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB) |
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr`, before the fault-count fix |
 | Layout, `hgm_mem_port` (19,160 cells, 2,624.8 um2) | WC setup +80.9 ps, hold +43.9 ps, BC setup +460.8 ps, hold +25.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (146 min, 8.3 GB) |
@@ -175,53 +175,48 @@ Each line is a failing test, a missed target, an unbuilt feature or a weakness, 
 its reason. Tests that fail here are listed in `dv/known_failures.txt` and do not
 fail `make test`.
 
-- `util_sweep` fails on one shape. BF16 rows of dimension 32 are one beat each and
-  reach 32.88% of gather-port cycles against the full rate of the requirements.
-  Each of the 128 tags is held until its beat is released in ring order, behind the
-  slowest beat of its window, about 395 cycles at the target latency, so one-beat
-  rows are bound near 128 / 395 grants per cycle. The requirements also fix 128
-  bursts outstanding, so freeing a tag when its beat lands (which needs the burst
-  metadata kept per slot) would still stop near 0.44. Every other shape passes.
-- Target 1 fell from 92.51% to 91.73% at the stated seed when the CSR streamer's
-  stream queues and row-pointer beats moved into RAMs, a real rate loss found by
-  bisecting the merges of the area work. It depends on how far the four streams
-  of a queue drift apart. With two job slots, a job is dispatched about 310
-  cycles after the job two back has completed, and that job completes only when
-  its slowest stream has finished its rows. A stream that runs ahead takes
-  grants from the rows of the oldest job, so the next job can arrive after every
-  stream has run dry, which is the likely cause of the loss below. When the
-  stream queues moved into RAMs, each stream's front segment moved into a
-  register beside the segment RAM, and a stream held 17 segments instead of 16.
-  Target 1 fell from 92.52% to 92.02% on average over ten and twenty memory
-  latency draws, run with a diagnostic reseeding of the testbench memory models
-  that is not in the repository. A cycle trace of every job boundary found no
-  added latency at a job start. The first row-pointer word still reaches the
-  walker one or two cycles after its beat lands, and a stream still loads its
-  next row one cycle after the last pick of the row before. At the stated seed
-  the streams ran dry about 130 cycles before the next dispatch, where they had
-  run dry about 15 cycles after it. A segment RAM that accepts two entries fewer
-  than it holds, 15 segments per stream with the front one, gave 92.96% on
-  average over twelve draws (92.44% over twenty with one entry fewer) and 92.45%
-  at the stated seed, with target 2 and `random_s1` passing. It is not in the
-  repository, because with it `make unit-csr_stream_full` stops in its random
-  phase with queue 15 making no progress for 20,000 cycles, and the cause of
-  that hang was not found. Nothing bounds the drift itself. Target 2's worst
-  share error at the stated seed ranged from 0.13% to 0.39% over six draws both
-  before and after the RAM change.
-- Area is far over the plan's estimate of about 300,000 cells. The full-size run
-  of `make synth` gives 1,399,585 cells (222,423 um2), down from 1,820,888 before
-  the streamer and arbiter moved their queues and payloads into register files
-  and the output writer went to 8 multipliers. The largest units are
-  `hgm_csr_stream` (396,669 cells) and the 32 FMA lanes of `hgm_reduce` (about
-  355,000). `hgm_align_conv` (156,945) is two thirds the 32 dequant lanes that
-  the INT8 rate needs.
+- `util_sweep` fails on the rows of one and two beats, against the full rate of
+  the requirements. A gather ID is held from grant until its burst's last beat
+  lands, about 298 cycles at the target memory, and the requirements fix 128
+  bursts outstanding, so one-beat rows are bound near 0.43 and two-beat rows
+  near 0.86 beats per cycle. FP32 rows of dimension 16 and BF16 rows of
+  dimension 32 are one beat when aligned, and FP32 rows of dimension 32, BF16
+  rows of dimension 64 and FP32 rows of dimension 16 at a 4-byte offset are
+  two. Every shape of three or more beats passes. The figures are in the
+  measured results.
+- Area is far over the plan's estimate of about 300,000 cells. The last
+  full-size run of `make synth` gives 1,399,585 cells (222,423 um2), down from
+  1,820,888 before the streamer and arbiter moved their queues and payloads into
+  register files and the output writer went to 8 multipliers. The largest units
+  are `hgm_csr_stream` (396,669 cells) and the 32 FMA lanes of `hgm_reduce`
+  (about 355,000). `hgm_align_conv` (156,945) is two thirds the 32 dequant lanes
+  that the INT8 rate needs. `make synth` has not been run since the changes
+  below.
+- The CSR streamer and the fair arbiter miss their area budgets of 200,000 and
+  60,000 cells at full size. The arbiter now derives request costs from its
+  offer heads, works out one deficit per queue, keeps its block owners and row
+  bases in register files and computes credits one queue per cycle, which took
+  its unit synthesis from 116,578 to 70,114 cells in two attempts. Its 64 offer
+  register pairs must stay flops while every stream can push in the same cycle,
+  and one grant per cycle needs a compare for every stream and queue. The
+  streamer is unchanged at 396,669 cells. A rework that moved its stream
+  cursors and per-job constants into register files and kept 8 low row bits in
+  its staged requests reached 271,095 cells in unit synthesis, but it cut the
+  offer supply of target 2's shape from 0.934 to 0.913 requests per cycle and
+  failed its own row-tag assertion in five reduced-build top-level tests with
+  aborts, so it is not in this revision. The rest of the streamer is mostly
+  each queue's walker, row-pointer reader and two stores, about 9,200 cells a
+  queue, which work at once and cannot share a RAM port.
 - The full-size timing of `make synth` is taken before placement, so no net is
   buffered and only drivers are resized (23 instances). 13,586 pins stay above
   the library's 320 ps slew limit, nearly all on the fanout of the scale and
   control registers of `hgm_align_conv` and `hgm_reduce`, and their paths are
-  timed with those slow edges. The landing-slot register of `hgm_return_buf`
-  needs its driver resized to meet the clock (-421.0 ps before, +548.8 ps
-  after), so the layout must buffer or duplicate it.
+  timed with those slow edges. In that run the landing-slot register of
+  `hgm_return_buf` needed its driver resized to meet the clock (-421.0 ps
+  before, +548.8 ps after). The return buffer now registers the landing slot
+  after the ID lookup, and its unit timing meets the clock before any resizing
+  (+361.7 ps), but its head-slot and landing-slot registers still drive more
+  load than the library allows, so the layout must buffer them.
 - `make elab` maps no memories, so it does not see an array read whose index has
   more codes than entries. The 718 undriven bits that the flat synthesis read
   reported came from two of them, `page_8` of the gather issuer and the output
@@ -262,19 +257,25 @@ fail `make test`.
   checked only as two halves against the block's port budget, and the port
   delays hold only if the top-level tree clocks every unit's flops within 20 ps
   of each other.
-- The CSR streamer supplies 0.931 requests per cycle in target 2's shape. One-beat
+- The CSR streamer supplies 0.934 requests per cycle in target 2's shape. One-beat
   rows of dimension 32 in that shape would need 0.941, and the chunk pool, with
   about 15 of 64 chunks held as reserves, is the limit. The longest gap from a take
   to a queue's next offer depends on the jobs and on the memory latencies drawn.
-  It was 25 cycles in `make unit-csr_stream_full` and 6 to 77 cycles over five
-  latency draws of the same jobs outside the test, under the 416 cycles that
-  target 2 allows.
-- The arbiter meets unit timing by only +44.5 ps with 30% of the period on its
-  ports, and its worst path ends in a chain of five fanout buffers before
-  `req.take`. An earlier run of the same `req.take` logic, without the bypass of
-  the grant queue, gave +125.7 ps (115,879 cells). In the full-size run of
-  `make synth`, which has no port budget inside the block, the arbiter has the
-  design's worst slack, +244.3 ps.
+  It was 8 cycles in `make unit-csr_stream_full`, and 6 to 77 cycles over five
+  latency draws of the same jobs before the row-start hold of the younger job,
+  under the 416 cycles that target 2 allows.
+- The arbiter meets unit timing by +163.8 ps with 30% of the period on its
+  ports, on a path from the accumulator allocator's last claimed block to
+  `req.take`. In the last full-size run of `make synth`, before its area
+  rework, it had the design's worst slack, +244.3 ps.
+- A weight or quantum write takes up to 19 cycles to act at full size, because
+  one multiplier works out the queues' credits in turn.
+- The `waiters` case of `make unit-fair_arb` bounds the wait of a queue's first
+  request for shared accumulator space at 20,000 cycles. Seed 1 once reached
+  20,619 cycles. Letting only the waiting stream of the oldest waiter take
+  shared space brought that seed to 10,978, but over seeds 1 to 10 the longest
+  waits (about 1,900 to 10,200 cycles) are the same under both rules, so
+  another seed may cross the bound again.
 - The bounded-grant proof covers `hgm_arb_drr` alone at three queues of two
   streams. Caps, the allocator and the offer registers are covered by the checker
   and simulation only. The arbiter checker takes waiter membership from the
@@ -286,10 +287,23 @@ fail `make test`.
   cycle (7.7 elements per cycle against 16). FP32 output rows of the same shape
   take the same 33.1 cycles, which is 0.97 beats per cycle and the port's rate.
   No target shape has such rows on average.
-- The Murphi release-pipeline model has no flag for an R beat that arrives before
-  its AR is accepted, and its memory never sends one.
-- The Murphi release-pipeline model runs at 2 tags in `make model`. At 3 tags it
-  was stopped after 15 minutes and 6 million states with no error.
+- The Murphi models run at 2 queues, 2 gather IDs and 3 return slots, with no
+  request of more than two bursts, no burst of more than two beats and no stray
+  beats. The pipeline model also leaves out error responses and queue resets,
+  and its liveness properties run only in `make model-liveness`. At 4 slots the
+  message model was stopped after 13.7 million states with no error. What each
+  model leaves out is listed in the protocol-model section of the Hingham-SpMM
+  Architecture.
+- The return buffer's SymbiYosys proofs are bounded, at depths of 10 to 18
+  cycles from reset at 2 queues, 8 slots and 4 IDs, because k-induction would
+  need invariants on the buffer's internal registers. The progress bounds they
+  state are only checked within that depth.
+- `make top-random_s1` now runs 889,904 cycles with a longest job of 496,634
+  cycles, where it ran 460,352 cycles with a longest job of 120,544 before the
+  gather-ID change and the row-start hold. Its stimulus follows the block's
+  timing, and this run wrote 17 caps, among them a chunk cap of 2 on a queue
+  with multi-slice rows. Every output was checked, and the cause of the long job
+  has not been traced.
 - The random stall tests (`make top-random_stall_s4` and the others of that name)
   check the abort bound loosely, because they subtract every cycle in which any
   request is held on `m_mem` AR, AW or W, not only the faulting queue's own. The
