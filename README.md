@@ -33,8 +33,9 @@ and placed eight times, with a three-bit instance strap.
 - Deficit-weighted round robin in beats over the queues, one grant every cycle, with
   caps on outstanding beats, return-buffer slots, accumulator vectors and CSR chunks,
   and an accumulator allocator with a reserve per queue and a waiter queue.
-- 512-bit gather port with bursts at any 4-byte start, split at 4 KB, and a 512-beat
-  return buffer that accepts IDs out of order and releases in CSR order.
+- 512-bit gather port with bursts at any 4-byte start, split at 4 KB, gather IDs
+  freed as soon as a burst's last beat lands, and a 512-beat return buffer that
+  accepts IDs out of order and releases in CSR order.
 - FP32, BF16, FP16 and row-wise INT8 tables (dedicated dequant lanes), 32 binary32 FMA
   lanes with round-to-nearest-even and subnormals, a 32 KB accumulator, and rows
   wider than 256 elements reduced in slices.
@@ -236,10 +237,11 @@ fail `make test`.
   of the 336 MB of C++ that `make gls-top` compiles.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture), and the runs in the results table
-  have passed. The `hgm_fault_mgr` layout predates the fault-count fix, the
-  `hgm_regs` layout its last RTL change, and the `hgm_fma32`,
-  `hgm_gather_issue` and `hgm_regs` layouts predate the SDC that takes port
-  delays from a flop of the unit. `hgm_fair_arb` (32,375 cells, 28% utilization)
+  have passed. The `hgm_fault_mgr` layout predates the fault-count fix and the
+  gather-ID change, the `hgm_gather_issue` layout the gather-ID change, the
+  `hgm_regs` layout its last RTL change, and the `hgm_gather_issue` and
+  `hgm_regs` layouts the SDC that takes port delays from a flop of the unit.
+  `hgm_fma32` and `hgm_dequant` were laid out again on this revision. `hgm_fair_arb` (32,375 cells, 28% utilization)
   met setup (+0.4 ps) and hold (+0.6 ps) after global routing with no overflow,
   and was stopped for time in the second pass of detailed routing, with 8,491
   violations after the first. `hgm_desc_fetch` (25,307 cells, 18% utilization)
