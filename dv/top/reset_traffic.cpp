@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -306,9 +307,25 @@ void ResetTrafficTest::run() {
   reset("quiesce in progress", 1);
   normal_jobs(point++);
 
-  // A queue reset draining under traffic
+  // A queue reset draining under traffic. Gather IDs are freed as their last
+  // beats land, so start the reset while a burst of queue 3's table is still out.
   fill(4);
   h_.run(1200);
+  std::map<uint32_t, bool> queue3_reads;
+  const uint64_t table_lo = windows_[3].base;
+  const uint64_t table_hi = table_lo + uint64_t(windows_[3].rows) * windows_[3].stride;
+  h_.on_gather_address = [&](uint32_t id, uint64_t addr, uint64_t) {
+    queue3_reads[id] = addr >= table_lo && addr < table_hi;
+  };
+  h_.on_gather_done = [&](uint32_t id, uint64_t) { queue3_reads.erase(id); };
+  wait_for([&] {
+    for (const auto& read : queue3_reads) {
+      if (read.second) return true;
+    }
+    return false;
+  }, 40000, "a gather burst of queue 3 outstanding");
+  h_.on_gather_address = nullptr;
+  h_.on_gather_done = nullptr;
   h_.write_reg(HGM_Q(3, HGM_Q_CTRL), HGM_Q_CTRL_RESET);
   h_.queue(3).faulted = true;
   h_.run(30);
