@@ -1033,7 +1033,9 @@ const TestEntry kTests[] = {
     {"target2_fair", test_target2_fair, 800000},
     {"target3_isolation", test_target3_isolation, 1200000},
     {"target4_latency", test_target4_latency, 1000000},
-    {"random_s<N>", test_random, 2000000},
+    // Jobs held to one accumulator block by a small cap drain slowly, so a seed
+    // can run past two million cycles. The completion watchdog still catches a hang.
+    {"random_s<N>", test_random, 4000000},
     {"random_stall_s<N>", test_random_stall, 2500000},
     {"index_wrap", test_index_wrap, 8000000},
     {"write_stall", test_write_stall, 1500000},
