@@ -103,20 +103,22 @@ data pins only and 30% of the period as port delay.
 | Target 2, worst relative share error | 0.16% | under 5% | `make top-target2_fair` |
 | Target 3, share change with one queue faulting | 0.26%, outputs bit-identical, 27 aborts, worst abort 389 cycles | under 2% | `make top-target3_isolation` |
 | Target 4, loaded over unloaded latency | 1.95 (3,940 over 2,016 cycles) | at most 4 | `make top-target4_latency` |
-| Abort, last gather beat to fault record B | 1,072 cycles worst in the full build, 1,170 in the reduced build | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
-| Utilisation, one queue, FP32 dim 64 and 1,024 | 97.74%, 96.58% | full rate | `make top-util_sweep` |
-| Utilisation, one queue, BF16 dim 32, 128 and 1,024 | 32.88%, 96.67%, 96.72% | full rate | `make top-util_sweep` |
-| Utilisation, one queue, INT8 dim 128 and 1,024 | 74.56%, 65.79% | half rate | `make top-util_sweep` |
+| Abort, last gather beat to fault record B | 1,093 cycles worst in the full build, 1,237 in the reduced build | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
+| Utilisation, one queue, one-beat rows: FP32 dim 16, BF16 dim 32 | 42.13%, 42.13% | full rate (bound about 43% by 128 IDs) | `make top-util_sweep` |
+| Utilisation, one queue, two-beat rows: FP32 dim 16 at a 4-byte offset, FP32 dim 32, BF16 dim 64 | 80.43%, 80.86%, 79.64% | full rate (bound about 86% by 128 IDs) | `make top-util_sweep` |
+| Utilisation, one queue, FP32 dim 32 at a 4-byte offset, 64 and 1,024 | 96.37%, 97.61%, 95.60% | full rate | `make top-util_sweep` |
+| Utilisation, one queue, BF16 dim 64 at a 4-byte offset, 128 and 1,024 | 95.43%, 96.37%, 97.43% | full rate | `make top-util_sweep` |
+| Utilisation, one queue, INT8 dim 128 and 1,024 | 73.95%, 65.72% | half rate | `make top-util_sweep` |
 | Arbiter grant rate, one queue of one-beat requests | 1.000 per cycle | | `make unit-fair_arb` |
-| CSR offer supply, target 2 shape | 0.931 requests per cycle, longest take-to-offer gap 25 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
-| CSR offer rate, one queue BF16 dim 128 | 0.584 per cycle full, 0.301 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
+| CSR offer supply, target 2 shape | 0.934 requests per cycle, longest take-to-offer gap 8 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
+| CSR offer rate, one queue BF16 dim 128 | 0.584 per cycle full, 0.305 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
 | Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` (interlock and forwarding reached) |
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
-| Coverage | 99.5% of lines, 98.8% of branches, 109 of 109 cover points | 90%, every point | `make coverage` |
-| Formal proofs | 5 of 5 proved | | `make formal` |
-| Largest module | 571 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
-| Mutants | 29 killed, 1 waived as equivalent, 0 survived, 3 rows retired because their lines are gone and replaced | | `make mutants` |
+| Coverage | 99.5% of lines, 99.0% of branches, 109 of 109 cover points | 90%, every point | `make coverage` |
+| Formal proofs | 10 of 10 passed: the bounded-grant proof, and nine return-buffer proofs bounded at 10 to 18 cycles | | `make formal` |
+| Largest module | 592 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
+| Mutants | 28 killed, 2 waived as equivalent, 0 survived, 5 rows retired because their lines are gone and replaced | | `make mutants` |
 | Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix, the gather issuer's two-page change and the return buffer's shared FIFO |
 | Reduced build, whole design (857,303 cells, 131,150 um2) | +277.7 ps, none failing (worst in `hgm_csr_stream`) | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision as `make synth` |
 | Worst slack, `hgm_fair_arb` (70,114 cells) | +163.8 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
