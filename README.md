@@ -327,8 +327,21 @@ fail `make test`.
   317,126, and the traffic stops at cycle 333,132 instead of 305,104.
 - Coverage instrumentation is on in every test build, which doubles the run time
   of the long top-level tests.
-- `.ci/run` took 47 minutes 38 seconds on a fresh clone on 8 cores, 41 minutes
-  of it in `make test`, while two layout runs used three cores and up to 11 GB
-  beside it. The run before, with the machine otherwise idle, took 26 minutes
-  18 seconds. It has not been timed on 2 cores, where it would be well over the
-  half hour that CI aims at.
+- `make top-reduced_random_s2` ran 1,911,138 cycles with a longest job of
+  1,149,636 cycles before the gather-ID change and 2,077,080 cycles after it,
+  past the former limit of 2,000,000 cycles for the random tests. Its jobs are
+  held to one accumulator block by caps of 8 vectors and drain slowly. The
+  limit is now 4,000,000 cycles, and the watchdog that fails a test after
+  300,000 cycles without a completion record still catches a hang.
+- The worst abort of `make top-abort_outstanding` went from 1,072 to 1,093
+  cycles, and target 4's ratio from 1.89 to 1.95 because its unloaded job got
+  faster (2,083 to 2,016 cycles) while the loaded one stayed at 3,940. Over
+  three other memory latency draws the worst abort ranged from 953 to 1,281
+  cycles with the stream fixes and from 1,116 to 1,281 before them.
+- `.ci/run` took 39 minutes 13 seconds (2,353 s) on a fresh clone on 8 cores
+  while a layout run and other builds used several cores beside it, on the
+  revision before the last fixes to `reset_traffic`, the random-test limit and
+  the mutant table (its `reduced_random_s2` and `reset_traffic` failed there,
+  and `make mutants` had the two survivors that the table now covers). It has
+  not been timed on 2 cores, where it would be well over the half hour that CI
+  aims at.
