@@ -143,7 +143,7 @@ data pins only and 30% of the period as port delay.
 | Layout, `hgm_fault_mgr` (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr`, before the fault-count fix |
 | Layout, `hgm_mem_port` (19,160 cells, 2,624.8 um2) | WC setup +80.9 ps, hold +43.9 ps, BC setup +460.8 ps, hold +25.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (146 min, 8.3 GB) |
 | Layout, `hgm_gather_issue` (25,372 cells) | WC setup +318.5 ps, hold +72.2 ps, BC setup +632.9 ps, hold +32.2 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the port reference flop, the page-select fix and the removal of the third page |
-| Layout, `hgm_regs` (26,850 cells) | WC setup +331.9 ps, hold +109.9 ps, BC setup +599.3 ps, hold +52.4 ps, 0 DRC | 0, 0 DRC | `make pnr`, before the last register change and the port reference flop |
+| Layout, `hgm_regs` (24,645 cells, 3,290.3 um2) | WC setup +444.9 ps, hold +41.3 ps, BC setup +675.3 ps, hold +30.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (231 min, 9.9 GB, with other builds on the machine) |
 
 The full-size run of `make synth` times the stitched netlist of the whole block
 at the slow corner after the same driver resizing as the unit runs. Its units,
@@ -240,10 +240,9 @@ fail `make test`.
 - `make pnr` fails. The reduced build is laid out unit by unit (see the layout
   section of the Hingham-SpMM Architecture), and the runs in the results table
   have passed. The `hgm_fault_mgr` layout predates the fault-count fix and the
-  gather-ID change, the `hgm_gather_issue` layout the gather-ID change, the
-  `hgm_regs` layout its last RTL change, and the `hgm_gather_issue` and
-  `hgm_regs` layouts the SDC that takes port delays from a flop of the unit.
-  `hgm_fma32` and `hgm_dequant` were laid out again on this revision. `hgm_fair_arb` (32,375 cells, 28% utilization)
+  gather-ID change, and the `hgm_gather_issue` layout the gather-ID change and
+  the SDC that takes port delays from a flop of the unit. `hgm_fma32`,
+  `hgm_dequant` and `hgm_regs` were laid out again on this revision. `hgm_fair_arb` (32,375 cells, 28% utilization)
   met setup (+0.4 ps) and hold (+0.6 ps) after global routing with no overflow,
   and was stopped for time in the second pass of detailed routing, with 8,491
   violations after the first. `hgm_desc_fetch` (25,307 cells, 18% utilization)
