@@ -337,10 +337,7 @@ fail `make test`.
   faster (2,083 to 2,016 cycles) while the loaded one stayed at 3,940. Over
   three other memory latency draws the worst abort ranged from 953 to 1,281
   cycles with the stream fixes and from 1,116 to 1,281 before them.
-- `.ci/run` took 39 minutes 13 seconds (2,353 s) on a fresh clone on 8 cores
-  while a layout run and other builds used several cores beside it, on the
-  revision before the last fixes to `reset_traffic`, the random-test limit and
-  the mutant table (its `reduced_random_s2` and `reset_traffic` failed there,
-  and `make mutants` had the two survivors that the table now covers). It has
-  not been timed on 2 cores, where it would be well over the half hour that CI
-  aims at.
+- `.ci/run` took 34 minutes 44 seconds (2,084 s) on a fresh clone on 8 cores,
+  23 minutes of it in `make test`, while a synthesis run and the end of a
+  layout run shared the machine. It has not been timed on 2 cores, where it
+  would be well over the half hour that CI aims at.
