@@ -30,8 +30,11 @@ module hgm_csr_stream
     end
   end
 
-  // Dispatched jobs
-  job_info_t job_info[NUM_QUEUES][JOB_SLOTS];
+  // Dispatched jobs. The constants of the refill pipeline and the value reads
+  // sit in RAMs of their own, and only the walk keeps its fields here.
+  logic [SLICE_W-1:0] slot_last_slice[NUM_QUEUES][JOB_SLOTS];
+  logic [JOB_SLOTS-1:0] slot_read_values[NUM_QUEUES];
+  logic [WORD_W-1:0] slot_value_skew[NUM_QUEUES][JOB_SLOTS];
   logic [ROW_W-1:0] slot_rows[NUM_QUEUES][JOB_SLOTS];
   logic [ADDR_W-1:0] slot_rowptr_addr[NUM_QUEUES][JOB_SLOTS];
   logic [ADDR_W-1:0] slot_col_addr[NUM_QUEUES][JOB_SLOTS];
@@ -55,7 +58,8 @@ module hgm_csr_stream
   logic write_valid;
   logic [QUEUE_BITS-1:0] write_queue;
   logic [JSLOT_W-1:0] write_slot;
-  job_info_t write_info;
+  refill_info_t write_info;
+  logic [BEAT_ADDR_W-1:0] write_value_delta;
   logic [ROW_W-1:0] write_rows;
   logic [ADDR_W-1:0] write_rowptr_addr;
   logic [ADDR_W-1:0] write_col_addr;
@@ -111,14 +115,16 @@ module hgm_csr_stream
 
   // Lanes
   row_entry_t row_entry[NUM_QUEUES];
+  row_entry_t row_out[NUM_QUEUES];
+  logic [LANES_TOTAL-1:0] lane_row_valid;
   segment_t seg_entry[NUM_QUEUES];
   logic [LANES_TOTAL-1:0] lane_eligible;
   logic [LANES_TOTAL-1:0] lane_urgent;
   logic [LANES_TOTAL-1:0] lane_blocked;
-  refill_t lane_refill[LANES_TOTAL];
+  pick_t lane_refill[LANES_TOTAL];
   logic [LANES_TOTAL-1:0] lane_pick;
   logic [LANES_TOTAL-1:0] lane_owner;
-  logic [ROW_W-1:0] lane_owner_row[LANES_TOTAL];
+  logic [ROW_TAG_W-1:0] lane_owner_row[LANES_TOTAL];
   logic [SLICE_W-1:0] lane_owner_slice[LANES_TOTAL];
   logic [JSLOT_W-1:0] lane_owner_job[LANES_TOTAL];
   logic [JOB_SLOTS-1:0] lane_busy[LANES_TOTAL];
@@ -128,6 +134,10 @@ module hgm_csr_stream
   // Refill pipeline
   logic fill_valid;
   logic fill_drop;
+  logic cursor_valid;
+  logic [LANE_BITS-1:0] cursor_lane;
+  logic cursor_last;
+  logic cursor_empty;
   logic [LANE_BITS-1:0] fill_lane;
   req_t fill_req;
   logic consume_valid;
@@ -221,8 +231,6 @@ module hgm_csr_stream
     write_rows <= dispatch_fields.rows;
     write_rowptr_addr <= dispatch_fields.rowptr_addr;
     write_col_addr <= dispatch_fields.col_addr;
-    write_info.mode <= dispatch_fields.mode;
-    write_info.weighted <= dispatch_fields.weighted;
     write_info.read_values <= dispatch_fields.weighted && dispatch_fields.mode != MODE_MAX;
     write_info.out_fmt <= dispatch_fields.out_fmt;
     write_info.fmt <= dispatch_fields.window.fmt;
@@ -233,12 +241,14 @@ module hgm_csr_stream
     write_info.stride_low <= dispatch_fields.window.stride[11:0];
     write_info.table_rows <= dispatch_fields.window.rows;
     write_info.value_skew <= delta_word[2:0];
-    write_info.value_delta <= delta_word[61:3];
+    write_value_delta <= delta_word[61:3];
   end
 
   always_ff @(posedge clk) begin
     if (write_valid) begin
-      job_info[write_queue][write_slot] <= write_info;
+      slot_last_slice[write_queue][write_slot] <= write_info.last_slice;
+      slot_read_values[write_queue][write_slot] <= write_info.read_values;
+      slot_value_skew[write_queue][write_slot] <= write_info.value_skew;
       slot_rows[write_queue][write_slot] <= write_rows;
       slot_rowptr_addr[write_queue][write_slot] <= write_rowptr_addr;
       slot_col_addr[write_queue][write_slot] <= write_col_addr;
@@ -321,15 +331,14 @@ module hgm_csr_stream
     logic [JOB_SLOTS-1:0] queue_seg_holds[STREAMS];
     logic [JOB_SLOTS-1:0] queue_drop;
     logic [STREAMS-1:0] queue_owner;
-    logic [ROW_W-1:0] queue_owner_row[STREAMS];
+    logic [ROW_TAG_W-1:0] queue_owner_row[STREAMS];
     logic [SLICE_W-1:0] queue_owner_slice[STREAMS];
     logic [JSLOT_W-1:0] queue_owner_job[STREAMS];
-    logic [SLICE_W-1:0] slot_last_slice[JOB_SLOTS];
+    logic [STREAMS-1:0] queue_row_ready;
     logic [WORD_W-1:0] slot_offset[JOB_SLOTS];
     logic [31:0] slot_end[JOB_SLOTS];
 
     for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_slot
-      assign slot_last_slice[j] = job_info[q][j].last_slice;
       assign slot_offset[j] = slot_rowptr_addr[q][j][4:2];
     end
 
@@ -342,6 +351,7 @@ module hgm_csr_stream
         .start_addr       (slot_rowptr_addr[q][read_slot[q]]),
         .start_rows       (slot_rows[q][read_slot[q]]),
         .busy             (reader_busy[q]),
+        .issue_addr       (slot_rowptr_addr[q][rowptr_job[q]]),
         .slot_offset      (slot_offset),
         .slot_rows        (slot_rows[q]),
         .drop_jobs        (drop_jobs[q]),
@@ -378,15 +388,15 @@ module hgm_csr_stream
         .start           (walker_start[q]),
         .start_job       (first_slot[q]),
         .start_rows      (slot_rows[q][first_slot[q]]),
-        .start_col_addr  (slot_col_addr[q][first_slot[q]]),
-        .start_last_slice(job_info[q][first_slot[q]].last_slice),
+        .start_last_slice(slot_last_slice[q][first_slot[q]]),
         .abort_walk      (walker_abort[q]),
         .hold            (walker_hold[q]),
         .busy            (walker_busy[q]),
         .job             (walker_job[q]),
+        .col_addr        (slot_col_addr[q][walker_job[q]]),
         .job_end         (slot_end[walker_job[q]]),
-        .read_values     (job_info[q][walker_job[q]].read_values),
-        .value_skew      (job_info[q][walker_job[q]].value_skew),
+        .read_values     (slot_read_values[q][walker_job[q]]),
+        .value_skew      (slot_value_skew[q][walker_job[q]]),
         .word_valid      (word_valid[q]),
         .word            (word[q]),
         .word_take       (word_take[q]),
@@ -418,31 +428,36 @@ module hgm_csr_stream
     assign queue_drop = drop_jobs[q] | {JOB_SLOTS{clear_queue[q]}};
 
     hgm_csr_store #(
-        .WIDTH  (2 * NNZ_W),
+        .WIDTH  (ROW_W + 2 * NNZ_W),
         .SIDE_W (1),
         .DEPTH  (ROW_FIFO_DEPTH),
         .STREAMS(STREAMS),
-        .JOBS   (JOB_SLOTS)
+        .JOBS   (JOB_SLOTS),
+        .BYPASS (1'b0)
     ) u_rows (
         .clk       (clk),
         .rst_n     (rst_n),
         .push      (queue_row_push),
-        .push_data ({row_entry[q].nnz, row_entry[q].base}),
-        .push_side (row_entry[q].new_job),
+        .push_data ({row_entry[q].row, row_entry[q].nnz, row_entry[q].base}),
+        .push_side (1'b0),
         .push_job  (row_entry[q].job),
         .full      (queue_row_full),
+        .ready     (queue_row_ready),
         .read_req  (queue_row_read),
         /* verilator lint_off PINCONNECTEMPTY */
-        // A stream sees its read arrive on read_valid
+        // A stream sees its read arrive on read_valid, and rows need no side bits
         .read_grant(),
+        .read_side (),
         /* verilator lint_on PINCONNECTEMPTY */
         .read_valid(queue_row_valid),
-        .read_data ({queue_row_out.nnz, queue_row_out.base}),
-        .read_side (queue_row_out.new_job),
+        .read_data ({queue_row_out.row, queue_row_out.nnz, queue_row_out.base}),
         .read_job  (queue_row_out.job),
         .drop_jobs (queue_drop),
         .holds_job (queue_row_holds)
     );
+
+    assign row_out[q] = queue_row_out;
+    assign lane_row_valid[q*STREAMS+:STREAMS] = queue_row_valid;
 
     hgm_csr_store #(
         .WIDTH  ($bits(segment_t)),
@@ -458,6 +473,10 @@ module hgm_csr_stream
         .push_side (1'b0),
         .push_job  (seg_entry[q].job),
         .full      (queue_seg_full),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // A stream reads its next segment as soon as its front one is used
+        .ready     (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .read_req  (queue_seg_read),
         /* verilator lint_off PINCONNECTEMPTY */
         // A stream sees its read arrive on read_valid, and segments need no
@@ -482,43 +501,46 @@ module hgm_csr_stream
       assign queue_owner_job[s] = lane_owner_job[L];
 
       hgm_csr_lane #(
-          .CSR_CHUNKS(CSR_CHUNKS),
-          .STREAM    (s)
+          .CSR_CHUNKS(CSR_CHUNKS)
       ) u_lane (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .row_read   (queue_row_read[s]),
-          .row_valid  (queue_row_valid[s]),
-          .row_entry  (queue_row_out),
-          .row_holds  (queue_row_holds[s]),
-          .seg_read   (queue_seg_read[s]),
-          .seg_valid  (queue_seg_valid[s]),
-          .seg_entry  (queue_seg_out),
-          .seg_holds  (queue_seg_holds[s]),
-          .last_slice (slot_last_slice),
-          .drop_jobs  (drop_jobs[q]),
-          .stopped    (stopped[q]),
-          .flush      (clear_queue[q]),
-          .chunk_ready(chunk_ready),
-          .eligible   (lane_eligible[L]),
-          .urgent     (lane_urgent[L]),
-          .blocked    (lane_blocked[L]),
-          .refill     (lane_refill[L]),
-          .pick       (lane_pick[L]),
-          .fill_valid (fill_valid && fill_lane == LANE_BITS'(L)),
-          .fill_req   (fill_req),
-          .fill_drop  (fill_drop && fill_lane == LANE_BITS'(L)),
-          .fill_slot  (lane_fill_slot[L]),
-          .push       (req.push[L]),
-          .offer      (req.offer[L]),
-          .take       (req.take[L]),
-          .drop       (req.drop[L]),
-          .owner      (lane_owner[L]),
-          .owner_row  (lane_owner_row[L]),
-          .owner_slice(lane_owner_slice[L]),
-          .owner_job  (lane_owner_job[L]),
-          .busy_jobs  (lane_busy[L]),
-          .sent_jobs  (lane_sent[L])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .row_read    (queue_row_read[s]),
+          .row_ready   (queue_row_ready[s]),
+          .row_valid   (queue_row_valid[s]),
+          .row_job     (queue_row_out.job),
+          .row_holds   (queue_row_holds[s]),
+          .seg_read    (queue_seg_read[s]),
+          .seg_valid   (queue_seg_valid[s]),
+          .seg_entry   (queue_seg_out),
+          .seg_holds   (queue_seg_holds[s]),
+          .last_slice  (slot_last_slice[q]),
+          .drop_jobs   (drop_jobs[q]),
+          .stopped     (stopped[q]),
+          .flush       (clear_queue[q]),
+          .chunk_ready (chunk_ready),
+          .eligible    (lane_eligible[L]),
+          .urgent      (lane_urgent[L]),
+          .blocked     (lane_blocked[L]),
+          .refill      (lane_refill[L]),
+          .pick        (lane_pick[L]),
+          .cursor_valid(cursor_valid && cursor_lane == LANE_BITS'(L)),
+          .cursor_last (cursor_last),
+          .cursor_empty(cursor_empty),
+          .fill_valid  (fill_valid && fill_lane == LANE_BITS'(L)),
+          .fill_req    (fill_req),
+          .fill_drop   (fill_drop && fill_lane == LANE_BITS'(L)),
+          .fill_slot   (lane_fill_slot[L]),
+          .push        (req.push[L]),
+          .offer       (req.offer[L]),
+          .take        (req.take[L]),
+          .drop        (req.drop[L]),
+          .owner       (lane_owner[L]),
+          .owner_row   (lane_owner_row[L]),
+          .owner_slice (lane_owner_slice[L]),
+          .owner_job   (lane_owner_job[L]),
+          .busy_jobs   (lane_busy[L]),
+          .sent_jobs   (lane_sent[L])
       );
     end
   end
@@ -555,7 +577,15 @@ module hgm_csr_stream
       .fill_drop    (fill_drop),
       .fill_lane    (fill_lane),
       .fill_req     (fill_req),
-      .job_info     (job_info),
+      .row_valid    (lane_row_valid),
+      .row_data     (row_out),
+      .cursor_valid (cursor_valid),
+      .cursor_lane  (cursor_lane),
+      .cursor_last  (cursor_last),
+      .cursor_empty (cursor_empty),
+      .info_write   (write_valid),
+      .info_index   ({write_queue, write_slot}),
+      .info_data    (write_info),
       .drop_jobs    (drop_jobs),
       .consume_valid(consume_valid),
       .consume_chunk(consume_chunk),
@@ -653,7 +683,9 @@ module hgm_csr_stream
       .chunk_value_beats(fetch_value_beats),
       .chunk_value_skip (fetch_value_skip),
       .chunk_space      (fetch_space),
-      .job_info         (job_info),
+      .delta_write      (write_valid),
+      .delta_index      ({write_queue, write_slot}),
+      .delta_data       (write_value_delta),
       .rowptr_req       (rowptr_req),
       .rowptr_beat      (rowptr_beat),
       .rowptr_job       (rowptr_job),

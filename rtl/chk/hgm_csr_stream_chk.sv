@@ -24,6 +24,12 @@ module hgm_csr_stream_chk
     input logic     [         JOB_SLOTS-1:0] drop_jobs    [        NUM_QUEUES],
     input logic     [        NUM_QUEUES-1:0] release_q,
 
+    // Walk position and block ownership of every stream
+    input logic       [        NUM_QUEUES-1:0] walker_busy,
+    input row_entry_t                          walker_entry  [        NUM_QUEUES],
+    input logic       [NUM_QUEUES*STREAMS-1:0] lane_owner,
+    input logic       [         ROW_TAG_W-1:0] lane_owner_row[NUM_QUEUES*STREAMS],
+
     // Pool counts and operations
     input logic [    HELD_W-1:0] used            [NUM_QUEUES],
     input logic [    HELD_W-1:0] used_marked     [NUM_QUEUES],
@@ -255,6 +261,17 @@ module hgm_csr_stream_chk
       a_count_in_order :
       assert property (@(posedge clk) disable iff (!rst_n)
           take[L] && open |-> (taken + 1'b1 == front.row_nnz) == front.last);
+
+      // The walker compares only the low row bits with the owned row, so it must
+      // never run 2^ROW_TAG_W rows of the stream's job ahead of it
+      a_owner_tag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_owner[L] == open && (!open || lane_owner_row[L] == open_row[ROW_TAG_W-1:0]));
+      a_owner_near :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          open && walker_busy[q] && walker_entry[q].job == open_job
+              && walker_entry[q].row[STREAM_W-1:0] == STREAM_W'(s)
+          |-> walker_entry[q].row - open_row < ROW_W'(1 << ROW_TAG_W));
     end
   end
 
@@ -276,6 +293,10 @@ bind hgm_csr_stream hgm_csr_stream_chk #(
     .drop            (req.drop),
     .drop_jobs       (drop_jobs),
     .release_q       (abort.release_q),
+    .walker_busy     (walker_busy),
+    .walker_entry    (row_entry),
+    .lane_owner      (lane_owner),
+    .lane_owner_row  (lane_owner_row),
     .used            (u_pool.used),
     .used_marked     (u_pool.used_marked),
     .cap_eff         (u_pool.cap_eff),

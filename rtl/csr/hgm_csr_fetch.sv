@@ -11,15 +11,19 @@ module hgm_csr_fetch
     input logic rst_n,
 
     // Chunk reads from the pool
-    input  logic                         chunk_push,
-    input  logic      [     CHUNK_W-1:0] chunk_index,
-    input  logic      [  QUEUE_BITS-1:0] chunk_queue,
-    input  logic      [     JSLOT_W-1:0] chunk_job,
-    input  logic      [ BEAT_ADDR_W-1:0] chunk_beat,
-    input  logic      [BEAT_COUNT_W-1:0] chunk_value_beats,
-    input  logic                         chunk_value_skip,
-    output logic                         chunk_space,
-    input  job_info_t                    job_info         [NUM_QUEUES][JOB_SLOTS],
+    input  logic                    chunk_push,
+    input  logic [     CHUNK_W-1:0] chunk_index,
+    input  logic [  QUEUE_BITS-1:0] chunk_queue,
+    input  logic [     JSLOT_W-1:0] chunk_job,
+    input  logic [ BEAT_ADDR_W-1:0] chunk_beat,
+    input  logic [BEAT_COUNT_W-1:0] chunk_value_beats,
+    input  logic                    chunk_value_skip,
+    output logic                    chunk_space,
+
+    // Value delta of each job, written at dispatch
+    input logic                          delta_write,
+    input logic [QUEUE_BITS+JSLOT_W-1:0] delta_index,
+    input logic [       BEAT_ADDR_W-1:0] delta_data,
 
     // Row-pointer reads
     input  logic [ NUM_QUEUES-1:0] rowptr_req,
@@ -118,8 +122,23 @@ module hgm_csr_fetch
   // beat plus the job's value delta, added in two halves, and one more when the
   // low value beat is skipped.
   assign pending_pop = !current_valid && pending_valid;
-  assign value_delta = job_info[current.qid][current.job].value_delta;
-  assign sequencer_req = current_valid && step != STEP_LOAD;
+
+  // Read the delta as the read is taken. It stays on the RAM output until the
+  // next read is taken, after the last value beat.
+  hgm_ram_1r1w #(
+      .WIDTH  (BEAT_ADDR_W),
+      .DEPTH  (NUM_QUEUES * JOB_SLOTS),
+      .REGFILE(1'b1)
+  ) u_delta_ram (
+      .clk    (clk),
+      .wr_en  (delta_write),
+      .wr_addr(delta_index),
+      .wr_data(delta_data),
+      .rd_en  (pending_pop),
+      .rd_addr({pending_out.qid, pending_out.job}),
+      .rd_data(value_delta)
+  );
+  assign sequencer_req  = current_valid && step != STEP_LOAD;
   assign sequencer_beat = (step == STEP_COLUMN) ? current.beat : value_beat;
 
   always_ff @(posedge clk) begin

@@ -4,21 +4,22 @@ module hgm_csr_lane
   import hgm_pkg::*;
   import hgm_csr_pkg::*;
 #(
-    parameter int CSR_CHUNKS = 64,
-    parameter int STREAM = 0
+    parameter int CSR_CHUNKS = 64
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Rows and segments from the queue's stores
-    output logic                       row_read,
-    input  logic                       row_valid,
-    input  row_entry_t                 row_entry,
-    input  logic       [JOB_SLOTS-1:0] row_holds,
-    output logic                       seg_read,
-    input  logic                       seg_valid,
-    input  segment_t                   seg_entry,
-    input  logic       [JOB_SLOTS-1:0] seg_holds,
+    // Rows and segments from the queue's stores. The row itself goes to the
+    // cursor RAM of the refill pipeline.
+    output logic                     row_read,
+    input  logic                     row_ready,
+    input  logic                     row_valid,
+    input  logic     [  JSLOT_W-1:0] row_job,
+    input  logic     [JOB_SLOTS-1:0] row_holds,
+    output logic                     seg_read,
+    input  logic                     seg_valid,
+    input  segment_t                 seg_entry,
+    input  logic     [JOB_SLOTS-1:0] seg_holds,
 
     // Job state
     input logic [SLICE_W-1:0] last_slice[JOB_SLOTS],
@@ -30,17 +31,20 @@ module hgm_csr_lane
     input logic [CSR_CHUNKS-1:0] chunk_ready,
 
     // Refill pipeline
-    output logic    eligible,
-    output logic    urgent,
-    output logic    blocked,
-    output refill_t refill,
-    input  logic    pick,
-    input  logic    fill_valid,
+    output logic  eligible,
+    output logic  urgent,
+    output logic  blocked,
+    output pick_t refill,
+    input  logic  pick,
+    input  logic  cursor_valid,
+    input  logic  cursor_last,
+    input  logic  cursor_empty,
+    input  logic  fill_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The stream writes the payload fields into the arbiter's RAM
-    input  req_t    fill_req,
+    input  req_t  fill_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    fill_drop,
+    input  logic  fill_drop,
 
     // Payload slot that the next fill takes
     output logic [PAYLOAD_SLOT_W-1:0] fill_slot,
@@ -53,7 +57,7 @@ module hgm_csr_lane
 
     // Block ownership and jobs held
     output logic                 owner,
-    output logic [    ROW_W-1:0] owner_row,
+    output logic [ROW_TAG_W-1:0] owner_row,
     output logic [  SLICE_W-1:0] owner_slice,
     output logic [  JSLOT_W-1:0] owner_job,
     output logic [JOB_SLOTS-1:0] busy_jobs,
@@ -68,7 +72,7 @@ module hgm_csr_lane
   // Staged request: its offer, and the row slice that block ownership follows
   typedef struct packed {
     offer_t offer;
-    logic [ROW_W-1:0] row;
+    logic [ROW_TAG_W-1:0] row;
     logic [SLICE_W-1:0] slice;
   } head_t;
 
@@ -80,11 +84,9 @@ module hgm_csr_lane
 
   logic active;
   logic [JSLOT_W-1:0] job;
-  logic [ROW_W-1:0] row;
   logic [SLICE_W-1:0] slice;
-  logic [NNZ_W-1:0] nnz;
-  logic [NNZ_W-1:0] remaining;
-  logic [NNZ_W-1:0] base;
+  logic empty_unit;
+  logic unit_last;
   logic [WORD_W-1:0] word_offset;
   head_t heads[HEAD_DEPTH];
   logic [HEAD_COUNT_W-1:0] head_count;
@@ -115,7 +117,8 @@ module hgm_csr_lane
   logic seg_front_valid;
   logic seg_front_valid_q;
   logic seg_pop;
-  logic empty_unit;
+  logic load_pick;
+  logic unit_pick;
   logic unit_done;
   logic drop_any;
 
@@ -123,11 +126,14 @@ module hgm_csr_lane
 
   // Load a row one cycle after its read, unless its job went under abort. The
   // read goes out with the pick of the last unit of a row, so the next row
-  // arrives as the stream goes idle.
+  // arrives as the stream goes idle. An idle stream reads its row when it is
+  // picked for a load, because only the refill pipeline writes the cursor RAM.
+  assign load_pick = pick && !active;
+  assign unit_pick = pick && active;
   assign row_finish = active && unit_done && slice == last_slice[job];
   assign row_loading = row_valid;
-  assign row_load = row_valid && !drop_jobs[row_entry.job];
-  assign row_read = (!active || row_finish) && !row_loading && !drop_any;
+  assign row_load = row_valid && !drop_jobs[row_job];
+  assign row_read = (row_finish || load_pick) && !row_loading && !drop_any;
 
   // Front segment, straight from the store in the cycle it arrives
   assign seg_front = seg_valid ? seg_entry : seg_front_q;
@@ -151,7 +157,6 @@ module hgm_csr_lane
   // Refill eligibility counts every request of the stream in the pipeline, in
   // staging or in the arbiter. A take or drop this cycle already counts, because
   // eligibility is registered before the pick.
-  assign empty_unit = (nnz == '0);
   assign sent_pop = take || drop;
   assign in_flight = pending_count + FLIGHT_W'(head_count) + FLIGHT_W'(sent_count);
   assign in_flight_after = in_flight - FLIGHT_W'(sent_pop);
@@ -160,27 +165,31 @@ module hgm_csr_lane
   // staging before the abort arrives.
   assign staged_stop = (head_count != '0) && stopped[heads[0].offer.job];
 
-  assign eligible = active && in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
-      && !staged_stop && (empty_unit || (seg_front_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
+  always_comb begin
+    if (active) begin
+      eligible = in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
+          && !staged_stop
+          && (empty_unit || (seg_front_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
+      blocked = in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any || staged_stop;
+    end else begin
+      eligible = row_ready && !row_loading && !drop_any;
+      blocked  = row_loading || drop_any;
+    end
+  end
+
   assign urgent = in_flight_after < FLIGHT_W'(OFFER_DEPTH);
 
-  assign blocked = !active || in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any
-      || staged_stop;
-
   assign refill = '{
+          load: !active,
           job: job,
           empty: empty_unit,
-          row: row,
           slice: slice,
-          nnz: nnz,
-          remaining: remaining,
-          base: base,
           chunk: seg_front.chunk,
           word: seg_front.word + word_offset
       };
 
-  assign seg_pop = pick && !empty_unit && (word_offset == seg_front.extra);
-  assign unit_done = pick && (empty_unit || remaining == NNZ_W'(1));
+  assign seg_pop = unit_pick && !empty_unit && (word_offset == seg_front.extra);
+  assign unit_done = unit_pick && (empty_unit || unit_last);
 
   // Unit sequence: rows of this stream, each slice in turn
   always_ff @(posedge clk) begin
@@ -193,7 +202,7 @@ module hgm_csr_lane
     end else if (row_load) begin
       active <= 1'b1;
       word_offset <= '0;
-    end else if (pick) begin
+    end else if (unit_pick) begin
       if (!empty_unit) begin
         word_offset <= seg_pop ? '0 : word_offset + 1'b1;
       end
@@ -205,17 +214,23 @@ module hgm_csr_lane
 
   always_ff @(posedge clk) begin
     if (row_load) begin
-      job <= row_entry.job;
-      row <= row_entry.new_job ? ROW_W'(STREAM) : row + ROW_W'(STREAMS);
+      job   <= row_job;
       slice <= '0;
-      nnz <= row_entry.nnz;
-      remaining <= row_entry.nnz;
-      base <= row_entry.base;
-    end else if (pick) begin
-      remaining <= remaining - 1'b1;
-      if (unit_done) begin
-        slice <= slice + 1'b1;
-        remaining <= nnz;
+    end else if (unit_done) begin
+      slice <= slice + 1'b1;
+    end
+  end
+
+  // Take the unit flags from the pipeline in the cycle after each pick, before
+  // the stream can be picked again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unit_last  <= 1'b0;
+      empty_unit <= 1'b0;
+    end else if (cursor_valid) begin
+      unit_last <= cursor_last;
+      if (row_valid) begin
+        empty_unit <= cursor_empty;
       end
     end
   end
@@ -241,8 +256,8 @@ module hgm_csr_lane
       pending_count <= '0;
       pending_jobs <= '0;
     end else begin
-      pending_count <= pending_count + FLIGHT_W'(pick) - FLIGHT_W'(fill_valid || fill_drop);
-      if (pick) begin
+      pending_count <= pending_count + FLIGHT_W'(unit_pick) - FLIGHT_W'(fill_valid || fill_drop);
+      if (unit_pick) begin
         pending_jobs[job] <= 1'b1;
       end else if (pending_count == FLIGHT_W'(1) && (fill_valid || fill_drop)) begin
         pending_jobs <= '0;
@@ -261,7 +276,7 @@ module hgm_csr_lane
       if (fill_valid && head_kept == HEAD_COUNT_W'(i)) begin
         heads[i] <= '{
             offer: offer_of(fill_req, fill_slot),
-            row: fill_req.row,
+            row: fill_req.row[ROW_TAG_W-1:0],
             slice: fill_req.slice
         };
       end

@@ -15,6 +15,10 @@ package hgm_csr_pkg;
   localparam int USES_W = 6;
   localparam int BEAT_COUNT_W = 2;
 
+  // Low row bits that block ownership compares. A stream's owned row is never
+  // more than a few dozen rows behind the walker, far below 2^ROW_TAG_W.
+  localparam int ROW_TAG_W = 8;
+
   // Memory-port tags: bit 6 set for row-pointer beats (low bits name the queue),
   // clear for chunk beats (low bits name the chunk)
   localparam int TAG_ROWPTR_BIT = MEM_TAG_W - 1;
@@ -38,15 +42,21 @@ package hgm_csr_pkg;
   // Row handed to a stream
   typedef struct packed {
     logic [JSLOT_W-1:0] job;
-    logic new_job;
-    logic [NNZ_W-1:0] nnz;
-    logic [NNZ_W-1:0] base;
+    logic [ROW_W-1:0]   row;
+    logic [NNZ_W-1:0]   nnz;
+    logic [NNZ_W-1:0]   base;
   } row_entry_t;
 
-  // Per-job constants kept for the streams, refill pipeline and reads
+  // Row and progress of a stream, held in the cursor RAM of the refill pipeline
   typedef struct packed {
-    mode_e mode;
-    logic weighted;
+    logic [ROW_W-1:0] row;
+    logic [NNZ_W-1:0] nnz;
+    logic [NNZ_W-1:0] base;
+    logic [NNZ_W-1:0] remaining;
+  } cursor_t;
+
+  // Per-job constants that the refill pipeline reads, one job a cycle
+  typedef struct packed {
     logic read_values;
     out_fmt_e out_fmt;
     elem_fmt_e fmt;
@@ -56,10 +66,20 @@ package hgm_csr_pkg;
     logic [11:0] stride_low;
     logic [ROW_W-1:0] table_rows;
     logic [WORD_W-1:0] value_skew;
-    logic [BEAT_ADDR_W-1:0] value_delta;
-  } job_info_t;
+  } refill_info_t;
 
-  // What a stream hands to the refill pipeline when it is picked
+  // What a stream hands to the refill pipeline when it is picked. A pick of an
+  // idle stream only loads its next row into the cursor RAM.
+  typedef struct packed {
+    logic load;
+    logic [JSLOT_W-1:0] job;
+    logic empty;
+    logic [SLICE_W-1:0] slice;
+    logic [CHUNK_W-1:0] chunk;
+    logic [WORD_W-1:0] word;
+  } pick_t;
+
+  // A picked stream with its cursor
   typedef struct packed {
     logic [JSLOT_W-1:0] job;
     logic empty;
@@ -78,7 +98,7 @@ package hgm_csr_pkg;
     logic empty;
     logic first;
     logic last;
-    logic [ROW_W-1:0] row;
+    logic [ROW_TAG_W-1:0] row;
     logic [SLICE_W-1:0] slice;
   } sent_t;
 

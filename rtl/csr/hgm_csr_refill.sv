@@ -13,19 +13,32 @@ module hgm_csr_refill
     input logic rst_n,
 
     // Lanes
-    input  logic    [LANES_TOTAL-1:0] eligible,
-    input  logic    [LANES_TOTAL-1:0] urgent,
-    input  logic    [LANES_TOTAL-1:0] blocked,
-    input  refill_t                   refill    [LANES_TOTAL],
-    output logic    [LANES_TOTAL-1:0] pick,
-    output logic                      fill_valid,
-    output logic                      fill_drop,
-    output logic    [  LANE_BITS-1:0] fill_lane,
-    output req_t                      fill_req,
+    input  logic  [LANES_TOTAL-1:0] eligible,
+    input  logic  [LANES_TOTAL-1:0] urgent,
+    input  logic  [LANES_TOTAL-1:0] blocked,
+    input  pick_t                   refill    [LANES_TOTAL],
+    output logic  [LANES_TOTAL-1:0] pick,
+    output logic                    fill_valid,
+    output logic                    fill_drop,
+    output logic  [  LANE_BITS-1:0] fill_lane,
+    output req_t                    fill_req,
+
+    // Rows read from the stores in the cycle after a pick, and the unit flags
+    // that each pick returns to its lane
+    input  logic       [LANES_TOTAL-1:0] row_valid,
+    input  row_entry_t                   row_data    [NUM_QUEUES],
+    output logic                         cursor_valid,
+    output logic       [  LANE_BITS-1:0] cursor_lane,
+    output logic                         cursor_last,
+    output logic                         cursor_empty,
+
+    // Job constants, written at dispatch
+    input logic                                  info_write,
+    input logic         [QUEUE_BITS+JSLOT_W-1:0] info_index,
+    input refill_info_t                          info_data,
 
     // Job state
-    input job_info_t                 job_info [NUM_QUEUES][JOB_SLOTS],
-    input logic      [JOB_SLOTS-1:0] drop_jobs[NUM_QUEUES],
+    input logic [JOB_SLOTS-1:0] drop_jobs[NUM_QUEUES],
 
     // Staging reads
     output logic                  consume_valid,
@@ -53,8 +66,18 @@ module hgm_csr_refill
   // multiply, 5 address, 6 ranges
   logic [STAGES:0] stage_valid;
   logic [LANE_BITS-1:0] stage_lane[STAGES+1];
-  refill_t stage_refill[STAGES+1];
-  job_info_t stage_info[STAGES+1];
+  pick_t stage_pick;
+  refill_t stage_refill[2:STAGES];
+  refill_info_t stage_info[2:STAGES];
+
+  cursor_t cursor;
+  cursor_t cursor_next;
+  logic cursor_write;
+  logic row_here;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The lane takes the job of a loaded row from its store
+  row_entry_t row_here_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [LANES_TOTAL-1:0] eligible_q;
   logic [LANES_TOTAL-1:0] urgent_q;
@@ -179,31 +202,105 @@ module hgm_csr_refill
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[STAGES-1:0], found};
+      stage_valid <= {
+        stage_valid[STAGES-1:2], stage_valid[1] && !stage_pick.load, stage_valid[0], found
+      };
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_lane[0]   <= winner;
-    stage_lane[1]   <= stage_lane[0];
-    stage_refill[1] <= refill[stage_lane[0]];
+    stage_lane[0] <= winner;
+    stage_lane[1] <= stage_lane[0];
+    stage_pick    <= refill[stage_lane[0]];
     for (int i = 2; i <= STAGES; i++) begin
-      stage_lane[i]   <= stage_lane[i-1];
-      stage_refill[i] <= stage_refill[i-1];
+      stage_lane[i] <= stage_lane[i-1];
     end
-    stage_info[2] <= job_info[queue_of(stage_lane[1])][stage_refill[1].job];
     for (int i = 3; i <= STAGES; i++) begin
-      stage_info[i] <= stage_info[i-1];
+      stage_refill[i] <= stage_refill[i-1];
+      stage_info[i]   <= stage_info[i-1];
     end
   end
 
+  // Read the cursor of the picked stream
+  hgm_ram_1r1w #(
+      .WIDTH  ($bits(cursor_t)),
+      .DEPTH  (LANES_TOTAL),
+      .REGFILE(1'b1)
+  ) u_cursor_ram (
+      .clk    (clk),
+      .wr_en  (cursor_write),
+      .wr_addr(stage_lane[1]),
+      .wr_data(cursor_next),
+      .rd_en  (stage_valid[0]),
+      .rd_addr(stage_lane[0]),
+      .rd_data(cursor)
+  );
+
+  // Advance the cursor, or load the row that the pick read from the store
+  always_comb begin
+    logic unit_done;
+    row_here = row_valid[stage_lane[1]];
+    row_here_data = row_data[queue_of(stage_lane[1])];
+    unit_done = stage_pick.empty || cursor.remaining == NNZ_W'(1);
+    cursor_next = cursor;
+    if (row_here) begin
+      cursor_next = '{
+          row: row_here_data.row,
+          nnz: row_here_data.nnz,
+          base: row_here_data.base,
+          remaining: row_here_data.nnz
+      };
+      cursor_last = (row_here_data.nnz == NNZ_W'(1));
+    end else if (unit_done) begin
+      cursor_next.remaining = cursor.nnz;
+      cursor_last = (cursor.nnz == NNZ_W'(1));
+    end else begin
+      cursor_next.remaining = cursor.remaining - 1'b1;
+      cursor_last = (cursor.remaining == NNZ_W'(2));
+    end
+    cursor_empty = (row_here_data.nnz == '0);
+    cursor_write = stage_valid[1] && (row_here || !stage_pick.load);
+  end
+
+  assign cursor_valid = stage_valid[1];
+  assign cursor_lane  = stage_lane[1];
+
+  always_ff @(posedge clk) begin
+    stage_refill[2] <= '{
+        job: stage_pick.job,
+        empty: stage_pick.empty,
+        row: cursor.row,
+        slice: stage_pick.slice,
+        nnz: cursor.nnz,
+        remaining: cursor.remaining,
+        base: cursor.base,
+        chunk: stage_pick.chunk,
+        word: stage_pick.word
+    };
+  end
+
+  // Job constants of the request
+  hgm_ram_1r1w #(
+      .WIDTH  ($bits(refill_info_t)),
+      .DEPTH  (NUM_QUEUES * JOB_SLOTS),
+      .REGFILE(1'b1)
+  ) u_info_ram (
+      .clk    (clk),
+      .wr_en  (info_write),
+      .wr_addr(info_index),
+      .wr_data(info_data),
+      .rd_en  (stage_valid[1]),
+      .rd_addr({queue_of(stage_lane[1]), stage_pick.job}),
+      .rd_data(stage_info[2])
+  );
+
   // Count the nonzero as used when its stream state is taken
-  assign consume_valid = stage_valid[1] && !stage_refill[1].empty;
-  assign consume_chunk = stage_refill[1].chunk;
+  assign consume_valid = stage_valid[1] && !stage_pick.load && !stage_pick.empty;
+  assign consume_chunk = stage_pick.chunk;
 
   // Read the staged chunk
-  assign rd_en = stage_valid[1] && !stage_refill[1].empty;
-  assign rd_chunk = stage_refill[1].chunk;
+  assign rd_en = consume_valid;
+  assign rd_chunk = stage_pick.chunk;
 
   // Select the column and value words
   always_comb begin
@@ -241,7 +338,7 @@ module hgm_csr_refill
     logic [SLICE_ELEMS_W-1:0] elems;
     logic [11:0] slice_offset;
     /* verilator lint_off UNUSEDSIGNAL */
-    job_info_t info;
+    refill_info_t info;
     /* verilator lint_on UNUSEDSIGNAL */
     info = stage_info[4];
     row_addr = info.base_low + product4;
@@ -367,7 +464,10 @@ module hgm_csr_refill
     for (int q = 0; q < NUM_QUEUES; q++) begin
       busy_jobs[q] = '0;
     end
-    for (int i = 1; i <= STAGES; i++) begin
+    if (stage_valid[1] && !stage_pick.load) begin
+      busy_jobs[queue_of(stage_lane[1])][stage_pick.job] = 1'b1;
+    end
+    for (int i = 2; i <= STAGES; i++) begin
       if (stage_valid[i]) begin
         busy_jobs[queue_of(stage_lane[i])][stage_refill[i].job] = 1'b1;
       end

@@ -17,6 +17,11 @@ module hgm_csr_rowptr
     input  logic [  ROW_W-1:0] start_rows,
     output logic               busy,
 
+    // Pointer address of the job being issued, held in its slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ADDR_W-1:0] issue_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Job slots and aborts
     input logic [  WORD_W-1:0] slot_offset[JOB_SLOTS],
     input logic [   ROW_W-1:0] slot_rows  [JOB_SLOTS],
@@ -78,8 +83,7 @@ module hgm_csr_rowptr
   logic issue;
   logic [JOB_SLOTS-1:0] failed;
   end_step_e end_step;
-  logic [32:0] end_low;
-  logic [BEAT_ADDR_W-1:0] end_beat;
+  logic end_carry;
   logic issue_end_only;
   logic issue_has_end;
 
@@ -125,7 +129,7 @@ module hgm_csr_rowptr
   assign ar_req = issuing && !drop_jobs[issue_job] && !failed[issue_job]
       && (end_step == END_NONE || end_step == END_ISSUE)
       && (outstanding + buffered < LEVEL_W'(ROWPTR_BEATS));
-  assign ar_beat = (end_step == END_ISSUE) ? end_beat : next_beat;
+  assign ar_beat = next_beat;
   assign ar_job = issue_job;
   assign issue = ar_req && ar_grant;
   assign reads_outstanding = (outstanding != '0);
@@ -138,7 +142,10 @@ module hgm_csr_rowptr
 
   // Issue the beats of one job after another. A job of several beats reads its
   // last beat once ahead of the others, so the walker knows where the column
-  // array ends before it stages the first chunk.
+  // array ends before it stages the first chunk. The last beat's address is
+  // formed in place, and the first is taken again from the job's slot after it.
+  // The address of the job under issue stays in its slot until the job
+  // completes.
   assign issue_end_only = (end_step == END_ISSUE);
   assign issue_has_end = issue_end_only || beats_left == '0;
 
@@ -161,13 +168,14 @@ module hgm_csr_rowptr
         issuing  <= 1'b0;
         end_step <= END_NONE;
       end else if (end_step == END_LOW) begin
-        end_low  <= {1'b0, next_beat[31:0]} + {1'b0, beats_left};
+        {end_carry, next_beat[31:0]} <= {1'b0, next_beat[31:0]} + {1'b0, beats_left};
         end_step <= END_HIGH;
       end else if (end_step == END_HIGH) begin
-        end_beat <= {next_beat[BEAT_ADDR_W-1:32] + (BEAT_ADDR_W - 32)'(end_low[32]), end_low[31:0]};
+        next_beat[BEAT_ADDR_W-1:32] <= next_beat[BEAT_ADDR_W-1:32] + (BEAT_ADDR_W - 32)'(end_carry);
         end_step <= END_ISSUE;
       end else if (issue && issue_end_only) begin
-        end_step <= END_NONE;
+        next_beat <= issue_addr[ADDR_W-1:5];
+        end_step  <= END_NONE;
       end else if (issue) begin
         issue_first <= 1'b0;
         next_beat <= next_beat + 1'b1;

@@ -6,6 +6,8 @@ module hgm_csr_store #(
     parameter int DEPTH = 16,
     parameter int STREAMS = 4,
     parameter int JOBS = 2,
+    // Let a read of an empty stream take the entry pushed in the same cycle
+    parameter bit BYPASS = 1'b1,
     localparam int STREAM_BITS = (STREAMS > 1) ? $clog2(STREAMS) : 1,
     localparam int INDEX_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int COUNT_BITS = $clog2(DEPTH + 1),
@@ -20,6 +22,7 @@ module hgm_csr_store #(
     input logic [SIDE_W-1:0] push_side,
     input logic [JOB_BITS-1:0] push_job,
     output logic [STREAMS-1:0] full,
+    output logic [STREAMS-1:0] ready,
 
     // Stream side, one read a cycle, data one cycle later
     input logic [STREAMS-1:0] read_req,
@@ -58,8 +61,10 @@ module hgm_csr_store #(
   logic [STREAMS-1:0] read_valid_q;
   logic [STREAMS-1:0] has_entry;
   logic read_bypass;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A store without bypass never reads it
   logic read_bypass_q;
-  logic [WIDTH-1:0] bypass_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WIDTH-1:0] ram_data;
 
   initial begin
@@ -111,12 +116,15 @@ module hgm_csr_store #(
   end
 
   assign read_addr   = {read_stream, read_index[read_stream]};
-  assign read_bypass = read_any && count[read_stream] == '0;
+  assign read_bypass = BYPASS && read_any && count[read_stream] == '0;
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_status
     assign full[s] = (count[s] == COUNT_BITS'(DEPTH)) || drop_now;
-    assign has_entry[s] = !drop_now && (count[s] != '0 || (push_any && push_stream == STREAM_BITS'(s)));
+    assign has_entry[s] = !drop_now
+        && (count[s] != '0 || (BYPASS && push_any && push_stream == STREAM_BITS'(s)));
   end
+
+  assign ready = has_entry;
 
   // Pointers, counts and entries held per job
   always_ff @(posedge clk) begin
@@ -190,13 +198,23 @@ module hgm_csr_store #(
       read_side <= read_side_now;
       read_job  <= read_job_now;
     end
-    if (read_bypass) begin
-      bypass_data <= push_data;
-    end
   end
 
   assign read_valid = read_valid_q;
-  assign read_data  = read_bypass_q ? bypass_data : ram_data;
+
+  if (BYPASS) begin : g_bypass
+    logic [WIDTH-1:0] bypass_data;
+
+    always_ff @(posedge clk) begin
+      if (read_bypass) begin
+        bypass_data <= push_data;
+      end
+    end
+
+    assign read_data = read_bypass_q ? bypass_data : ram_data;
+  end else begin : g_direct
+    assign read_data = ram_data;
+  end
 
   // Entry data
   hgm_ram_1r1w #(

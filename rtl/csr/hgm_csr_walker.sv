@@ -11,14 +11,18 @@ module hgm_csr_walker
     input  logic               start,
     input  logic [JSLOT_W-1:0] start_job,
     input  logic [  ROW_W-1:0] start_rows,
-    input  logic [ ADDR_W-1:0] start_col_addr,
     input  logic [SLICE_W-1:0] start_last_slice,
     input  logic               abort_walk,
     input  logic               hold,
     output logic               busy,
     output logic [JSLOT_W-1:0] job,
 
-    // Job constants for the value reads
+    // Job constants. The column address is read from the job's slot, which
+    // holds it until the job completes. Its byte bits below the word are zero
+    // by descriptor validation.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ADDR_W-1:0] col_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [      31:0] job_end,
     input logic              read_values,
     input logic [WORD_W-1:0] value_skew,
@@ -29,16 +33,16 @@ module hgm_csr_walker
     output logic        word_take,
 
     // Streams
-    input  logic       [STREAMS-1:0] row_full,
-    input  logic       [STREAMS-1:0] seg_full,
-    output logic       [STREAMS-1:0] row_push,
-    output row_entry_t               row_entry,
-    output logic       [STREAMS-1:0] seg_push,
-    output segment_t                 seg_entry,
-    input  logic       [STREAMS-1:0] lane_owner,
-    input  logic       [  ROW_W-1:0] lane_row  [STREAMS],
-    input  logic       [SLICE_W-1:0] lane_slice[STREAMS],
-    input  logic       [JSLOT_W-1:0] lane_job  [STREAMS],
+    input  logic       [  STREAMS-1:0] row_full,
+    input  logic       [  STREAMS-1:0] seg_full,
+    output logic       [  STREAMS-1:0] row_push,
+    output row_entry_t                 row_entry,
+    output logic       [  STREAMS-1:0] seg_push,
+    output segment_t                   seg_entry,
+    input  logic       [  STREAMS-1:0] lane_owner,
+    input  logic       [ROW_TAG_W-1:0] lane_row  [STREAMS],
+    input  logic       [  SLICE_W-1:0] lane_slice[STREAMS],
+    input  logic       [  JSLOT_W-1:0] lane_job  [STREAMS],
 
     // Chunk operations
     output logic                         op_req,
@@ -73,23 +77,15 @@ module hgm_csr_walker
   } walk_state_e;
 
   walk_state_e state;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Byte bits below the word are zero by descriptor validation
-  logic [ADDR_W-1:0] col_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [ROW_W-1:0] rows_left;
   logic [SLICE_W-1:0] last_slice;
   logic [ROW_W-1:0] row;
   logic [SLICE_W-1:0] slice;
-  logic [NNZ_W-1:0] first_offset;
   logic [NNZ_W-1:0] prev_offset;
   logic [NNZ_W-1:0] end_offset;
   logic [NNZ_W-1:0] nnz;
-  logic [NNZ_W-1:0] base;
   logic [NNZ_W-1:0] remaining;
-  logic [31:0] sum_low;
   logic sum_carry;
-  logic signed [DIST_W-1:0] end_span;
   logic signed [DIST_W-1:0] end_sum;
   logic signed [DIST_W-1:0] end_distance;
   logic signed [DIST_W-1:0] row_end_distance;
@@ -101,7 +97,6 @@ module hgm_csr_walker
   logic [BEAT_ADDR_W-1:0] row_beat;
   logic [WORD_W-1:0] row_word_pos;
   logic first_segment;
-  logic [STREAMS-1:0] new_job;
 
   logic open_valid;
   logic [CHUNK_W-1:0] open_chunk;
@@ -133,8 +128,8 @@ module hgm_csr_walker
 
   // Ownership of the row slice under the walker, registered. Every change of row
   // slice passes through W_UNIT, which gives the register a cycle to follow.
-  assign owner_now = lane_owner[lane] && lane_row[lane] == row && lane_slice[lane] == slice
-      && lane_job[lane] == job;
+  assign owner_now = lane_owner[lane] && lane_row[lane] == row[ROW_TAG_W-1:0]
+      && lane_slice[lane] == slice && lane_job[lane] == job;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -154,7 +149,7 @@ module hgm_csr_walker
   // end_distance counts column beats from the current one to the beat of the
   // exclusive job end. It is negative when the last pointer lies below the
   // current row, and then only the current segment counts.
-  assign end_sum = end_span + DIST_W'(sum_low[2:0]);
+  assign end_sum = end_distance + DIST_W'(word_pos);
   assign before_end = !end_distance[DIST_W-1] && end_distance != '0;
   assign at_end = (end_distance == '0);
   assign skewed = read_values && value_skew != '0;
@@ -209,7 +204,8 @@ module hgm_csr_walker
     seg_push[lane] = seg_fire;
   end
 
-  assign row_entry = '{job: job, new_job: new_job[lane], nnz: nnz, base: base};
+  // The row's start offset stays in prev_offset until its row entry is pushed
+  assign row_entry = '{job: job, row: row, nnz: nnz, base: prev_offset};
   assign seg_entry = '{
           job: job,
           chunk: open_chunk,
@@ -233,18 +229,15 @@ module hgm_csr_walker
       open_uses <= '0;
       open_at_row_start <= 1'b0;
       first_segment <= 1'b0;
-      new_job <= '0;
     end else if (!hold) begin
       unique case (state)
         W_IDLE: begin
           if (start) begin
             state <= W_FIRST;
-            new_job <= '1;
             open_valid <= 1'b0;
             open_matches <= 1'b0;
             job <= start_job;
             rows_left <= start_rows;
-            col_addr <= start_col_addr;
             last_slice <= start_last_slice;
             row <= '0;
           end
@@ -252,22 +245,21 @@ module hgm_csr_walker
 
         W_FIRST: begin
           if (word_valid) begin
-            first_offset <= word;
             prev_offset <= word;
             state <= W_ADDR_LOW;
           end
         end
 
-        // Column start and end addresses in two halves
+        // Column start and end addresses in two halves. The low half and the
+        // span to the job end wait in beat, word_pos and end_distance.
         W_ADDR_LOW: begin
-          {sum_carry, sum_low} <= {1'b0, col_addr[33:2]} + {1'b0, first_offset};
-          end_span <= DIST_W'(job_end) - DIST_W'(first_offset);
+          {sum_carry, beat[28:0], word_pos} <= {1'b0, col_addr[33:2]} + {1'b0, prev_offset};
+          end_distance <= DIST_W'(job_end) - DIST_W'(prev_offset);
           state <= W_ADDR_HIGH;
         end
 
         W_ADDR_HIGH: begin
-          beat <= {col_addr[ADDR_W-1:34] + (ADDR_W - 34)'(sum_carry), sum_low[31:3]};
-          word_pos <= sum_low[2:0];
+          beat[BEAT_ADDR_W-1:29] <= col_addr[ADDR_W-1:34] + (ADDR_W - 34)'(sum_carry);
           end_distance <= end_sum >>> WORD_W;
           end_word <= end_sum[WORD_W-1:0];
           state <= W_NEXT;
@@ -282,7 +274,6 @@ module hgm_csr_walker
 
         W_CHECK: begin
           nnz   <= diff[NNZ_W-1:0];
-          base  <= prev_offset;
           slice <= '0;
           state <= diff[NNZ_W] ? W_HALT : W_UNIT;
         end
@@ -297,7 +288,6 @@ module hgm_csr_walker
             first_segment <= 1'b1;
             state <= W_SEG;
           end else if (row_fire) begin
-            new_job[lane] <= 1'b0;
             row_beat <= beat;
             row_end_distance <= end_distance;
             row_word_pos <= word_pos;
