@@ -395,9 +395,9 @@ these arrays map to register-file macros at any size when
      - 12 (64 x 64)
      - 12 (64 x 64)
    * - Row store, one per queue
-     - 16 x 64
-     - 16 (64 x 64)
-     - 4 (64 x 64)
+     - 16 x 96
+     - 32 (64 x 64)
+     - 8 (64 x 64)
    * - Segment store, one per queue
      - 64 x 14
      - 16 (64 x 64)
@@ -406,31 +406,84 @@ these arrays map to register-file macros at any size when
      - ``4 * NUM_QUEUES`` x 256
      - 4 (64 x 64)
      - 4 (64 x 64)
+   * - Stream cursors
+     - ``4 * NUM_QUEUES`` x 128
+     - 2 (64 x 64)
+     - 2 (64 x 64)
+   * - Job constants of the refill pipeline
+     - ``2 * NUM_QUEUES`` x 74
+     - 2 (64 x 64)
+     - 2 (64 x 64)
+   * - Value address deltas
+     - ``2 * NUM_QUEUES`` x 59
+     - 1 (64 x 64)
+     - 1 (64 x 64)
 
 The macros hold 64 rows of 64 bits. In the reduced build the staging, row
-store and row-pointer macros use 16 of their rows.
+store, row-pointer, cursor and job macros use 8 or 16 of their rows.
 
 A store holds the queues of the four streams of one queue, the entries of
 stream ``s`` at ``s * depth + index``. Read and write pointers, counts per
 job and the job bit of every entry stay in flops. The walker pushes into one
 stream per cycle, and the streams read one entry per cycle, the lowest stream
-first. An entry arrives in the cycle after its read, and a read of an empty
-stream takes the entry pushed in the same cycle past the RAM.
+first. An entry arrives in the cycle after its read. A read of an empty
+segment queue takes the entry pushed in the same cycle past the RAM. The row
+store has no such bypass, because its reads follow picks (see below).
 
 Neither read costs a cycle. A stream reads its next segment in the cycle it
 is picked for the last nonzero of its front segment, and it is not picked
 again in the next two cycles. It reads its next row in the cycle it is picked
 for the last unit of its current row, and loads the row in the following
-cycle, the first in which it is idle. On an abort, pushes
-and reads of the store stop while the abort is seen and for one cycle more.
-Each stream then keeps the entries of the jobs that are not dropped, which
-are the front ones because entries arrive in job order and an abort covers a
-job and every younger job.
+cycle. On an abort, pushes and reads of the store stop while the abort is seen
+and for one cycle more. Each stream then keeps the entries of the jobs that are
+not dropped, which are the front ones because entries arrive in job order and
+an abort covers a job and every younger job.
+
+The row number, nonzero count, start offset and remaining count of every
+stream are held in the cursor RAM of the refill pipeline, at index
+``queue * 4 + stream``. The stream keeps its job, slice, word offset and front
+segment in flops, with two flags that the pipeline sets: whether its unit is
+empty and whether its next pick ends the unit. The pipeline reads the cursor
+in the cycle of the pick and writes it back in the next one, with the
+remaining count advanced or reloaded for the next slice. The flags return to
+the stream in that cycle, before it can be picked again, so the RAM adds no
+cycle to the loop from a take to the pushed replacement.
+
+Only the pipeline writes the cursor RAM, so a row is loaded through a pick.
+A stream picked for the last unit of its row reads its next row from the row
+store, and in the next cycle the pipeline writes that row into the cursor RAM
+in place of the old one. A stream whose row store was empty at that pick goes
+idle, and asks for a load pick once a row is stored. A load pick reads the
+row and writes the cursor without making a request. It takes one slot of the
+pipeline and delays the first request of the row by two cycles compared with
+a stream that loads its row directly. Reads of a row store therefore follow
+picks, and at most one is made per cycle in the whole streamer.
+
+The staged requests, the entries sent to the arbiter and the block owner of
+each stream keep only the low ``ROW_TAG_W`` (8) bits of a row, which the
+walker compares with its own row. The owned row is at most about 12 rows of
+the stream, 48 row numbers, behind the walker, because the row store, the
+stream and its four requests hold no more rows than that, so the low 8 bits
+identify it. The checker asserts that the owner's tag matches the full row
+of its taken requests and that the walker never runs 256 rows of the job
+ahead of it.
+
+The refill pipeline reads the constants of a request's job (window base and
+stride, table row count, element and output formats, last slice size, value
+read flag and value skew) from a RAM that is written at dispatch. It reads
+one job per cycle, in the cycle after the pick, as it did from flops. The
+value address delta that the chunk reads add to a column beat sits in a RAM of
+its own, read when the fetcher takes a chunk read and held on the RAM output
+until the next one. The walker reads the column address of its job from the
+job slot in the two cycles that form its first beat address, and the
+row-pointer reader takes the pointer address from the slot again after the
+read of the last beat. A slot holds both addresses until its job completes or
+is dropped, so neither unit keeps a copy.
 
 The staged requests and the entries sent to the arbiter stay in flops,
 because a RAM read would lengthen the ten-cycle loop from a take to the
-pushed replacement. The order of the four landed row-pointer beats of each
-queue also stays in flops.
+pushed replacement, and several streams push in one cycle. The order of the
+four landed row-pointer beats of each queue also stays in flops.
 
 Sizes
 ^^^^^
