@@ -16,6 +16,7 @@ module hgm_csr_lane
     input  logic                     row_ready,
     input  logic                     row_valid,
     input  logic     [  JSLOT_W-1:0] row_job,
+    input  logic     [ROW_TAG_W-1:0] row_tag_in,
     input  logic     [JOB_SLOTS-1:0] row_holds,
     output logic                     seg_read,
     input  logic                     seg_valid,
@@ -49,6 +50,12 @@ module hgm_csr_lane
 
     // Payload slot that the next fill takes
     output logic [PAYLOAD_SLOT_W-1:0] fill_slot,
+
+    // Row of the next push, and jobs whose row starts are held back
+    output logic                 front_valid,
+    output logic [  JSLOT_W-1:0] front_job,
+    output logic [ROW_TAG_W-1:0] front_row,
+    input  logic [JOB_SLOTS-1:0] hold_first,
 
     // Offer register queue of this stream in the arbiter
     output logic   push,
@@ -87,7 +94,9 @@ module hgm_csr_lane
   logic active;
   logic [JSLOT_W-1:0] job;
   logic [SLICE_W-1:0] slice;
+  logic [ROW_TAG_W-1:0] row_tag;
   logic empty_unit;
+  logic unit_first;
   logic unit_last;
   logic [WORD_W-1:0] word_offset;
   head_t heads[HEAD_DEPTH];
@@ -108,6 +117,7 @@ module hgm_csr_lane
   logic next_front_valid;
   logic staged_stop;
   logic [JSLOT_W-1:0] next_front_job;
+  logic start_held;
 
   logic row_load;
   logic row_finish;
@@ -168,12 +178,17 @@ module hgm_csr_lane
   // staging before the abort arrives.
   assign staged_stop = (head_count != '0) && stopped[heads[0].offer.job];
 
+  // A held row start is not refilled at all, because a staged request that
+  // could not be pushed would let the refills behind it overflow the staging
+  assign start_held = hold_first[job] && unit_first;
+
   always_comb begin
     if (active) begin
       eligible = in_flight_after < FLIGHT_W'(STREAM_DEPTH) && !stopped[job] && !drop_any
-          && !staged_stop
+          && !staged_stop && !start_held
           && (empty_unit || (seg_front_valid && chunk_ready[CHUNK_BITS'(seg_front.chunk)]));
-      blocked = in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any || staged_stop;
+      blocked = in_flight >= FLIGHT_W'(STREAM_DEPTH) || stopped[job] || drop_any || staged_stop
+          || start_held;
     end else begin
       eligible = row_ready && !row_loading && !drop_any;
       blocked  = row_loading || drop_any;
@@ -217,10 +232,22 @@ module hgm_csr_lane
 
   always_ff @(posedge clk) begin
     if (row_load) begin
-      job   <= row_job;
-      slice <= '0;
+      job     <= row_job;
+      row_tag <= row_tag_in;
+      slice   <= '0;
     end else if (unit_done) begin
       slice <= slice + 1'b1;
+    end
+  end
+
+  // Mark the first pick of every row slice
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unit_first <= 1'b0;
+    end else if (row_load || unit_done) begin
+      unit_first <= 1'b1;
+    end else if (unit_pick) begin
+      unit_first <= 1'b0;
     end
   end
 
@@ -286,9 +313,14 @@ module hgm_csr_lane
     end
   end
 
+  // Oldest row still to be pushed
+  assign front_valid = (head_count != '0) || active;
+  assign front_job   = (head_count != '0) ? heads[0].offer.job : job;
+  assign front_row   = (head_count != '0) ? heads[0].row : row_tag;
+
   // Push the next front entry while the arbiter has room for it. The count of
   // entries in the arbiter includes the push on the wire.
-  assign sent_after = sent_count + SENT_COUNT_W'(push) - SENT_COUNT_W'(sent_pop);
+  assign sent_after  = sent_count + SENT_COUNT_W'(push) - SENT_COUNT_W'(sent_pop);
 
   always_comb begin
     next_front_valid = (head_kept != '0) || fill_valid;
