@@ -36,7 +36,9 @@ done
 # Read without --keep-hierarchy, because a unit kept as a module would drive
 # every slice of the interface arrays it shares with other units. Map the
 # memories to flops here, because the Verilog reader splits an array written
-# from two processes into registers with two drivers.
+# from two processes into registers with two drivers. Remove dead wires before
+# the check, because slang leaves an undriven copy of a loop-local variable for
+# each case branch that a loop constant rules out.
 echo "flat_rtl: elaborating $top flat"
 log="$flow_dir/flat_rtl.log"
 yosys -q -l "$log" -p "
@@ -44,6 +46,7 @@ yosys -q -l "$log" -p "
   read_slang $args $(setting HGM_RTL_FILES)
   hierarchy -check -top $top
   proc
+  opt_clean
   check -assert
   memory_collect
   select t:\$mem_v2
