@@ -21,6 +21,26 @@ space are shared by weight and capped per queue.
 One 480 MHz clock runs the engine and both AXI ports. The design is written once
 and placed eight times, with a three-bit instance strap.
 
+## Release 1.0
+
+Release 1.0 contains every feature of the requirements, as listed under Features
+below. The later work that the requirements name (FP8 and INT4 tables, a hot-row
+cache, deduplication of repeated indices, a backward scatter-add and a translation
+port to the system MMU) is not part of it.
+
+A release is checked on one revision by the test command and by the sign-off runs
+`make synth`, `make gls` and `make pnr`. On the RTL and tests of this revision,
+`.ci/run` passed `make lint`, `make test`, `make elab`, `make coverage` and
+`make formal`. In its `make mutants` run mutant M30 survived, because the streamer
+rework had changed the traffic of the test that used to catch it. M30 now runs
+against `make unit-csr_stream`, which kills it, and the test command has not been
+run again in one call since that change.
+
+You can find the figures under Measured results. Each row names the run that
+measured it, and a figure from an older revision names the change that it
+predates. The known issues at the end of this file are the missed figures and
+weaknesses of the release.
+
 ## Features
 
 - AXI4-Lite register port with sixteen queue pages, descriptor and completion rings,
@@ -91,11 +111,13 @@ CSR_CHUNKS=64`. The reduced build is `4 64 16 64 16` from the same RTL, SDC and
 
 ## Measured results
 
-Figures from the runs named in the table, with the target memory latency (uniform
-400 to 800 ns, 192 to 384 cycles) where a target applies, and with
-`+verilator+rand+reset+2 +verilator+seed+7`. Unit timing figures are from synthesis
-of one unit at a time before placement, at the ASAP7 slow corner and 2,083 ps, with
-data pins only and 30% of the period as port delay.
+Each figure below comes from the run named in its row. Where a target applies,
+the testbench memory has the target latency (uniform 400 to 800 ns, that is 192 to
+384 cycles). Top-level runs use `+verilator+rand+reset+2 +verilator+seed+7` and
+unit runs `+verilator+rand+reset+2 +verilator+seed+1`. Unit timing figures come
+from `syn/unit_timing.sh`, which no make target runs. It synthesizes one unit
+before placement and times it at the ASAP7 slow corner and 2,083 ps, with data
+pins only and 30% of the period as port delay.
 
 | Item | Figure | Limit | Run |
 |---|---|---|---|
@@ -115,11 +137,11 @@ data pins only and 30% of the period as port delay.
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
 | Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` (interlock and forwarding reached) |
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
-| Coverage | 99.5% of lines, 99.0% of branches, 109 of 109 cover points | 90%, every point | `make coverage` |
+| Coverage | 99.5% of lines, 99.0% of branches, 109 of 109 cover points | 90%, every point | `make coverage`, before the streamer's register-file rework |
 | Formal proofs | 10 of 10 passed: the bounded-grant proof, and nine return-buffer proofs bounded at 10 to 18 cycles | | `make formal` |
 | Largest module | 598 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
-| Mutants | 28 killed, 2 waived as equivalent, 0 survived, 5 rows retired because their lines are gone and replaced | | `make mutants` |
-| Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix, the gather issuer's two-page change and the return buffer's shared FIFO |
+| Mutants | 28 killed, 2 waived as equivalent, 0 survived, 5 rows retired because their lines are gone and replaced | | `make mutants`, before the streamer's register-file rework |
+| Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix and every later change |
 | Reduced build, whole design (857,303 cells, 131,150 um2) | +277.7 ps, none failing (worst in `hgm_csr_stream`) | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision as `make synth` |
 | Worst slack, `hgm_fair_arb` (70,114 cells) | +163.8 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
 | Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced`, before the arbiter's area rework |
@@ -134,23 +156,23 @@ data pins only and 30% of the period as port delay.
 | Worst slack, `hgm_gather_issue` (42,506 cells, 5,373 of them the ID pool) | +758.1 ps | 0 | `syn/unit_timing.sh hgm_gather_issue rtl/ret.f` |
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
-| Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f` |
-| Gate-level netlist, reduced build | 857,303 cells, 363,311 of them in the top, 0 driver conflicts | | `make gls-netlist` (4,437 s, 4.2 GB peak) |
-| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 105 s and 8.0 GB to compile, 154 s to run) |
-| Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records, each in the same cycle as on the RTL | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run) |
-| Layout, `hgm_fma32` (10,720 cells, 1,464.6 um2) | WC setup +500.5 ps, hold +65.2 ps, BC setup +1,017.2 ps, hold +38.3 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (155 min, 3.6 GB, with other builds on the machine) |
+| Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f`, before the fault-count fix |
+| Gate-level netlist, reduced build | 857,303 cells, 363,311 of them in the top, 0 driver conflicts | | `make gls-netlist` (4,437 s, 4.2 GB peak), same revision as `make synth` |
+| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 105 s and 8.0 GB to compile, 154 s to run), same netlist |
+| Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records, each in the same cycle as on the RTL | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run), same netlist |
+| Layout, `hgm_fma32` (10,720 cells, 1,464.6 um2) | WC setup +500.5 ps, hold +65.2 ps, BC setup +1,017.2 ps, hold +38.3 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (155 min, 3.6 GB, with other builds on the machine), before the 10 ps hold margin |
 | Layout, `hgm_out_fmul` (3,933 cells, 513.2 um2) | WC setup +699.3 ps, hold +51.6 ps, BC setup +1,112.2 ps, hold +38.7 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
-| Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB) |
-| Layout, `hgm_fault_mgr` (8,887 cells, 1,246.6 um2) | WC setup +502.5 ps, hold -0.1 ps, BC setup +998.1 ps, hold +1.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (113 min, 7.0 GB), hold repaired to zero, failed |
+| Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB), before the 10 ps hold margin |
+| Layout, `hgm_fault_mgr` (8,887 cells, 1,246.6 um2) | WC setup +502.5 ps, hold -0.1 ps, BC setup +998.1 ps, hold +1.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (113 min, 7.0 GB), failed on hold, before the 10 ps hold margin |
 | Layout, `hgm_fault_mgr`, before the fault-count fix (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
-| Layout, `hgm_mem_port` (19,160 cells, 2,624.8 um2) | WC setup +80.9 ps, hold +43.9 ps, BC setup +460.8 ps, hold +25.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (146 min, 8.3 GB) |
+| Layout, `hgm_mem_port` (19,160 cells, 2,624.8 um2) | WC setup +80.9 ps, hold +43.9 ps, BC setup +460.8 ps, hold +25.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (146 min, 8.3 GB), before the SDC took port delays from a flop of the unit |
 | Layout, `hgm_gather_issue` (21,621 cells, 3,339.3 um2) | WC setup +487.9 ps, hold +17.5 ps, BC setup +725.6 ps, hold +14.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (78 min, 7.8 GB), before the 10 ps hold margin |
-| Layout, `hgm_regs` (24,645 cells, 3,290.3 um2) | WC setup +444.9 ps, hold +41.3 ps, BC setup +675.3 ps, hold +30.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (231 min, 9.9 GB, with other builds on the machine) |
+| Layout, `hgm_regs` (24,645 cells, 3,290.3 um2) | WC setup +444.9 ps, hold +41.3 ps, BC setup +675.3 ps, hold +30.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (231 min, 9.9 GB, with other builds on the machine), before the 10 ps hold margin |
 
 The full-size run of `make synth` times the stitched netlist of the whole block
-at the slow corner after the same driver resizing as the unit runs. Its units,
-from the revision named in the table above, with the worst slack before that
-resizing where it differs:
+at the slow corner, after the same driver resizing as the unit runs. The table
+below gives its units, from the revision named above, with the worst slack before
+resizing where it differs.
 
 | Unit | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|
