@@ -198,182 +198,141 @@ output multiplier cut and the per-tag landing slot, gave 1,820,888 cells,
 
 ## Known issues
 
-Each line is a failing test, a missed target, an unbuilt feature or a weakness, with
-its reason. Tests that fail here are listed in `dv/known_failures.txt` and do not
-fail `make test`.
+Each line is a missed figure or a weakness of the release. A test that fails for
+one of these reasons is listed in `dv/known_failures.txt` and does not fail
+`make test`.
 
-- `util_sweep` fails on the rows of one and two beats, against the full rate of
-  the requirements. A gather ID is held from grant until its burst's last beat
-  lands, about 298 cycles at the target memory, and the requirements fix 128
-  bursts outstanding, so one-beat rows are bound near 0.43 and two-beat rows
-  near 0.86 beats per cycle. FP32 rows of dimension 16 and BF16 rows of
-  dimension 32 are one beat when aligned, and FP32 rows of dimension 32, BF16
-  rows of dimension 64 and FP32 rows of dimension 16 at a 4-byte offset are
-  two. Every shape of three or more beats passes. The figures are in the
-  measured results.
+- `make top-util_sweep` fails on rows of one and two beats, which do not reach the
+  full rate of the requirements. A gather ID is held from the grant until its
+  burst's last beat lands, about 298 cycles at the target memory, and the
+  requirements fix 128 bursts outstanding. One-beat rows are therefore bound near
+  0.43 and two-beat rows near 0.86 beats per cycle. Aligned FP32 rows of
+  dimension 16 and BF16 rows of dimension 32 take one beat. FP32 rows of
+  dimension 32, BF16 rows of dimension 64 and FP32 rows of dimension 16 at a
+  4-byte offset take two. Every shape of three or more beats passes.
 - Area is far over the plan's estimate of about 300,000 cells. The last
-  full-size run of `make synth` gives 1,399,585 cells (222,423 um2), down from
-  1,820,888 before the streamer and arbiter moved their queues and payloads into
-  register files and the output writer went to 8 multipliers. The largest units
-  are `hgm_csr_stream` (396,669 cells) and the 32 FMA lanes of `hgm_reduce`
-  (about 355,000). `hgm_align_conv` (156,945) is two thirds the 32 dequant lanes
-  that the INT8 rate needs. `make synth` has not been run since the changes
-  below.
-- The CSR streamer and the fair arbiter miss their area budgets of 200,000 and
-  60,000 cells at full size, after two attempts each. The arbiter now derives
-  request costs from its offer heads, works out one deficit per queue, keeps its
-  block owners and row bases in register files and computes credits one queue
-  per cycle, which took its unit synthesis from 116,578 to 70,114 cells. Its 64
-  offer register pairs must stay flops while every stream can push in the same
+  full-size run of `make synth`, made before the fault-count fix, gave 1,399,585
+  cells (222,423 um2). The 32 FMA lanes of `hgm_reduce` take about 355,000 of
+  them, and two thirds of `hgm_align_conv` (156,945 cells) are the 32 dequant
+  lanes that the INT8 rate needs.
+- The CSR streamer and the fair arbiter miss their full-size area budgets of
+  200,000 and 60,000 cells after two attempts each. Unit synthesis gives 262,470
+  cells for the streamer and 70,114 for the arbiter. The arbiter's 64 offer
+  register pairs must stay flops because every stream can push in the same
   cycle, and one grant per cycle needs a compare for every stream and queue.
-  The streamer keeps its stream cursors and per-job constants in register files,
-  keeps 8 low row bits in its staged requests, offers and block owners, and
-  holds less per queue in its stores, row-pointer readers and walkers. Its unit
-  synthesis went from 399,069 to 262,470 cells, the best figure of the two
-  attempts. What remains is mostly each queue's walker, row-pointer reader and
-  two stores and each stream's two staged requests and two sent entries, which
-  work at once. Reaching the budget needs one walker and one reader shared by
-  the queues in turn, with their state in register files.
+  Most of the streamer is the walker, row-pointer reader and two stores of each
+  queue and the staged requests and sent entries of each stream, which all work
+  at once. Meeting the budget would need one walker and one reader shared by the
+  queues in turn, with their state in register files.
 - The full-size timing of `make synth` is taken before placement, so no net is
-  buffered and only drivers are resized (23 instances). 13,586 pins stay above
-  the library's 320 ps slew limit, nearly all on the fanout of the scale and
-  control registers of `hgm_align_conv` and `hgm_reduce`, and their paths are
-  timed with those slow edges. In that run the landing-slot register of
-  `hgm_return_buf` needed its driver resized to meet the clock (-421.0 ps
-  before, +548.8 ps after). The return buffer now registers the landing slot
-  after the ID lookup, and its unit timing meets the clock before any resizing
-  (+361.7 ps), but its head-slot and landing-slot registers still drive more
-  load than the library allows, so the layout must buffer them.
-- `make elab` maps memories to flops only at the reduced size. There it finds
-  no undriven bit in this revision, and on the revision that still had the
-  gather issuer's three-entry page array and the return buffer's depth-3 FIFO
-  it reports 717 undriven bits in those two arrays, where flat synthesis had
-  reported 718. An array that Yosys does not infer as a memory (one written in
-  `always_comb`, or a packed array) reads X past its last entry rather than an
-  undriven bit, and this check does not see it. The full-size read maps no
-  memories.
-- The gate-level checks of `make gls` run on a netlist of the reduced build
-  (857,303 cells), because Icarus needs more than 18 GB to compile the
-  full-size netlist. Its three steps passed one at a time on the same netlist
-  (`make gls-netlist`, `make gls-reset`, `make gls-top`), from the revision of
-  the full-size synthesis, and `make gls` has not been run in one call.
-  Verilator writes the code of each lane once per instance, which is about half
-  of the 336 MB of C++ that `make gls-top` compiles.
-- `make pnr` fails. The reduced build is laid out unit by unit (see the layout
-  section of the Hingham-SpMM Architecture), because about 60,000 cells already
-  take 18 GB on this machine. `hgm_fma32`, `hgm_dequant`, `hgm_out_fmul` and
-  `hgm_regs` passed on this revision. `hgm_fault_mgr` routed clean on this
-  revision but ended at -0.1 ps of hold slack at the slow corner, because hold
-  was repaired to exactly zero before detailed routing. Every run now repairs
-  hold to 10 ps, and `hgm_fault_mgr` has not been laid out again with that
-  margin. `hgm_gather_issue` passed on this revision, before the margin was
-  added. The `hgm_mem_port` layout predates the SDC that takes port delays from
-  a flop of the unit.
-  `hgm_fair_arb` (32,375 cells, 28% utilization) met setup (+0.4 ps) and hold
-  (+0.6 ps) after global routing with no overflow, and was stopped for time in
-  the second pass of detailed routing, with 8,491 violations after the first.
-  `hgm_desc_fetch` (25,307 cells, 18% utilization) had 6,120 violations after
-  the first pass and was stopped by the build machine's memory guard at 12.5 GB.
-  Both detailed routers need 11 to 13 GB, so only one runs at a time on this
-  machine, for about an hour per pass. Their utilization is now 35% and 25%,
-  with pins on M5 and M7, and neither has been laid out since. `hgm_reduce`
-  (34,214 cells with 32 lane macros), `hgm_align_conv` (49,251 cells),
-  `hgm_out_writer` (51,400 cells) and `hgm_return_buf` (19,588 cells) fit in one
-  run each and have not been laid out on this revision. `hgm_csr_stream` is over
-  the 60,000-cell limit of one run and is split into six parts (its 16 lanes,
-  4 walkers, 4 row-pointer readers and 4 segment stores, each set laid out once,
-  the pool and the refill pipeline) and a glue run of 19,401 cells, none of
-  which has been laid out. Paths between units are checked only as two halves
-  against the block's port budget, and the port delays hold only if the
-  top-level tree clocks every unit's flops within 20 ps of each other.
-- The CSR streamer supplies 0.932 requests per cycle in target 2's shape, where
-  the design that held its stream cursors in flops gave 0.937 on the same
-  latency draws (0.930 against 0.934 on average over four draws). An idle
-  stream waits for the chunk of its row's first nonzero before it starts the
-  row, and a stream whose row store holds rows of two jobs spends a pick on
-  loading the row. One-beat rows of dimension 32 in this shape would need
-  0.941, and the chunk pool, with about 15 of 64 chunks held as reserves, is
-  the limit. The longest gap from a take to a queue's next offer was 19 cycles
-  in `make unit-csr_stream_full` and 5 to 59 cycles over four draws (6 to 37
-  with the cursors in flops), under the 416 cycles that target 2 allows.
-- The arbiter meets unit timing by +163.8 ps with 30% of the period on its
-  ports, on a path from the accumulator allocator's last claimed block to
-  `req.take`. In the last full-size run of `make synth`, before its area
-  rework, it had the design's worst slack, +244.3 ps.
+  buffered and only drivers are resized. In the last run 23 drivers were resized
+  and 13,586 pins stayed above the library's 320 ps slew limit, nearly all on the
+  fanout of the scale and control registers of `hgm_align_conv` and
+  `hgm_reduce`. Their paths were timed with those slow edges. The head-slot and
+  landing-slot registers of `hgm_return_buf` also drive more load than the
+  library allows, so the layout must buffer them.
+- `make elab` maps memories to flops only in its reduced-build read, so an array
+  read with more index codes than entries is found only at the reduced size. An
+  array that Yosys does not infer as a memory (one written in `always_comb`, or a
+  packed array) reads X past its last entry instead of leaving undriven bits, and
+  the check does not see it.
+- `make gls` checks a netlist of the reduced build, because Icarus needs more
+  than 18 GB to compile the full-size netlist. Its three steps (`make
+  gls-netlist`, `make gls-reset` and `make gls-top`) passed one at a time on one
+  netlist, from the revision of the last full-size synthesis, and `make gls` has
+  not been run in one call.
+- `make pnr` does not pass. The reduced build is laid out unit by unit (see
+  Hingham-SpMM Architecture, Layout), because about 60,000 cells take 18 GB on
+  this machine. On the RTL of this revision, `hgm_fma32`, `hgm_dequant`,
+  `hgm_out_fmul`, `hgm_regs` and `hgm_gather_issue` passed. `hgm_fault_mgr`
+  routed clean but ended at -0.1 ps of hold slack at the slow corner, because
+  hold was then repaired to exactly zero. Every run now repairs hold to 10 ps,
+  and `hgm_fault_mgr` has not been laid out again with that margin. The
+  `hgm_mem_port` layout predates the SDC that takes port delays from a flop of
+  the unit.
+- `hgm_fair_arb` and `hgm_desc_fetch` have not been routed. `hgm_fair_arb`
+  (32,375 cells, 28% utilization) met setup (+0.4 ps) and hold (+0.6 ps) after
+  global routing with no overflow, and was stopped for time in the second pass
+  of detailed routing, with 8,491 violations after the first. `hgm_desc_fetch`
+  (25,307 cells, 18% utilization) had 6,120 violations after the first pass and
+  was stopped at 12.5 GB by the build machine's memory limit. Each of these
+  detailed routers needs 11 to 13 GB, so only one runs at a time, for about an
+  hour per pass. Their utilization is now 35% and 25%, with pins on M5 and M7,
+  and neither has been laid out since.
+- `hgm_reduce` (34,214 cells with 32 lane macros), `hgm_align_conv` (49,251
+  cells), `hgm_out_writer` (51,400 cells) and `hgm_return_buf` (19,588 cells)
+  fit in one layout run each and have not been laid out on this revision.
+  `hgm_csr_stream` is over the 60,000-cell limit of one run. It is split into
+  six parts (its 16 lanes, 4 walkers, 4 row-pointer readers and 4 segment
+  stores, each laid out once, and the pool and the refill pipeline) and a glue
+  run of 19,401 cells, and none of them has been laid out.
+- Paths between units are checked only as two halves against the block's port
+  budget, because the units are not assembled into one layout. The port delays
+  hold only if the top-level clock tree clocks every unit's flops within 20 ps
+  of each other.
+- In the shape of target 2 the CSR streamer supplies 0.932 requests per cycle,
+  where the design that kept its stream cursors in flops gave 0.937 on the same
+  latency draws (0.930 against 0.934 on average over four draws). An idle stream
+  waits for the chunk of its row's first nonzero before it starts the row, and a
+  stream whose row store holds rows of two jobs spends a pick on loading the
+  row. One-beat rows of dimension 32 in this shape would need 0.941 requests per
+  cycle. The limit is the chunk pool, which holds about 15 of its 64 chunks as
+  reserves.
 - A weight or quantum write takes up to 19 cycles to act at full size, because
   one multiplier works out the queues' credits in turn.
-- The `waiters` case of `make unit-fair_arb` bounds the wait of a queue's first
-  request for shared accumulator space at 20,000 cycles. Seed 1 once reached
-  20,619 cycles. Letting only the waiting stream of the oldest waiter take
-  shared space brought that seed to 10,978, but over seeds 1 to 10 the longest
-  waits (about 1,900 to 10,200 cycles) are the same under both rules, so
-  another seed may cross the bound again.
-- The bounded-grant proof covers `hgm_arb_drr` alone at three queues of two
-  streams. Caps, the allocator and the offer registers are covered by the checker
-  and simulation only. The arbiter checker takes waiter membership from the
-  design and only the waiter order from its own record.
+- The wait of a queue's first request for shared accumulator space has no
+  proved bound. The `waiters` case of `make unit-fair_arb` fails above 20,000
+  cycles. Seed 1 once reached 20,619 cycles, and 10,978 after only the waiting
+  stream of the oldest waiter was allowed to take shared space. Over seeds 1 to
+  10 the longest waits (about 1,900 to 10,200 cycles) are the same under both
+  rules, so another seed may cross the bound again.
+- The bounded-grant proof covers `hgm_arb_drr` alone, at three queues of two
+  streams. Caps, the allocator and the offer registers are covered by the
+  checker and simulation only. The arbiter checker takes waiter membership from
+  the design and keeps only the waiter order itself.
 - BF16 output rows of one to three nonzeros are written at half the port's BF16
   rate, because the 8 output multipliers take two cycles for a 16-word beat.
-  `make top-bf16_short_rows` measures 33.1 cycles for each BF16 output row of
-  dimension 256 with one, two or three nonzeros, that is 0.48 write beats per
-  cycle (7.7 elements per cycle against 16). FP32 output rows of the same shape
-  take the same 33.1 cycles, which is 0.97 beats per cycle and the port's rate.
-  No target shape has such rows on average.
+  Before the gather-ID change, `make top-bf16_short_rows` measured 33.1 cycles
+  for each BF16 output row of dimension 256 with one, two or three nonzeros,
+  that is 0.48 write beats per cycle (7.7 elements per cycle against 16). FP32
+  output rows of the same shape take the same 33.1 cycles, which is the port's
+  rate. No target shape has such rows on average.
 - The Murphi models run at 2 queues, 2 gather IDs and 3 return slots, with no
   request of more than two bursts, no burst of more than two beats and no stray
-  beats. The pipeline model also leaves out error responses and queue resets,
-  and its liveness properties run only in `make model-liveness`. At 4 slots the
-  message model was stopped after 13.7 million states with no error. What each
-  model leaves out is listed in the protocol-model section of the Hingham-SpMM
-  Architecture.
-- The return buffer's SymbiYosys proofs are bounded, at depths of 10 to 18
-  cycles from reset at 2 queues, 8 slots and 4 IDs, because k-induction would
-  need invariants on the buffer's internal registers. The progress bounds they
-  state are only checked within that depth.
-- `make top-random_s1` now runs 889,904 cycles with a longest job of 496,634
-  cycles, where it ran 460,352 cycles with a longest job of 120,544 before the
-  gather-ID change and the row-start hold. Its stimulus follows the block's
-  timing, and this run wrote 17 caps, among them a chunk cap of 2 on a queue
-  with multi-slice rows. Every output was checked, and the cause of the long job
-  has not been traced.
-- The random stall tests (`make top-random_stall_s4` and the others of that name)
-  check the abort bound loosely, because they subtract every cycle in which any
-  request is held on `m_mem` AR, AW or W, not only the faulting queue's own. The
-  ports show whose request is held but not what waits behind it inside the block.
-  The fault record's AW and W follow every burst ahead of them on those channels,
-  and the older job of the queue, which completes first, can have its CSR reads
-  wait behind another queue's held read. Subtracting only the queue's own held
-  requests could therefore charge memory stalls to the block. The register
-  stalls of these tests slow the random loop, so one seed writes a cap once and
-  resets no queue.
-- Quiesces and register stalls delay the changes of stall plan, so the random
-  stall tests run their traffic past 300,000 cycles (600,000 in the reduced
-  build) until each of the 18 plans has had its 16,000 cycles. A seed with long
-  quiesces therefore runs longer, and a test fails if the plan needs more than
-  half the run again. In `random_stall_s4` five quiesces of 4,050 to 22,544
-  cycles with their idle time push the last plan (gather AR alone) to cycle
-  317,126, and the traffic stops at cycle 333,132 instead of 305,104.
-- Coverage instrumentation is on in every test build, which doubles the run time
-  of the long top-level tests.
-- `make top-reduced_random_s2` ran 1,911,138 cycles with a longest job of
-  1,149,636 cycles before the gather-ID change and 2,077,080 cycles after it,
-  past the former limit of 2,000,000 cycles for the random tests. Its jobs are
-  held to one accumulator block by caps of 8 vectors and drain slowly. The
-  limit is now 4,000,000 cycles, and the watchdog that fails a test after
-  300,000 cycles without a completion record still catches a hang.
-- The worst abort of `make top-abort_outstanding` is 1,207 cycles at the stated
-  seed, where it was 1,093 before the streamer's register-file rework. Over five
-  other memory latency draws it ranges from 973 to 1,274 cycles with the rework
-  and from 971 to 1,211 before it (means 1,158 and 1,143), so the move at the
-  stated seed is within the spread of the draws.
-- `.ci/run` took 52 minutes (3,120 s) on a fresh clone with an empty HOME on 8
-  cores, 36 minutes of it in `make test` (116 tests) and 4.5 minutes in
-  `make elab`, while two layout runs shared the machine. That is over the half
-  hour that CI aims at. The streamer stress tests and the race tests added
-  about 18 top-level runs, the longest of them 300 to 1,000 s each. It has not
-  been timed on 2 cores, where it would be far longer. In that run every target
-  passed except `make mutants`, where M30 (a loop bound of the streamer's flop
-  queue) survived `make unit-csr_stream_min`, which had caught it before the
-  streamer rework changed that test's traffic. M30 now runs against
-  `make unit-csr_stream`, which kills it (`MUTANT_ONLY=M30 make mutants`), and
-  `.ci/run` has not been repeated since that change.
+  beats. At 4 slots the message model was stopped after 13.7 million states with
+  no error. The pipeline model also leaves out error responses and queue resets,
+  and its liveness properties run only in `make model-liveness`. The
+  protocol-model section of the Hingham-SpMM Architecture lists what each model
+  leaves out.
+- The return buffer's SymbiYosys proofs are bounded at 10 to 18 cycles from
+  reset, at 2 queues, 8 slots and 4 IDs, because k-induction would need
+  invariants on the buffer's internal registers. The progress bounds that they
+  state are checked only within that depth.
+- Before the streamer's register-file rework, `make top-random_s1` ran 889,904
+  cycles with a longest job of 496,634 cycles. Before the gather-ID change and
+  the row-start hold it ran 460,352 cycles with a longest job of 120,544. Its
+  stimulus follows the block's timing, and the longer run wrote 17 caps, among
+  them a chunk cap of 2 on a queue with multi-slice rows. Every output was
+  checked, and the cause of the long job has not been traced.
+- With caps of 8 accumulator vectors, the jobs of `make top-reduced_random_s2`
+  are held to one block and drain slowly. Before the streamer's register-file
+  rework it ran 2,077,080 cycles (1,911,138 before the gather-ID change, with a
+  longest job of 1,149,636 cycles), so the random tests have a limit of
+  4,000,000 cycles. The watchdog that fails a test after 300,000 cycles without
+  a completion record still catches a hang of the whole block.
+- The random stall tests (`make top-random_stall_s4` and the others of that
+  name) check the abort bound loosely. They subtract every cycle in which any
+  request is held on `m_mem` AR, AW or W, not only the faulting queue's own,
+  because the ports show whose request is held but not what waits behind it
+  inside the block. The fault record's AW and W follow every burst ahead of
+  them, and the queue's older job can have its CSR reads wait behind another
+  queue's held read. The register stalls of these tests also slow the random
+  loop, so one seed writes a cap once and resets no queue.
+- `.ci/run` took 52 minutes (3,120 s) on 8 cores, from a fresh clone with an
+  empty HOME while two layout runs shared the machine. That is over the half
+  hour that CI aims at. `make test` took 36 minutes of it (116 tests) and `make
+  elab` 4.5 minutes. The streamer stress tests and the race tests added about 18
+  top-level runs, the longest of them 300 to 1,000 s each, and coverage
+  instrumentation, which is on in every test build, doubles the run time of the
+  long top-level tests. The run has not been timed on 2 cores, where it would
+  take far longer.
