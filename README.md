@@ -131,7 +131,7 @@ pins only and 30% of the period as port delay.
 | Utilisation, one queue, FP32 dim 32 at a 4-byte offset, 64 and 1,024 | 96.29%, 97.12%, 95.30% | full rate | `make top-util_sweep` |
 | Utilisation, one queue, BF16 dim 64 at a 4-byte offset, 128 and 1,024 | 96.55%, 97.57%, 96.88% | full rate | `make top-util_sweep` |
 | Utilisation, one queue, INT8 dim 128 and 1,024 | 74.42%, 65.69% | half rate | `make top-util_sweep` |
-| Arbiter grant rate, one queue of one-beat requests | 1.000 per cycle | | `make unit-fair_arb` |
+| Arbiter grant rate, one queue of one-beat requests | 1.000 per cycle | at least 0.95 | `make unit-fair_arb` |
 | CSR offer supply, target 2 shape | 0.932 requests per cycle (27,953 in 30,000 cycles), longest take-to-offer gap 19 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
 | CSR offer rate, one queue BF16 dim 128 | 0.587 per cycle full, 0.302 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
