@@ -243,7 +243,7 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   not been run in one call.
 - `make pnr` does not pass. The reduced build is laid out unit by unit (see
   Hingham-SpMM Architecture, Layout), because about 60,000 cells take 18 GB on
-  this machine. On the RTL of this revision, `hgm_fma32`, `hgm_dequant`,
+  ASAP7. On the RTL of this revision, `hgm_fma32`, `hgm_dequant`,
   `hgm_out_fmul`, `hgm_regs` and `hgm_gather_issue` passed. `hgm_fault_mgr`
   routed clean but ended at -0.1 ps of hold slack at the slow corner, because
   hold was then repaired to exactly zero. Every run now repairs hold to 10 ps,
