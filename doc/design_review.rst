@@ -257,9 +257,11 @@ Cases C12 to C17 were first listed as known issues and fixed later.
        latency spread, so they reach about 0.32 grants per cycle, not the 0.42 of
        the plan.
      - Missed throughput
-     - None yet. The requirements fix 128 bursts outstanding. Freeing a tag when
-       its last beat lands would need the burst metadata kept per slot.
-     - Top-level ``util_sweep`` (a known failure)
+     - A gather ID is now freed when its burst's last beat lands, with the
+       burst's metadata kept per return slot, so no ID waits for ring-order
+       release. The requirements fix 128 bursts outstanding, so one-beat rows
+       stay near 0.43 grants per cycle (G5).
+     - Top-level ``util_sweep`` (a known failure) and ``decerr_reuse``
 
    * - C10
      - A stray R beat arrives on a gather ID in the same cycle as the burst table
@@ -309,8 +311,8 @@ Cases C12 to C17 were first listed as known issues and fixed later.
        The output FIFO is an ``hgm_fifo``, which reads its last entry for an
        unused code when its depth is not a power of two. The checker asserts
        that its indices stay below 3.
-     - A Yosys read of each unit with its memories mapped to flops and
-       ``check`` (outside CI), units ``gather_issue`` and ``return_buf``
+     - ``make elab``, whose reduced read maps every memory to flops and fails
+       on an undriven bit, units ``gather_issue`` and ``return_buf``
    * - C15
      - A chip reset holds ``rst_n`` low for one cycle while a queue aborts. The
        fault manager clears the aborted jobs in reset, as it must, but the
@@ -474,8 +476,9 @@ Streamer progress and area
        streams still hold work of the older job, and with one left only the
        younger stream on the lowest row may start. Requests after a row's
        first are never held.
-     - Top-level ``target1_util`` (94.52% at the stated seed, 94.97% over six
-       latency draws)
+     - Top-level ``target1_util`` (94.52% at the stated seed when the hold
+       was added, 94.97% over six latency draws, 95.29% on the present
+       streamer)
 
    * - P3
      - At full size ``make synth`` gave the fair arbiter 103,467 cells against

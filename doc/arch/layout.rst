@@ -91,7 +91,7 @@ Runs
    * - ``hgm_dequant``
      - One dequantization lane, placed 32 times in ``hgm_align_conv``
    * - ``hgm_out_fmul``
-     - One output scale multiplier, placed 16 times in the glue run of
+     - One output scale multiplier, placed 8 times in the glue run of
        ``hgm_out_writer``
    * - ``hgm_reduce``
      - Accumulator, skids and interlock, with 16 ``fakeregfile_64x64`` macros
