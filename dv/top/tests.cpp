@@ -11,6 +11,11 @@
 #include "harness.h"
 #include "test_common.h"
 
+void test_trace_weight_latency(Harness& h);
+void test_trace_weighted_shares(Harness& h);
+void test_trace_instance_strap(Harness& h);
+void test_trace_dim_limits(Harness& h);
+
 namespace {
 
 using hgm_model::Caps;
@@ -1076,6 +1081,10 @@ const TestEntry kTests[] = {
     {"stream_lag_faults", test_stream_lag_faults, 4000000},
     {"stream_lag_reset", test_stream_lag_reset, 3000000},
     {"stream_short_churn", test_stream_short_churn, 1500000},
+    {"trace_weight_latency", test_trace_weight_latency, 600000},
+    {"trace_weighted_shares", test_trace_weighted_shares, 800000},
+    {"trace_instance_strap", test_trace_instance_strap, 200000},
+    {"trace_dim_limits", test_trace_dim_limits, 200000},
 };
 
 uint64_t seed_of(const std::string& name) {

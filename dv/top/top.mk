@@ -32,6 +32,9 @@ TOP_REDUCED_TESTS := fp32_random abort_outstanding formats many_queues cap_write
 TOP_SOURCES += dv/top/stream_stress.cpp
 TOP_FULL_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_churn
 TOP_REDUCED_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_churn
+TOP_SOURCES += dv/top/trace_weights.cpp dv/top/trace_strap.cpp dv/top/trace_dims.cpp
+TOP_FULL_TESTS += trace_weight_latency trace_weighted_shares trace_instance_strap trace_dim_limits
+TOP_REDUCED_TESTS += trace_weight_latency trace_weighted_shares trace_instance_strap trace_dim_limits
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
