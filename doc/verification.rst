@@ -200,6 +200,33 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
      - Outputs and records against the model, completion order, fault code,
        row and nonzero, no record for an aborted younger job, a watchdog per
        queue of 100,000 cycles without a beat or record
+   * - ``trace_weight_latency``
+     - both
+     - One-beat FP32 rows on two queues at quantum 1 and a gather latency of
+       4 to 16 cycles. Queue 1 is stopped and started again 40 times by
+       ``WEIGHT`` alone, 40 times by ``QUANTUM`` alone, and 40 times by
+       ``WEIGHT`` beside a backlogged queue 0, each start at a random phase
+     - The started queue's first burst on ``m_gather`` AR comes at most 20
+       cycles after the write is presented, less at most two grants of queue
+       0's turn. After a stop, at most two bursts come later than 20 cycles.
+       Outputs against the model
+   * - ``trace_weighted_shares``
+     - both
+     - Four-beat FP32 rows on every queue at weights 1, 2, 3 and 4 in turn,
+       kept backlogged at the target memory spread
+     - Each queue's beat share is within 5% (relative) of its weight share in
+       two 100,000-cycle windows. Outputs against the model
+   * - ``trace_instance_strap``
+     - both
+     - Every value of ``instance_id``, each set while ``rst_n`` is low, then a
+       good job and one with mode 3
+     - The ID register in the first cycle after reset, and both records
+   * - ``trace_dim_limits``
+     - both
+     - Valid windows at ``dim`` 4 and 1,024 beside valid windows at 0, 3,
+       1,025 and 2,047
+     - ``DESC_WINDOW`` records for the windows outside the range, outputs of
+       the jobs at the limits against the model
    * - ``target1_util`` to ``target4_latency``, ``util_sweep``
      - full
      - The four targets of the requirements (see `Targets`_), and gather-port
@@ -586,6 +613,134 @@ requirements' rate, which is full rate for FP32 and BF16 and half rate for
 INT8. Rows of one or two beats cannot reach it because 128 bursts are
 outstanding at most (see Hingham-SpMM Interface, Gather port), so the test is
 a known failure.
+
+Requirements trace
+------------------
+
+Each behaviour, limit and feature of the requirements is shown by the tests or
+figures below. Top-level tests run with ``make top-<name>`` and unit tests with
+``make unit-<name>``. A test was placed in the table only after its code was
+read, so the table names what each test checks, not what its name suggests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Requirement
+     - Shown by
+   * - Sixteen queues, each with its own rings, doorbell, weight, caps and
+       windows
+     - ``many_queues`` (sixteen queues at random weights), ``target2_fair``,
+       ``registers``, ``unit-regs``
+   * - Instance-ID strap in the ID register and in every record
+     - ``trace_instance_strap`` (all eight values, ID read in the first cycle
+       after reset, success and fault records), ``chip_reset``
+   * - One output row per CSR row, at a dimension of 4 to 1,024
+     - ``formats`` (``dim`` 4 and 1,024), ``three_slices``,
+       ``trace_dim_limits`` (``dim`` 0, 3, 1,025 and 2,047 refused with
+       ``DESC_WINDOW``)
+   * - Chains of binary32 fused multiply-adds in CSR order, RNE, subnormals
+       kept, bit-identical whatever the return order
+     - Every top-level test, where the memory reorders across IDs and every
+       output is compared bit for bit with the model. ``unit-fma32`` (about
+       1,063,000 vectors against softfloatpy), the ``cancellation`` set of
+       ``make cross-check``, and the bit-identical check of
+       ``target3_isolation``
+   * - FP32, BF16, FP16 and INT8 tables, INT8 dequantized with its scale and
+       bias before the multiply
+     - ``formats``, ``special_values``, ``align_4k``, ``unit-align_conv``,
+       ``unit-dequant``, the ``int8_dequant`` set
+   * - Weighted sum, mean by the binary32 reciprocal of the count, max that
+       ignores weights and propagates NaN, zeros for an empty row
+     - ``formats``, ``special_values``, ``empty_row``, ``empty_job``.
+       ``unit-out_writer`` checks the reciprocal of every count up to 65,535,
+       of every power of two and its neighbours, and of 25,000 random larger
+       counts. The harness memory fails any read of the value array of a max
+       or unweighted job
+   * - FP32 and BF16 outputs
+     - ``formats``, ``special_values``, the ``bf16_output_rounding`` set
+   * - Gather bandwidth shared by weight
+     - ``target2_fair`` (equal weights), ``trace_weighted_shares`` (weights 1
+       to 4), ``unit-fair_arb`` (unequal weights)
+   * - Buffer slots and accumulator space shared by weight
+     - Slots are taken by granted beats, so ``trace_weighted_shares`` also
+       shows the slot share. The Hingham-SpMM Interface shares accumulator
+       space in arrival order beyond 8 vectors reserved per queue, not by
+       weight, and no test shares it by weight. ``unit-fair_arb`` checks the
+       waiter order and bounds the wait for a block
+   * - Weight and quantum writes act within 20 cycles
+     - ``trace_weight_latency``
+   * - Per-queue caps on beats, slots, accumulator space and CSR chunks
+     - ``cap_writes``, ``cap_mix``, ``race_cap_grant``, ``repeat_faults``,
+       with the arbiter checker on
+   * - 512-bit gather port with at most 512 beats and 128 bursts outstanding
+     - The harness fails any test that exceeds either. Cover points
+       ``ring_full`` and ``tags_full`` show that both limits are reached
+   * - FP32 and 16-bit rows at full port rate, INT8 rows at half rate
+     - ``util_sweep``. Rows of three or more beats pass. Rows of one and two
+       beats miss the rate because 128 bursts are outstanding at most, and
+       the test is a known failure
+   * - Descriptor rings with wrap and field validation
+     - ``ring_wrap``, ``index_wrap``, ``desc_checks``, ``desc_limits``,
+       ``err_desc``, ``unit-desc_fetch``
+   * - CSR prefetch, monotonic offsets, every index below the row count
+     - ``index_fault``, ``desc_checks`` (decreasing row pointers),
+       ``err_csr``, ``stream_lag`` and its variants, ``unit-csr_stream``
+   * - INCR bursts at any 4-byte start, split at 4 KB, slots reserved before
+       issue
+     - ``align_4k``, ``many_queues`` (random row offsets), cover points
+       ``align_class_0`` to ``align_class_15`` and ``straddle_4k``,
+       ``unit-gather_issue``. Every test checks that no burst crosses 4 KB and
+       that ``m_gather_rready`` never falls
+   * - Out-of-order IDs in, CSR order out
+     - Every top-level test, ``decerr_reuse``, ``unit-return_buf``, and the
+       return-buffer proofs of ``make formal``
+   * - 32 FMA lanes and a 32 KB accumulator that interleave rows without
+       reordering a chain
+     - ``unit-reduce`` (7-cycle accumulate loop, interlock and forwarding
+       reached), ``target1_util``
+   * - Output writes on the shared 256-bit port, with the completion posted
+       after every B response of the job
+     - Every top-level test, where the harness fails a record posted while an
+       output write of its job is unanswered. ``write_stall``, ``err_write``,
+       ``unit-out_writer``, ``unit-mem_port``
+   * - Abort of one queue on a bad index, a bad descriptor, SLVERR or DECERR,
+       with its beats drained, its slots freed and a fault record posted
+     - ``index_fault``, ``err_gather``, ``err_desc``, ``err_csr``,
+       ``err_write``, ``desc_checks``, ``abort_outstanding``,
+       ``two_job_faults``, ``repeat_faults``, ``fault_count``
+   * - Quiesce and queue reset under traffic
+     - ``quiesce``, ``quiesce_abort``, ``queue_reset``, ``reset_storm``,
+       ``reset_abort``, ``race_quiesce_abort``
+   * - Targets 1 to 4
+     - ``target1_util`` to ``target4_latency``, full build only (see
+       `Targets`_)
+   * - Testbench memory with latency spread, ID reordering, backpressure and
+       error responses
+     - ``make top-selftest``, which checks the memory model on its own, and
+       ``stall_bursts`` and the ``random_stall`` tests
+   * - Model cross-checked against softfloatpy, ml-dtypes and NumPy
+     - ``make cross-check``
+   * - Invariants of the requirements
+     - See `Invariants`_
+   * - Corner cases: an index equal to the row count, a row straddling 4 KB,
+       infinite, NaN and subnormal weights, an abort with slots held and beats
+       outstanding, a ring wrapping while its doorbell is rewritten
+     - ``index_fault`` (column 100 of 100 rows), ``align_4k``,
+       ``special_values``, ``abort_outstanding`` and ``held_ar_abort``,
+       ``ring_wrap`` and ``race_doorbell_wrap``. Each has a cover point
+   * - Proofs that no slot is lost or duplicated and that a backlogged queue
+       is granted within a bound
+     - ``make formal``, bounded at small sizes
+   * - Reset alone, in mid-traffic and with an access in the first cycle
+       after it, and no transfer while in reset
+     - ``chip_reset``, ``reset_traffic``, ``race_reset_ports``,
+       ``trace_instance_strap`` (resets while idle), and the harness check
+       that every valid and ready output is low in reset
+
+Every top-level and unit test runs in ``make test``. Release sign-off also
+needs ``make coverage``, ``make mutants``, ``make synth``, ``make pnr`` and
+``make gls``, whose state is given in the README.
 
 Coverage
 --------
