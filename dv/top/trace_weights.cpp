@@ -121,8 +121,9 @@ void run_trials(Harness& h, WeightProbe& probe, uint32_t reg, uint32_t on, bool 
                     name, posted, late, bound));
     }
     if (latency > bound) {
-      h.fail(format("%s %u written at cycle %" PRIu64 ": first burst of queue 1 %" PRIu64 " cycles later, bound %" PRIu64,
-                    name, on, start, latency, bound));
+      h.fail(format("%s %u written at cycle %" PRIu64 ": first burst of queue 1 at cycle %" PRIu64 ", %" PRIu64
+                    " cycles later with %zu bursts of queue 0 in between, bound %" PRIu64,
+                    name, on, start, first, first - start, probe.count_between(0, start, first), bound));
     }
   }
 }
@@ -175,8 +176,10 @@ void test_trace_weight_latency(Harness& h) {
   run_trials(h, probe, HGM_Q_QUANTUM, 1, false, trials, bound, quantum);
   report(h, "QUANTUM 0 to 1, queue 1 alone", quantum);
 
-  // Start it by its weight beside a backlogged queue 0
+  // Start it by its weight beside a backlogged queue 0. Queue 0 is held to 4 beats outstanding, because in the
+  // reduced build it would otherwise hold all 16 IDs and queue 1 would wait for an ID rather than for credit.
   h.write_reg(HGM_Q(1, HGM_Q_QUANTUM), 1);
+  h.set_caps(0, hgm_model::Caps{4, 0xFFFF, 0xFFFF, 0xFFFF});
   h.write_reg(HGM_Q(0, HGM_Q_WEIGHT), 1);
   keep_busy(h, 0);
   h.run(2000);
@@ -185,6 +188,7 @@ void test_trace_weight_latency(Harness& h) {
   report(h, "WEIGHT 0 to 1, beside queue 0", beside);
 
   // Drain and check every job
+  h.set_caps(0, hgm_model::Caps{0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF});
   for (unsigned q = 0; q < 2; ++q) {
     h.write_reg(HGM_Q(q, HGM_Q_WEIGHT), 1);
     h.write_reg(HGM_Q(q, HGM_Q_QUANTUM), 8);
