@@ -737,10 +737,17 @@ read, so the table names what each test checks, not what its name suggests.
      - ``chip_reset``, ``reset_traffic``, ``race_reset_ports``,
        ``trace_instance_strap`` (resets while idle), and the harness check
        that every valid and ready output is low in reset
+   * - One 480 MHz clock on ASAP7, full size synthesized and timed, reduced
+       build laid out from the same configuration and SDC
+     - ``make synth`` and ``make pnr``. The reduced build is laid out unit by
+       unit, and ``make pnr`` does not pass yet
+   * - CI targets: lint, self-checking tests, elaboration, coverage, formal
+       proofs and 30 mutants
+     - ``make lint``, ``make test``, ``make elab``, ``make coverage``,
+       ``make formal`` and ``make mutants``
 
-Every top-level and unit test runs in ``make test``. Release sign-off also
-needs ``make coverage``, ``make mutants``, ``make synth``, ``make pnr`` and
-``make gls``, whose state is given in the README.
+Every top-level and unit test runs in ``make test``. The measured figures and
+the state of each sign-off run are given in the README.
 
 Coverage
 --------
