@@ -16,6 +16,8 @@ struct LatencyStats {
   std::vector<uint64_t> raise;
   uint64_t worst_late = 0;
   uint64_t worst_response = 0;
+  unsigned over = 0;
+  std::string first_over;
 };
 
 class WeightProbe {
@@ -115,15 +117,19 @@ void run_trials(Harness& h, WeightProbe& probe, uint32_t reg, uint32_t on, bool 
       latency -= std::min(latency, turn);
     }
     stats.raise.push_back(latency);
+    // Keep the first case over a bound and go on, so the run gives the whole spread
+    std::string over;
     if (late > 2) {
-      h.fail(format("%s 0 written at cycle %" PRIu64 ": queue 1 issued %" PRIu64 " bursts more than %" PRIu64
+      over = format("%s 0 written at cycle %" PRIu64 ": queue 1 issued %" PRIu64 " bursts more than %" PRIu64
                     " cycles later, where one round of credit allows 2",
-                    name, posted, late, bound));
-    }
-    if (latency > bound) {
-      h.fail(format("%s %u written at cycle %" PRIu64 ": first burst of queue 1 at cycle %" PRIu64 ", %" PRIu64
+                    name, posted, late, bound);
+    } else if (latency > bound) {
+      over = format("%s %u written at cycle %" PRIu64 ": first burst of queue 1 at cycle %" PRIu64 ", %" PRIu64
                     " cycles later with %zu bursts of queue 0 in between, bound %" PRIu64,
-                    name, on, start, first, first - start, probe.count_between(0, start, first), bound));
+                    name, on, start, first, first - start, probe.count_between(0, start, first), bound);
+    }
+    if (!over.empty()) {
+      if (stats.over++ == 0) stats.first_over = over;
     }
   }
 }
@@ -134,9 +140,9 @@ void report(Harness& h, const char* what, const LatencyStats& stats) {
   uint64_t sum = 0;
   for (uint64_t value : stats.raise) sum += value;
   h.note(format("%s: %zu writes, first burst %" PRIu64 " to %" PRIu64 " cycles after the write (mean %.1f), at most %" PRIu64
-                " bursts late after a stop, write response within %" PRIu64 " cycles",
+                " bursts late after a stop, write response within %" PRIu64 " cycles, %u over a bound",
                 what, stats.raise.size(), low, high, static_cast<double>(sum) / stats.raise.size(), stats.worst_late,
-                stats.worst_response));
+                stats.worst_response, stats.over));
 }
 
 }  // namespace
@@ -197,11 +203,16 @@ void test_trace_weight_latency(Harness& h) {
   h.check_counters(0);
   h.check_counters(1);
   uint64_t worst = 0;
+  unsigned over = 0;
+  std::string first_over;
   for (const LatencyStats* stats : {&alone, &quantum, &beside}) {
     worst = std::max(worst, *std::max_element(stats->raise.begin(), stats->raise.end()));
+    if (stats->over && over == 0) first_over = stats->first_over;
+    over += stats->over;
   }
   h.note(format("weight and quantum writes: worst first burst %" PRIu64 " cycles after the write (bound %" PRIu64 ")", worst,
                 bound));
+  if (over) h.fail(format("%u of %u writes over a bound, first: %s", over, 3 * trials, first_over.c_str()));
 }
 
 // Beat shares of backlogged queues at weights 1 to 4, against their weight shares
