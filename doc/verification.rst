@@ -209,7 +209,8 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
      - The started queue's first burst on ``m_gather`` AR comes at most 20
        cycles after the write is presented, less at most two grants of queue
        0's turn. After a stop, at most two bursts come later than 20 cycles.
-       Outputs against the model
+       Outputs against the model. The full build misses the bound and is a
+       known failure
    * - ``trace_weighted_shares``
      - both
      - Four-beat FP32 rows on every queue at weights 1, 2, 3 and 4 in turn,
@@ -669,7 +670,8 @@ read, so the table names what each test checks, not what its name suggests.
        weight, and no test shares it by weight. ``unit-fair_arb`` checks the
        waiter order and bounds the wait for a block
    * - Weight and quantum writes act within 20 cycles
-     - ``trace_weight_latency``
+     - ``trace_weight_latency``, which passes in the reduced build and is a
+       known failure in the full build
    * - Per-queue caps on beats, slots, accumulator space and CSR chunks
      - ``cap_writes``, ``cap_mix``, ``race_cap_grant``, ``repeat_faults``,
        with the arbiter checker on
