@@ -205,7 +205,8 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
      - One-beat FP32 rows on two queues at quantum 1 and a gather latency of
        4 to 16 cycles. Queue 1 is stopped and started again 40 times by
        ``WEIGHT`` alone, 40 times by ``QUANTUM`` alone, and 40 times by
-       ``WEIGHT`` beside a backlogged queue 0, each start at a random phase
+       ``WEIGHT`` beside a backlogged queue 0, each start at a random phase.
+       Queue 0 is held to 4 beats outstanding, so that IDs stay free
      - The started queue's first burst on ``m_gather`` AR comes at most 20
        cycles after the write is presented, less at most two grants of queue
        0's turn. After a stop, at most two bursts come later than 20 cycles.

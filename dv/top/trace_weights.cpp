@@ -11,7 +11,7 @@
 
 namespace {
 
-// Latency from a write to the first gather burst it allows, and the bursts granted after a write that stops a queue
+// First-burst latencies after a start, and late bursts after a stop
 struct LatencyStats {
   std::vector<uint64_t> raise;
   uint64_t worst_late = 0;
@@ -49,7 +49,7 @@ class WeightProbe {
   std::vector<uint64_t> arrivals_[2];
 };
 
-// Gather latency short enough that IDs and slots never hold a grant back
+// Short gather latency, so IDs come back within a few cycles
 void quick_gather(Harness& h) {
   fast_memory(h);
   PortConfig& c = h.gather->config();
@@ -117,6 +117,7 @@ void run_trials(Harness& h, WeightProbe& probe, uint32_t reg, uint32_t on, bool 
       latency -= std::min(latency, turn);
     }
     stats.raise.push_back(latency);
+
     // Keep the first case over a bound and go on, so the run gives the whole spread
     std::string over;
     if (late > 2) {
@@ -147,7 +148,7 @@ void report(Harness& h, const char* what, const LatencyStats& stats) {
 
 }  // namespace
 
-// A write that gives a backlogged queue credit shows at m_gather AR within the Interface's 20 cycles
+// A write that gives a backlogged queue credit must show at m_gather AR within 20 cycles
 void test_trace_weight_latency(Harness& h) {
   const uint64_t bound = 20;
   const unsigned trials = 40;
@@ -182,8 +183,8 @@ void test_trace_weight_latency(Harness& h) {
   run_trials(h, probe, HGM_Q_QUANTUM, 1, false, trials, bound, quantum);
   report(h, "QUANTUM 0 to 1, queue 1 alone", quantum);
 
-  // Start it by its weight beside a backlogged queue 0. Queue 0 is held to 4 beats outstanding, because in the
-  // reduced build it would otherwise hold all 16 IDs and queue 1 would wait for an ID rather than for credit.
+  // Start it by its weight beside a backlogged queue 0. Hold queue 0 to 4 beats outstanding, because in the
+  // reduced build it would otherwise take all 16 IDs and queue 1 would wait for an ID rather than for credit.
   h.write_reg(HGM_Q(1, HGM_Q_QUANTUM), 1);
   h.set_caps(0, hgm_model::Caps{4, 0xFFFF, 0xFFFF, 0xFFFF});
   h.write_reg(HGM_Q(0, HGM_Q_WEIGHT), 1);
