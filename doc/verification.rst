@@ -621,8 +621,7 @@ Requirements trace
 
 Each behaviour, limit and feature of the requirements is shown by the tests or
 figures below. Top-level tests run with ``make top-<name>`` and unit tests with
-``make unit-<name>``. A test was placed in the table only after its code was
-read, so the table names what each test checks, not what its name suggests.
+``make unit-<name>``.
 
 .. list-table::
    :header-rows: 1
