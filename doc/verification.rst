@@ -208,8 +208,9 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
        ``WEIGHT`` beside a backlogged queue 0, each start at a random phase.
        Queue 0 is held to 4 beats outstanding, so that IDs stay free
      - The started queue's first burst on ``m_gather`` AR comes at most 20
-       cycles after the write is presented, less at most two grants of queue
-       0's turn. After a stop, at most two bursts come later than 20 cycles.
+       cycles after the write is presented, less queue 0's turn of at most 3
+       grants. After a stop, at most 3 bursts come later than 20 cycles, that
+       is one round of credit and the largest request of 2 beats.
        Outputs against the model. The full build misses the bound and is a
        known failure
    * - ``trace_weighted_shares``

@@ -88,6 +88,9 @@ void wait_quiet(Harness& h, const WeightProbe& probe, unsigned q, uint64_t quiet
 void run_trials(Harness& h, WeightProbe& probe, uint32_t reg, uint32_t on, bool busy, unsigned trials, uint64_t bound,
                 LatencyStats& stats) {
   const char* name = reg == HGM_Q_WEIGHT ? "WEIGHT" : "QUANTUM";
+
+  // A queue's deficit stays within one round of credit plus its largest request, at weight 1 and quantum 1
+  const uint64_t credit = 1 + hgm_model::max_request_beats(h.queue(1).windows[0]);
   for (unsigned trial = 0; trial < trials; ++trial) {
     keep_busy(h, 1);
     if (busy) keep_busy(h, 0);
@@ -110,20 +113,20 @@ void run_trials(Harness& h, WeightProbe& probe, uint32_t reg, uint32_t on, bool 
     uint64_t first = probe.at(1, before);
     uint64_t latency = first - start;
 
-    // Queue 0 may finish its turn first, which is one grant a cycle for at most two grants at quantum 1
+    // Queue 0 may finish its turn first, one grant a cycle for at most its deficit
     if (busy) {
       if (probe.count_between(0, start - 64, start) == 0) h.fail("queue 0 issued nothing before the write");
-      uint64_t turn = std::min<uint64_t>(2, probe.count_between(0, start + bound + 1, first));
+      uint64_t turn = std::min<uint64_t>(credit, probe.count_between(0, start + bound + 1, first));
       latency -= std::min(latency, turn);
     }
     stats.raise.push_back(latency);
 
     // Keep the first case over a bound and go on, so the run gives the whole spread
     std::string over;
-    if (late > 2) {
+    if (late > credit) {
       over = format("%s 0 written at cycle %" PRIu64 ": queue 1 issued %" PRIu64 " bursts more than %" PRIu64
-                    " cycles later, where one round of credit allows 2",
-                    name, posted, late, bound);
+                    " cycles later, where its deficit allows %" PRIu64,
+                    name, posted, late, bound, credit);
     } else if (latency > bound) {
       over = format("%s %u written at cycle %" PRIu64 ": first burst of queue 1 at cycle %" PRIu64 ", %" PRIu64
                     " cycles later with %zu bursts of queue 0 in between, bound %" PRIu64,
