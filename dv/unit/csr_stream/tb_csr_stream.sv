@@ -20,6 +20,7 @@ module tb_csr_stream #(
   import hgm_pkg::*;
 
   localparam int WATCHDOG = 20000;
+  localparam int LONG_ROWS = 300;
 
   typedef enum int {
     KIND_NORMAL,
@@ -182,6 +183,7 @@ module tb_csr_stream #(
   int takes_at_abort = 0;
   int takes_slice = 0;
   int takes_two_ranges = 0;
+  int takes_late_owner = 0;
   int takes_split = 0;
   int block_waits = 0;
   int drops = 0;
@@ -669,6 +671,7 @@ module tb_csr_stream #(
     if (r.empty) takes_empty++;
     if (r.slice != '0) takes_slice++;
     if (r.bursts > 2) takes_two_ranges++;
+    if (r.first && !r.last && r.row >= ROW_W'(128)) takes_late_owner++;
     if (r.bursts == 2 && !(slot_fields[q][j].window.fmt == ELEM_INT8 && r.slice != '0)) begin
       takes_split++;
     end
@@ -1559,15 +1562,28 @@ module tb_csr_stream #(
 
     short_reset_phase();
 
+    // Jobs past 256 rows at the minimum chunk cap, one block per queue
+    $display("%s: phase long jobs, %0d rows at cap 2 and one block", NAME, LONG_ROWS);
+    calm_traffic(1);
+    cap_value = 0;
+    queue_limit = NQ;
+    big_rows = LONG_ROWS;
+    nnz_max = 16;
+    take_pct = 80;
+    jobs_left = NQ;
+    wait_idle("long jobs");
+    big_rows = 0;
+
     $display("%s: %0d CSR reads checked against the job arrays", NAME, reads_checked);
     $display("%s: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d", NAME,
              takes_empty, takes_slice, takes_split, takes_two_ranges);
     $display("%s: coverage first requests waiting for a block %0d, drops %0d", NAME, block_waits,
              drops);
     $display("%s: coverage takes in the first cycle of an abort %0d", NAME, takes_at_abort);
+    $display("%s: coverage rows from 128 on that take a block %0d", NAME, takes_late_owner);
     foreach (fault_codes[c]) $display("%s: fault code %0h seen %0d times", NAME, c, fault_codes[c]);
     if (takes_empty == 0 || takes_slice == 0 || takes_split == 0 || takes_two_ranges == 0
-        || block_waits == 0 || drops == 0 || fault_codes.size() < 3) begin
+        || block_waits == 0 || drops == 0 || fault_codes.size() < 3 || takes_late_owner == 0) begin
       $display("FAIL: %s stimulus missed a case", NAME);
       $fatal(1);
     end
