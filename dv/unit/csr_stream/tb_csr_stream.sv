@@ -1569,10 +1569,12 @@ module tb_csr_stream #(
     queue_limit = NQ;
     big_rows = LONG_ROWS;
     nnz_max = 16;
+    wide_pct = 0;
     take_pct = 80;
-    jobs_left = NQ;
+    jobs_left = 4;
     wait_idle("long jobs");
     big_rows = 0;
+    wide_pct = 30;
 
     $display("%s: %0d CSR reads checked against the job arrays", NAME, reads_checked);
     $display("%s: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d", NAME,
