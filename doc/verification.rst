@@ -48,8 +48,9 @@ Levels
        directed test
      - ``make model``
    * - Mutants
-     - 30 one-line RTL faults, each applied to a copy and run against the
-       test named in the mutant table (see `Mutants`_)
+     - 38 one-line RTL faults, 30 drawn across the units and 8 chosen in
+       the CSR streamer, each applied to a copy and run against the test
+       named in the mutant table (see `Mutants`_)
      - ``make mutants``
    * - Coverage
      - Line and branch coverage of the RTL over the unit and top-level tests,
