@@ -183,7 +183,7 @@ module tb_csr_stream #(
   int takes_at_abort = 0;
   int takes_slice = 0;
   int takes_two_ranges = 0;
-  int takes_late_owner = 0;
+  int high_row_owners = 0;
   int takes_split = 0;
   int block_waits = 0;
   int drops = 0;
@@ -671,7 +671,7 @@ module tb_csr_stream #(
     if (r.empty) takes_empty++;
     if (r.slice != '0) takes_slice++;
     if (r.bursts > 2) takes_two_ranges++;
-    if (r.first && !r.last && r.row >= ROW_W'(128)) takes_late_owner++;
+    if (r.first && !r.last && r.row >= ROW_W'(128)) high_row_owners++;
     if (r.bursts == 2 && !(slot_fields[q][j].window.fmt == ELEM_INT8 && r.slice != '0)) begin
       takes_split++;
     end
@@ -1582,10 +1582,10 @@ module tb_csr_stream #(
     $display("%s: coverage first requests waiting for a block %0d, drops %0d", NAME, block_waits,
              drops);
     $display("%s: coverage takes in the first cycle of an abort %0d", NAME, takes_at_abort);
-    $display("%s: coverage rows from 128 on that take a block %0d", NAME, takes_late_owner);
+    $display("%s: coverage rows from 128 on that take a block %0d", NAME, high_row_owners);
     foreach (fault_codes[c]) $display("%s: fault code %0h seen %0d times", NAME, c, fault_codes[c]);
     if (takes_empty == 0 || takes_slice == 0 || takes_split == 0 || takes_two_ranges == 0
-        || block_waits == 0 || drops == 0 || fault_codes.size() < 3 || takes_late_owner == 0) begin
+        || block_waits == 0 || drops == 0 || fault_codes.size() < 3 || high_row_owners == 0) begin
       $display("FAIL: %s stimulus missed a case", NAME);
       $fatal(1);
     end
