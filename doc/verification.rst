@@ -828,6 +828,13 @@ same operator list and ``shuf`` with a random source made from the seed in
 the table header, so the draw can be repeated. New rows are appended, and the
 retired row records the ID that replaced it.
 
+Rows M36 to M43 were not drawn. They were chosen by hand in the CSR streamer's
+stream cursors, row tags, store counts and last-pointer pick after the
+streamer's register-file rework, to test the new logic. M42 and M43 (a row tag
+one bit narrow) survived the tests of that time, because no job had more than
+64 rows, and the long-jobs phase of ``make unit-csr_stream`` was added to kill
+them.
+
 Gate-level simulation
 ---------------------
 
