@@ -65,17 +65,9 @@ module hgm_fair_arb
   logic [DEFICIT_W-1:0] limit[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] has_credit;
 
-  // Credit scan, one queue per cycle
-  logic [QUEUE_BITS-1:0] scan_queue;
-  logic scan_read_valid;
-  logic [QUEUE_BITS-1:0] scan_read_queue;
-  logic [WEIGHT_W-1:0] scan_weight;
-  logic [QUANTUM_W-1:0] scan_quantum;
-  logic [COST_W-1:0] scan_read_largest;
-  logic scan_product_valid;
-  logic [QUEUE_BITS-1:0] scan_product_queue;
-  logic [CREDIT_W-1:0] scan_credit;
-  logic [COST_W-1:0] scan_largest;
+  // Settings read by the credit scan
+  logic [WEIGHT_W-1:0] weight[NUM_QUEUES];
+  logic [QUANTUM_W-1:0] quantum[NUM_QUEUES];
 
   // Abort view, registered so that no abort input reaches req.take
   logic [JOB_SLOTS-1:0] kill[NUM_QUEUES];
@@ -297,49 +289,27 @@ module hgm_fair_arb
     end
   end
 
-  // Scan the queues for credit and deficit limit, one queue per cycle through a three-stage
-  // pipeline, so one multiplier serves all queues. A weight or quantum write acts within
-  // NUM_QUEUES + 3 cycles.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scan_queue <= '0;
-      scan_read_valid <= 1'b0;
-      scan_product_valid <= 1'b0;
-    end else begin
-      scan_queue <= (int'(scan_queue) == NUM_QUEUES - 1) ? '0 : scan_queue + 1'b1;
-      scan_read_valid <= 1'b1;
-      scan_product_valid <= scan_read_valid;
+  // Credits and deficit limits
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      weight[q]  = cfg.qcfg[q].weight;
+      quantum[q] = cfg.qcfg[q].quantum;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (scan_queue == QUEUE_BITS'(q)) begin
-        scan_weight <= cfg.qcfg[q].weight;
-        scan_quantum <= cfg.qcfg[q].quantum;
-        scan_read_largest <= (job_largest[q][0] > job_largest[q][1]) ? job_largest[q][0]
-            : job_largest[q][1];
-      end
-    end
-    scan_read_queue <= scan_queue;
-    scan_product_queue <= scan_read_queue;
-    scan_credit <= scan_weight * scan_quantum;
-    scan_largest <= scan_read_largest;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (!rst_n) begin
-        credit[q] <= '0;
-        limit[q] <= '0;
-        has_credit[q] <= 1'b0;
-      end else if (scan_product_valid && scan_product_queue == QUEUE_BITS'(q)) begin
-        credit[q] <= scan_credit;
-        limit[q] <= DEFICIT_W'(scan_credit) + DEFICIT_W'(scan_largest);
-        has_credit[q] <= scan_credit != '0;
-      end
-    end
-  end
+  hgm_arb_credit_scan #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .COST_W    (COST_W)
+  ) u_credit_scan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .weight    (weight),
+      .quantum   (quantum),
+      .largest   (job_largest),
+      .credit    (credit),
+      .limit     (limit),
+      .has_credit(has_credit)
+  );
 
   // Register the abort view. Kill covers aborted jobs and the reset queue, barred also
   // the release cycle and job slots under sweep.

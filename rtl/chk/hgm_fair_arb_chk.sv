@@ -11,7 +11,8 @@ module hgm_fair_arb_chk
     localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
     localparam int ACC_BITS = $clog2(ACC_VECTORS),
     localparam int NUM_OFFERS = NUM_QUEUES * STREAMS,
-    localparam int OFFER_BITS = $clog2(NUM_OFFERS)
+    localparam int OFFER_BITS = $clog2(NUM_OFFERS),
+    localparam int CREDIT_W = DEFICIT_W - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,6 +71,7 @@ module hgm_fair_arb_chk
 
     input logic [STREAMS-1:0] ready[NUM_QUEUES],
     input logic [DEFICIT_W-1:0] deficit[NUM_QUEUES],
+    input logic [CREDIT_W-1:0] credit[NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] waiting,
     input logic [NUM_QUEUES-1:0] waiter_head
 );
@@ -77,6 +79,13 @@ module hgm_fair_arb_chk
   localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
 
   localparam int EXPECT_DEPTH = 8;
+
+  // A weight or quantum change reaches the credit after CREDIT_LATENCY cycles when no other
+  // queue changed in the NUM_QUEUES cycles before it, and every credit is current once no
+  // queue has changed for CREDIT_SETTLE cycles
+  localparam int CREDIT_LATENCY = 4;
+  localparam int CREDIT_SETTLE = NUM_QUEUES + 3;
+  localparam int AGE_MAX = 1 << 20;
 
   // Shadow offer registers and payload RAM, kept from the ports
   offer_t shadow[NUM_OFFERS][OFFER_DEPTH];
@@ -151,6 +160,15 @@ module hgm_fair_arb_chk
     end
     return result;
   endfunction
+
+  // Weight and quantum changes. The first cycle out of reset counts as a change of every queue.
+  logic out_of_reset;
+  logic [WEIGHT_W+QUANTUM_W-1:0] setting_before[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] setting_changed;
+  int since_change[NUM_QUEUES];
+  int since_other[NUM_QUEUES];
+  int since_any;
+  logic [NUM_QUEUES-1:0] changed_alone;
 
   // Arrival order of the waiters
   longint cycle_count;
@@ -400,6 +418,41 @@ module hgm_fair_arb_chk
     end
   end
 
+  // Age every queue's last setting change, and note whether it came alone
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      setting_changed[q] = !out_of_reset || {qcfg[q].weight, qcfg[q].quantum} != setting_before[q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_of_reset <= rst_n;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      setting_before[q] <= {qcfg[q].weight, qcfg[q].quantum};
+    end
+    if (!rst_n) begin
+      since_any <= 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        since_change[q]  <= 0;
+        since_other[q]   <= 0;
+        changed_alone[q] <= 1'b0;
+      end
+    end else begin
+      since_any <= (setting_changed != '0) ? 1 : (since_any < AGE_MAX) ? since_any + 1 : since_any;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic other_changed;
+        other_changed = (setting_changed & ~(NUM_QUEUES'(1) << q)) != '0;
+        since_change[q] <= setting_changed[q] ? 1
+            : (since_change[q] < AGE_MAX) ? since_change[q] + 1 : since_change[q];
+        since_other[q] <= other_changed ? 1
+            : (since_other[q] < AGE_MAX) ? since_other[q] + 1 : since_other[q];
+        if (setting_changed[q]) begin
+          changed_alone[q] <= !other_changed && since_other[q] > NUM_QUEUES;
+        end
+      end
+    end
+  end
+
   // Offer contract
   a_offer_credit :
   assert property (@(posedge clk) disable iff (!rst_n) overflow == '0);
@@ -533,6 +586,19 @@ module hgm_fair_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         int'(deficit[q]) <= credit_max[q] + largest_max[q]);
 
+    // Credit equal to the product of the current weight and quantum, within CREDIT_LATENCY
+    // cycles of a change that came alone, and within CREDIT_SETTLE cycles of the last change
+    int product;
+    assign product = int'(qcfg[q].weight) * int'(qcfg[q].quantum);
+
+    a_credit_prompt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        changed_alone[q] && !setting_changed[q] && since_change[q] >= CREDIT_LATENCY
+        |-> int'(credit[q]) == product);
+    a_credit_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        setting_changed == '0 && since_any >= CREDIT_SETTLE |-> int'(credit[q]) == product);
+
     // Bounded wait for a queue that keeps a ready head and a credit, counted in grants to
     // other queues: (largest + 2) * (1 + sum over the other queues of (credit + largest))
     longint waited;
@@ -618,6 +684,7 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .overflow          (overflow),
     .ready             (ready),
     .deficit           (deficit),
+    .credit            (credit),
     .waiting           (waiting),
     .waiter_head       (waiter_head)
 );

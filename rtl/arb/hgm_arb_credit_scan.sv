@@ -1,0 +1,142 @@
+// Credit and deficit limit scan
+
+module hgm_arb_credit_scan
+  import hgm_pkg::*;
+#(
+    parameter int NUM_QUEUES = 16,
+    parameter int COST_W = 7,
+    localparam int CREDIT_W = WEIGHT_W + QUANTUM_W,
+    localparam int DEFICIT_W = CREDIT_W + 1,
+    localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ WEIGHT_W-1:0] weight [NUM_QUEUES],
+    input logic [QUANTUM_W-1:0] quantum[NUM_QUEUES],
+    input logic [   COST_W-1:0] largest[NUM_QUEUES][JOB_SLOTS],
+
+    output logic [  CREDIT_W-1:0] credit    [NUM_QUEUES],
+    output logic [ DEFICIT_W-1:0] limit     [NUM_QUEUES],
+    output logic [NUM_QUEUES-1:0] has_credit
+);
+
+  // Settings as last read, and queues whose register has moved since
+  logic [WEIGHT_W-1:0] seen_weight[NUM_QUEUES];
+  logic [QUANTUM_W-1:0] seen_quantum[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] marked;
+  logic [NUM_QUEUES-1:0] lowest;
+  logic [QUEUE_BITS-1:0] sweep_queue;
+  logic [NUM_QUEUES-1:0] visit;
+  logic [COST_W-1:0] queue_largest[NUM_QUEUES];
+
+  // Read, multiply and write stages
+  logic [NUM_QUEUES-1:0] read_visit;
+  logic [WEIGHT_W-1:0] read_weight;
+  logic [QUANTUM_W-1:0] read_quantum;
+  logic [COST_W-1:0] read_largest;
+  logic [NUM_QUEUES-1:0] product_visit;
+  logic [CREDIT_W-1:0] product;
+  logic [COST_W-1:0] product_largest;
+
+  // Pick the lowest marked queue, else the sweep's own queue
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      lowest[q] = marked[q] && (marked & ((NUM_QUEUES'(1) << q) - 1'b1)) == '0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      visit[q] = (marked != '0) ? lowest[q] : sweep_queue == QUEUE_BITS'(q);
+    end
+  end
+
+  // Mark a queue whose setting differs from the copy. The queue read in this cycle takes
+  // the register value into its copy, so its mark is dropped even while it still differs.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        seen_weight[q] <= '0;
+        seen_quantum[q] <= '0;
+        marked[q] <= 1'b0;
+      end else begin
+        if (visit[q]) begin
+          seen_weight[q]  <= weight[q];
+          seen_quantum[q] <= quantum[q];
+        end
+        marked[q] <= !visit[q] && (weight[q] != seen_weight[q] || quantum[q] != seen_quantum[q]);
+      end
+    end
+  end
+
+  // Advance the sweep only in cycles that no mark takes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_queue <= '0;
+    end else if (marked == '0) begin
+      sweep_queue <= (int'(sweep_queue) == NUM_QUEUES - 1) ? '0 : sweep_queue + 1'b1;
+    end
+  end
+
+  // Largest request of each queue over its job slots
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_largest[q] = '0;
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        if (largest[q][j] > queue_largest[q]) begin
+          queue_largest[q] = largest[q][j];
+        end
+      end
+    end
+  end
+
+  // Read the visited queue
+  always_ff @(posedge clk) begin
+    logic [WEIGHT_W-1:0] weight_pick;
+    logic [QUANTUM_W-1:0] quantum_pick;
+    logic [COST_W-1:0] largest_pick;
+    weight_pick  = '0;
+    quantum_pick = '0;
+    largest_pick = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (visit[q]) begin
+        weight_pick  = weight_pick | weight[q];
+        quantum_pick = quantum_pick | quantum[q];
+        largest_pick = largest_pick | queue_largest[q];
+      end
+    end
+    read_weight  <= weight_pick;
+    read_quantum <= quantum_pick;
+    read_largest <= largest_pick;
+  end
+
+  // Multiply
+  always_ff @(posedge clk) begin
+    product <= read_weight * read_quantum;
+    product_largest <= read_largest;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_visit <= '0;
+      product_visit <= '0;
+    end else begin
+      read_visit <= visit;
+      product_visit <= read_visit;
+    end
+  end
+
+  // Write the credit and limit
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        credit[q] <= '0;
+        limit[q] <= '0;
+        has_credit[q] <= 1'b0;
+      end else if (product_visit[q]) begin
+        credit[q] <= product;
+        limit[q] <= DEFICIT_W'(product) + DEFICIT_W'(product_largest);
+        has_credit[q] <= product != '0;
+      end
+    end
+  end
+
+endmodule

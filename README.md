@@ -278,8 +278,6 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   row. One-beat rows of dimension 32 in this shape would need 0.941 requests per
   cycle. The limit is the chunk pool, which holds about 15 of its 64 chunks as
   reserves.
-- A weight or quantum write takes up to 19 cycles to act at full size, because
-  one multiplier works out the queues' credits in turn.
 - The wait of a queue's first request for shared accumulator space has no
   proved bound. The `waiters` case of `make unit-fair_arb` fails above 20,000
   cycles. Seed 1 once reached 20,619 cycles, and 10,978 after only the waiting
