@@ -6,7 +6,7 @@ it the resources it needs: a run of return-buffer slots, one gather ID per
 burst and, for the first request of a row slice, an accumulator block. The
 arbiter only counts the gather IDs. The gather issuer takes the IDs themselves
 from its own pool. The arbiter grants at most one request per cycle and can
-grant in every cycle. It is built from five sub-modules:
+grant in every cycle. It is built from six sub-modules:
 
 .. list-table::
    :header-rows: 1
@@ -24,6 +24,9 @@ grant in every cycle. It is built from five sub-modules:
      - Two-stage search for one size class of the shared space
    * - ``hgm_arb_waiters``
      - Arrival order of queues waiting for shared accumulator space
+   * - ``hgm_arb_credit_scan``
+     - Credit and deficit limit of every queue, with marks for changed
+       weights and quanta
 
 Offer registers and payload RAM
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -188,11 +191,42 @@ A queue with weight 0 or quantum 0 gains no credit and never wins a turn, even
 with deficit left over. Its requests stay in their registers until you raise
 the weight.
 
-The credit ``WEIGHT * QUANTUM`` and the limit of each queue are computed by one
-multiplier that visits the queues in turn, one per cycle through a three-stage
-pipeline. A weight or quantum write, or a new largest request, therefore acts
-within ``NUM_QUEUES + 3`` cycles (19 at full size). After reset no queue has a
-credit until the scan has reached it.
+One multiplier in ``hgm_arb_credit_scan`` computes the credit ``WEIGHT *
+QUANTUM`` and the limit of every queue. It reads one queue per cycle, and the
+queue's credit and limit are written three cycles later. The scan keeps a copy
+of each queue's weight and quantum as it last read them. A queue whose register
+differs from its copy is marked in the next cycle, and the lowest marked queue
+is read next, ahead of the round-robin order. Reading a queue updates its copy
+and clears its mark. In a cycle without a mark the scan reads the next queue in
+round-robin order, which is how a new largest request reaches the limit. Each
+marked read therefore holds the round-robin walk back by one cycle.
+
+A change is counted from the first cycle in which the register holds the new
+value. The credit and limit are current after the following number of cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Change
+     - Credit and limit current after
+   * - Weight or quantum of one queue, when no other queue's weight or quantum
+       changed in the ``NUM_QUEUES`` cycles before
+     - 4 cycles
+   * - Weight or quantum of several queues
+     - ``NUM_QUEUES + 3`` cycles after the last change (19 at full size)
+   * - Reset
+     - ``NUM_QUEUES + 3`` cycles
+   * - New largest request at dispatch, no weight or quantum change meanwhile
+     - ``NUM_QUEUES + 3`` cycles
+   * - New largest request at dispatch, with weight and quantum writes
+     - ``2 * NUM_QUEUES + 5`` cycles (37 at full size)
+
+The last bound holds because the register block accepts at most one write
+every two cycles, so at most about half of the scan's reads can be marked. A
+queue that holds a ready request and has no turn in progress ahead of it is
+granted in the cycle its new credit arrives. After reset no queue has a credit
+until the scan has read it.
 
 Caps
 ^^^^
@@ -326,6 +360,8 @@ register and of the payload RAM from the ports and asserts:
   overlap, and shared space goes to the oldest waiter;
 * every deficit stays within the largest credit plus the largest request the
   queue has had since reset;
+* every credit equals its queue's ``WEIGHT * QUANTUM`` within the first two
+  bounds of the credit table in Deficit rule;
 * a queue that keeps a ready head and a credit is granted before other queues
   get ``(L + 2) * (1 + sum over the other queues of (credit + L'))`` grants,
   with ``L`` its largest request and ``L'`` theirs.
@@ -377,6 +413,13 @@ computed from the models, not from the design.
    * - ``weight_zero``
      - One queue at weight 0, then raised
      - No grant at weight 0, grants after
+   * - ``weight_latency``
+     - Both sizes, every queue holding requests of 1 to 4 beats at weight 0.
+       One queue at a time is started and stopped 32 times by its weight or
+       its quantum, at random phases, with a credit of at least 4
+     - First take within 4 cycles of the change. After a stop, at most one
+       credit plus the largest request in beats from the cycle the credit
+       falls to zero
    * - ``abort``
      - Sixteen aborts of one or both jobs and queue resets, at both sizes
      - No take a cycle or more into an abort, drops only of killed requests,

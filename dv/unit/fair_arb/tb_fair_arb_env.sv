@@ -127,6 +127,12 @@ module tb_fair_arb_env
     int free_time;
   } block_t;
 
+  typedef struct {
+    int queue;
+    int at;
+    int cost;
+  } take_event_t;
+
   // Test controls
   profile_t profile[NUM_QUEUES];
   int latency_min;
@@ -186,6 +192,10 @@ module tb_fair_arb_env
   longint first_waits;
   int first_wait_max;
   longint grant_cycles;
+  logic [WEIGHT_W+QUANTUM_W-1:0] setting_seen[NUM_QUEUES];
+  int setting_seen_at[NUM_QUEUES];
+  bit log_takes;
+  take_event_t take_log[$];
 
   task automatic fail(input string message);
     errors++;
@@ -678,6 +688,15 @@ module tb_fair_arb_env
         cap_acc_hist[q][0]   = int'(cfg.qcfg[q].cap_acc);
       end
 
+      // Note weight and quantum changes. A change is seen one edge after its write, and a
+      // take one edge after its cycle, so the difference of the two is the cycles between them.
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if ({cfg.qcfg[q].weight, cfg.qcfg[q].quantum} != setting_seen[q]) begin
+          setting_seen[q] = {cfg.qcfg[q].weight, cfg.qcfg[q].quantum};
+          setting_seen_at[q] = now;
+        end
+      end
+
       // Takes and drops
       for (int q = 0; q < NUM_QUEUES; q++) begin
         for (int s = 0; s < STREAMS; s++) begin
@@ -758,6 +777,9 @@ module tb_fair_arb_env
             end
             cost = offer.empty ? int'(offer.write_beats) : int'(offer.beats);
             share_beats[q] += cost;
+            if (log_takes) begin
+              take_log.push_back('{queue: q, at: now, cost: (cost == 0) ? 1 : cost});
+            end
             grants_total++;
             if (offer.first && !offer.empty) begin
               first_waits++;
@@ -1173,6 +1195,7 @@ module tb_fair_arb_env
     done = 1'b0;
     errors = 0;
     dispatch_at_release = 1'b0;
+    log_takes = 1'b0;
     now = 0;
     rst_n = 1'b0;
     cfg.quiesce = 1'b0;

@@ -5,6 +5,12 @@ localparam real MIN_GRANT_RATE = 0.95;
 localparam int FIRST_WAIT_PRESSURE = 50;
 localparam int FIRST_WAIT_LIMIT = 20000;
 
+// A weight or quantum change reaches the queue's credit within 4 cycles, and a queue that holds a
+// ready request alone is taken in the cycle the credit arrives
+localparam int CREDIT_LATENCY = 4;
+localparam int SETTING_TRIALS = 32;
+localparam int SETTING_WATCH = 40;
+
 // Scripted request of a row slice
 function automatic req_t scripted(input int stream, input int row, input bit first, input bit last,
                                   input int acc_class, input int beats);
@@ -281,6 +287,122 @@ task automatic test_weight_zero();
   end_test("weight_zero", errors_before);
 endtask
 
+// Start and stop one queue at a time by its weight or quantum, at random phases. Every other
+// queue holds requests at weight 0. Every credit covers any request, so a started queue needs
+// no second round to build its deficit.
+task automatic test_weight_latency();
+  int errors_before;
+  int largest;
+  int first_min;
+  int first_max;
+  int late_max;
+  errors_before = errors;
+  begin_test("weight_latency");
+  late_max = 0;
+  grant_ready_pct = 100;
+  slot_stall_pct = 0;
+  latency_min = 8;
+  latency_max = 24;
+  free_delay_min = 2;
+  free_delay_max = 10;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    profile[q].beats_max = 4;
+    profile[q].empty_pct = 0;
+    profile[q].nnz_min = 20;
+    profile[q].nnz_max = 60;
+    profile[q].class_max = 0;
+    profile[q].enable = 1'b1;
+    set_queue(q, 0, 1, 16'hffff, 16'hffff, 16'hffff);
+  end
+
+  // Largest request of a job, from the output row rule for an empty slice at FP32
+  largest = ((JOB_DIM < SLICE_ELEMS ? JOB_DIM : SLICE_ELEMS) * 4 + 62) / 32;
+  if (profile[0].beats_max > largest) begin
+    largest = profile[0].beats_max;
+  end
+  repeat (200) @(posedge clk);
+  first_min = SETTING_WATCH;
+  first_max = 0;
+
+  for (int trial = 0; trial < SETTING_TRIALS; trial++) begin
+    int q;
+    int weight;
+    int quantum;
+    bit by_quantum;
+    int first;
+    int late;
+    q = urange(0, NUM_QUEUES - 1);
+    weight = urange(1, 4);
+    quantum = urange(4, 8);
+    by_quantum = chance(50);
+    set_queue(q, by_quantum ? weight : 0, by_quantum ? 0 : quantum, 16'hffff, 16'hffff, 16'hffff);
+    repeat (100) @(posedge clk);
+    if (!queue_holds(q)) begin
+      fail($sformatf("queue %0d holds no request before its start", q));
+    end
+
+    // Start the queue at a random phase and time its first take
+    repeat (urange(0, 2 * NUM_QUEUES + 8)) @(posedge clk);
+    take_log.delete();
+    log_takes = 1'b1;
+    set_queue(q, weight, quantum, 16'hffff, 16'hffff, 16'hffff);
+    repeat (SETTING_WATCH) @(posedge clk);
+    first = SETTING_WATCH;
+    foreach (take_log[i]) begin
+      if (take_log[i].queue == q && take_log[i].at < setting_seen_at[q]) begin
+        fail($sformatf("queue %0d was taken while it had no credit", q));
+      end else if (take_log[i].queue == q && take_log[i].at - setting_seen_at[q] < first) begin
+        first = take_log[i].at - setting_seen_at[q];
+      end
+    end
+    if (first > CREDIT_LATENCY) begin
+      fail($sformatf(
+           "queue %0d started by its %s took its first request %0d cycles after the change, bound %0d",
+           q,
+           by_quantum ? "quantum" : "weight",
+           first,
+           CREDIT_LATENCY
+           ));
+    end
+    first_min = (first < first_min) ? first : first_min;
+    first_max = (first > first_max) ? first : first_max;
+
+    // Stop it again, after which only its deficit is left to spend
+    repeat (urange(0, 40)) @(posedge clk);
+    by_quantum = chance(50);
+    take_log.delete();
+    set_queue(q, by_quantum ? weight : 0, by_quantum ? 0 : quantum, 16'hffff, 16'hffff, 16'hffff);
+    repeat (SETTING_WATCH) @(posedge clk);
+    log_takes = 1'b0;
+    late = 0;
+    foreach (take_log[i]) begin
+      if (take_log[i].queue == q && take_log[i].at - setting_seen_at[q] >= CREDIT_LATENCY) begin
+        late += take_log[i].cost;
+      end
+    end
+    if (late > weight * quantum + largest) begin
+      fail($sformatf(
+           "queue %0d stopped by its %s took %0d beats after its credit fell to zero, bound %0d",
+           q,
+           by_quantum ? "quantum" : "weight",
+           late,
+           weight * quantum + largest
+           ));
+    end
+    late_max = (late > late_max) ? late : late_max;
+  end
+  $display(
+      "[%s] weight_latency: %0d starts, first take %0d to %0d cycles after the change (bound %0d), at most %0d beats after a stop",
+      NAME, SETTING_TRIALS, first_min, first_max, CREDIT_LATENCY, late_max);
+
+  // Restore the weights so that every queue drains
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    set_queue(q, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  end
+  drain(40000);
+  end_test("weight_latency", errors_before);
+endtask
+
 // Aborts and queue resets under traffic
 task automatic test_abort();
   int errors_before;
@@ -483,6 +605,9 @@ task automatic run_tests();
     if (selected("abort_full")) begin
       test_abort();
     end
+    if (selected("weight_latency")) begin
+      test_weight_latency();
+    end
   end else begin
     if (selected("smoke")) begin
       test_smoke();
@@ -508,6 +633,9 @@ task automatic run_tests();
     end
     if (selected("weight_zero")) begin
       test_weight_zero();
+    end
+    if (selected("weight_latency")) begin
+      test_weight_latency();
     end
     if (selected("abort")) begin
       test_abort();
