@@ -465,11 +465,17 @@ computed from the models, not from the design.
      - 0.0621 to 0.0629
      - 0.0594 to 0.0656
    * - Longest wait of a first request for its block, reduced ``waiters``
-     - 10,978 cycles
+     - 2,591 cycles
      - 20,000
    * - Most slots held by queue 1, ``abort_slot_cap``
      - 12
      - 12
+   * - First take after a start, ``weight_latency``, both sizes
+     - 3 to 4 cycles
+     - 4
+   * - Most beats taken after a stop, ``weight_latency``
+     - 24 (reduced), 17 (full)
+     - credit plus 33
 
 ``formal/fair_arb/drr_bound.sby`` proves with ``abc pdr``, without a depth
 bound, three properties of ``hgm_arb_drr`` alone with three queues of two
