@@ -76,7 +76,7 @@ module hgm_arb_credit_scan
     end
   end
 
-  // Largest request of each queue over its job slots
+  // Find the largest request of each queue over its job slots
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queue_largest[q] = '0;
