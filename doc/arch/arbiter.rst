@@ -516,6 +516,13 @@ it. The worst path after the rework runs
 from ``u_acc_alloc.claim_last_base`` through the fit in the queue's own
 reservation and the scheduler to ``req.take``.
 
+These figures predate the marks of the credit scan. Its copies of every
+weight and quantum, the marks and the one-hot read stages add about 290 flops
+and sixteen 16-bit compares, and the unit has not been timed again since. The
+new paths are short. A mark is set from one compare of the register against
+its copy, and the read stage takes a find-first over the marks and a 16-way
+AND-OR select, so neither stage is on the path through the scheduler.
+
 The flow flattens the unit, so the statistic per module below comes from Yosys
 with ``read_slang`` at full size: ``synth -noabc`` with the hierarchy kept, then
 ``dfflibmap`` and ``abc`` onto the ASAP7 slow-corner libraries and ``stat``. It
