@@ -1371,8 +1371,11 @@ Arbitration and caps
        that the queue issues more than 32 cycles after the B response fits
        the new cap
    * - Weight or quantum written while jobs run
-     - Takes effect within 20 cycles, because the arbiter works out the
-       queues' credits one queue per cycle
+     - Takes effect within 20 cycles of the write, seen as the queue's
+       first burst on ``m_gather`` AR after a start. A write that comes
+       within 16 cycles of a weight or quantum change of another queue can
+       take up to 15 cycles longer, because the arbiter works out one queue's
+       credit per cycle
    * - Cap lowered below the largest request of a dispatched job
      - The effective cap of the running jobs is the larger of the register
        and that request (and at least 2 chunks). The full cut applies from

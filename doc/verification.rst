@@ -212,8 +212,7 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
        cycles after the write is presented, less queue 0's turn of at most 3
        grants. After a stop, at most 3 bursts come later than 20 cycles, that
        is one round of credit and the largest request of 2 beats.
-       Outputs against the model. The full build misses the bound and is a
-       known failure
+       Outputs against the model
    * - ``trace_weighted_shares``
      - both
      - Four-beat FP32 rows on every queue at weights 1, 2, 3 and 4 in turn,
@@ -672,8 +671,8 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        weight, and no test shares it by weight. ``unit-fair_arb`` checks the
        waiter order and bounds the wait for a block
    * - Weight and quantum writes act within 20 cycles
-     - ``trace_weight_latency``, which passes in the reduced build and is a
-       known failure in the full build
+     - ``trace_weight_latency`` (16 to 18 cycles at the gather port in the
+       full build), ``unit-fair_arb`` (``weight_latency``)
    * - Per-queue caps on beats, slots, accumulator space and CSR chunks
      - ``cap_writes``, ``cap_mix``, ``race_cap_grant``, ``repeat_faults``,
        with the arbiter checker on

@@ -280,10 +280,16 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   reserves.
 - The wait of a queue's first request for shared accumulator space has no
   proved bound. The `waiters` case of `make unit-fair_arb` fails above 20,000
-  cycles. Seed 1 once reached 20,619 cycles, and 10,978 after only the waiting
-  stream of the oldest waiter was allowed to take shared space. Over seeds 1 to
-  10 the longest waits (about 1,900 to 10,200 cycles) are the same under both
-  rules, so another seed may cross the bound again.
+  cycles. Seed 1 once reached 20,619 cycles, 10,978 after only the waiting
+  stream of the oldest waiter was allowed to take shared space, and 2,591 in the
+  reduced build after the credit scan began to visit a written queue first.
+  Over seeds 1 to 10 the longest waits (about 1,900 to 10,200 cycles) were the
+  same under both waiter rules, so another seed may cross the bound again.
+- Accumulator space is taken at grant, so a queue's share of it follows its
+  weighted share of grants, with a cap and a reserve of 8 vectors per queue. A
+  queue that waits for a block is served in arrival order, not by weight, so
+  while blocks are short the space is not shared by weight. No test measures
+  accumulator shares against weights.
 - The bounded-grant proof covers `hgm_arb_drr` alone, at three queues of two
   streams. Caps, the allocator and the offer registers are covered by the
   checker and simulation only. The arbiter checker takes waiter membership from
