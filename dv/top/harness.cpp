@@ -104,6 +104,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
   gather_hooks.may_write = [](uint64_t) { return false; };
   gather_hooks.on_read_beat = [this](uint64_t addr, uint32_t id, uint8_t resp, uint64_t when) {
     if (on_gather_beat) on_gather_beat(id, addr, resp, when);
+    gather_progress(addr, "a gather R beat");
     ++gather_beat_count_;
     if (first_beat_cycle_ == 0) first_beat_cycle_ = when;
     last_beat_cycle_ = when;
@@ -119,6 +120,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
   };
   gather_hooks.on_read_address = [this](uint64_t addr, uint32_t id, uint64_t when) {
     if (on_gather_address) on_gather_address(id, addr, when);
+    gather_progress(addr, "a gather AR");
   };
   gather_hooks.on_read_done = [this](uint32_t id, uint64_t when) {
     if (on_gather_done) on_gather_done(id, when);
@@ -157,6 +159,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
     int owner = read_owner_.owner_of(addr);
     read_owners_[id].push_back(OpenRead{owner, addr});
     if (owner >= 0) ++queues_[owner].mem_open;
+    progress(owner, "a ring or CSR read");
   };
   mem_hooks.on_read_done = [this](uint32_t id, uint64_t when) {
     auto& owners = read_owners_[id];
@@ -166,6 +169,7 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
     if (read.owner < 0) return;
     QueueSoft& soft = queues_[read.owner];
     --soft.mem_open;
+    progress(read.owner, "the data of a ring or CSR read");
 
     // A descriptor read marks the earliest cycle at which its job can fault
     uint64_t ring_bytes = 64ull << soft.ring_log;
@@ -184,11 +188,13 @@ Harness::Harness(const std::string& test_name, uint64_t seed, int argc, char** a
     if (owner < 0 && job > 0) owner = static_cast<int>(jobs_.at(static_cast<uint64_t>(job)).queue);
     write_owners_[id].push_back(owner);
     if (owner >= 0) ++queues_[owner].mem_open;
+    progress(owner, "an output write");
   };
   mem_hooks.on_write_done = [this](const WriteDone& done) {
     auto& owners = write_owners_[done.id];
     if (!owners.empty()) {
       if (owners.front() >= 0) --queues_[owners.front()].mem_open;
+      progress(owners.front(), "a write response");
       owners.pop_front();
     }
     int queue = record_queue(done.lo);
@@ -424,6 +430,103 @@ void Harness::tick() {
   if (cycle - last_progress_ > stall_limit) {
     fail("watchdog: no completion record for " + std::to_string(stall_limit) + " cycles with jobs outstanding");
   }
+
+  // Check each queue with submitted work
+  for (unsigned q = 0; q < HGM_NUM_QUEUES && !diagnosing_; ++q) {
+    QueueSoft& soft = queues_[q];
+    if (!queue_waiting(q)) {
+      soft.progress_cycle = cycle;
+      soft.progress_kind = "the start of its wait";
+      continue;
+    }
+    uint64_t gap = cycle - soft.progress_cycle;
+    if (gap > longest_gap_) {
+      longest_gap_ = gap;
+      longest_gap_queue_ = q;
+    }
+    if (gap > queue_stall_limit) {
+      char text[240];
+      std::snprintf(text, sizeof text,
+                    "watchdog: queue %u made no progress from cycle %" PRIu64 " to cycle %" PRIu64 " with %zu jobs "
+                    "outstanding from index %u, counted from %s",
+                    q, soft.progress_cycle, cycle, soft.outstanding.size(), soft.head, soft.progress_kind);
+      fail(text + queue_registers(q));
+    }
+  }
+}
+
+// A queue is watched while it is enabled, can be granted, and holds a job whose doorbell has been written
+bool Harness::queue_waiting(unsigned q) const {
+  const QueueSoft& soft = queues_[q];
+  if (!rst_n_ || quiesce_ || !soft.enabled || soft.faulted || soft.weight == 0 || soft.quantum == 0) return false;
+  auto oldest = soft.outstanding.find(soft.head);
+  return oldest != soft.outstanding.end() && jobs_.at(oldest->second).submitted;
+}
+
+// Post the reads beside any access the test has open, and give up if the register port is held too long
+std::string Harness::queue_registers(unsigned q) {
+  diagnosing_ = true;
+  uint64_t tickets[3] = {lite_->post_read(HGM_Q(q, HGM_Q_STATE)), lite_->post_read(HGM_Q(q, HGM_Q_FETCH)),
+                         lite_->post_read(HGM_Q(q, HGM_Q_HEAD))};
+  uint64_t start = cycle;
+  while (!lite_->finished(tickets[2]) && cycle - start < 2000) tick();
+  diagnosing_ = false;
+  if (!lite_->finished(tickets[2])) return "";
+  uint32_t values[3];
+  for (int i = 0; i < 3; ++i) values[i] = lite_->take(tickets[i]).data;
+  char text[80];
+  std::snprintf(text, sizeof text, " (Q_STATE %#x, FETCH %u, HEAD %u)", values[0], values[1] & 0xFFFF,
+                values[2] & 0xFFFF);
+  return text;
+}
+
+void Harness::progress(int q, const char* kind) {
+  if (q < 0) return;
+  queues_[q].progress_cycle = cycle;
+  queues_[q].progress_kind = kind;
+}
+
+// Tables may be shared, so a beat counts for every queue with a window over it
+void Harness::gather_progress(uint64_t addr, const char* kind) {
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    for (const hgm_model::Window& window : queues_[q].windows) {
+      if (!window.valid || window.rows == 0) continue;
+      uint64_t row_bytes = static_cast<uint64_t>(window.dim) * hgm_model::element_bytes(window.fmt) +
+                           (window.fmt == HGM_FMT_INT8 ? 8 : 0);
+      uint64_t lo = window.base & ~63ull;
+      uint64_t hi = round_up(window.base + static_cast<uint64_t>(window.rows - 1) * window.stride + row_bytes, 64);
+      if (addr >= lo && addr < hi) {
+        progress(static_cast<int>(q), kind);
+        break;
+      }
+    }
+  }
+}
+
+// Follow the test's writes to the registers that decide whether a queue can move
+void Harness::snoop_write(uint32_t addr, uint32_t data, uint32_t strb) {
+  if (!(strb & 1)) return;
+  if (addr == HGM_CTRL) {
+    quiesce_ = (data & HGM_CTRL_QUIESCE) != 0;
+    return;
+  }
+  if (addr < HGM_QUEUE_BASE) return;
+  uint32_t q = (addr - HGM_QUEUE_BASE) / HGM_QUEUE_STRIDE;
+  if (q >= HGM_NUM_QUEUES) return;
+  QueueSoft& soft = queues_[q];
+  switch ((addr - HGM_QUEUE_BASE) % HGM_QUEUE_STRIDE) {
+    case HGM_Q_CTRL:
+      soft.enabled = (data & HGM_Q_CTRL_ENABLE) && !(data & HGM_Q_CTRL_RESET);
+      break;
+    case HGM_Q_WEIGHT:
+      soft.weight = data & 0xFF;
+      break;
+    case HGM_Q_QUANTUM:
+      soft.quantum = data & 0xFF;
+      break;
+    default:
+      break;
+  }
 }
 
 void Harness::run(uint64_t cycles) {
@@ -446,6 +549,7 @@ void Harness::chip_reset(unsigned cycles, bool read_in_first_cycle) {
   read_owners_.clear();
   write_owners_.clear();
   mem_waiting_ = false;
+  quiesce_ = false;
   for (unsigned q = 0; q < 16; ++q) queues_[q] = QueueSoft{};
 
   rst_n_ = true;
@@ -484,6 +588,7 @@ uint32_t Harness::write_reg(uint32_t addr, uint32_t data, uint32_t strb) {
     tick();
     if (cycle - start > 2000) fail("register write never completed");
   }
+  if (lite_->resp() == kRespOkay) snoop_write(addr, data, strb);
   return lite_->resp();
 }
 
@@ -502,6 +607,7 @@ void Harness::register_batch(std::vector<RegAccess>& accesses, uint64_t limit) {
     }
     LiteResult result = lite_->take(tickets[i]);
     accesses[i].resp = result.resp;
+    if (accesses[i].write && result.resp == kRespOkay) snoop_write(accesses[i].addr, accesses[i].data, accesses[i].strb);
     if (!accesses[i].write) accesses[i].data = result.data;
   }
 }
@@ -833,6 +939,7 @@ void Harness::handle_record(unsigned q, uint64_t slot_addr, uint64_t when) {
   job.record_index = ++record_count_;
   job.done = true;
   last_progress_ = when;
+  progress(static_cast<int>(q), "a record");
   std::snprintf(text, sizeof text, "queue %u index %u tag %u record %08x %08x %08x %08x", q, index,
                 job.desc.control >> 16, words[0], words[1], words[2], words[3]);
   std::string where = text;
@@ -998,8 +1105,9 @@ std::string Harness::latency_summary() const {
     total += latency;
     worst = std::max(worst, latency);
   }
-  char text[160];
+  char text[240];
   std::snprintf(text, sizeof text, "%" PRIu64 " records, job latency mean %" PRIu64 " max %" PRIu64 " cycles, %" PRIu64
-                " gather beats", count, count ? total / count : 0, worst, gather_beat_count_);
+                " gather beats, longest queue progress gap %" PRIu64 " cycles (queue %u)", count,
+                count ? total / count : 0, worst, gather_beat_count_, longest_gap_, longest_gap_queue_);
   return text;
 }

@@ -127,6 +127,13 @@ struct QueueSoft {
   int mem_open = 0;
   uint64_t memory_wait = 0;
   uint64_t wait_at_last_beat = 0;
+
+  // Register writes the test has made, and the queue's last sign of progress
+  bool enabled = false;
+  uint32_t weight = HGM_DEFAULT_WEIGHT;
+  uint32_t quantum = HGM_DEFAULT_QUANTUM;
+  uint64_t progress_cycle = 0;
+  const char* progress_kind = "";
 };
 
 // One abort, timed from the later of the queue's last gather beat and the return of the job's descriptor
@@ -151,6 +158,7 @@ class Harness {
   uint64_t cycle_limit = 2000000;
   bool log_records = true;
   uint64_t stall_limit = 300000;
+  uint64_t queue_stall_limit = 20000;
   unsigned instance = 5;
 
   // Clock and reset
@@ -205,6 +213,8 @@ class Harness {
   std::string latency_summary() const;
   uint64_t assertion_failures() const { return assert_failures_; }
   const std::vector<AbortSpan>& abort_spans() const { return abort_spans_; }
+  bool queue_waiting(unsigned q) const;
+  uint64_t longest_queue_gap() const { return longest_gap_; }
 
   // Measurements
   uint64_t gather_beats_total() const { return gather_beat_count_; }
@@ -240,6 +250,10 @@ class Harness {
     read_owner_.add(addr & ~63ull, (addr + bytes + 63) & ~63ull, static_cast<int>(q));
   }
   int record_queue(uint64_t addr) const;
+  void snoop_write(uint32_t addr, uint32_t data, uint32_t strb);
+  void progress(int q, const char* kind);
+  void gather_progress(uint64_t addr, const char* kind);
+  std::string queue_registers(unsigned q);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vhgm_top> top_;
@@ -272,6 +286,10 @@ class Harness {
   uint64_t next_job_ = 1;
   uint64_t record_count_ = 0;
   uint64_t last_progress_ = 0;
+  bool quiesce_ = false;
+  bool diagnosing_ = false;
+  uint64_t longest_gap_ = 0;
+  unsigned longest_gap_queue_ = 0;
 
   uint64_t gather_beat_count_ = 0;
   uint64_t first_beat_cycle_ = 0;

@@ -139,44 +139,19 @@ void note_latency(Harness& h, const char* what, uint64_t id) {
                 job.record_cycle - job.submit_cycle));
 }
 
-// Progress report and a per-queue watchdog. The harness watchdog counts records of every queue, so a queue
-// that stops while the others complete jobs would only be caught at the cycle limit
-constexpr uint64_t kQueueStall = 100000;
-
-class Watch {
+// Report each queue's gather beats every 25,000 cycles
+class Report {
  public:
-  explicit Watch(Harness& h, bool report = true) : h_(h), report_(report), next_(h.cycle + 25000) {}
-  void check();
+  explicit Report(Harness& h) : h_(h), next_(h.cycle + 25000) {}
+  void update();
 
  private:
   Harness& h_;
-  bool report_;
   uint64_t next_;
-  uint64_t beats_[16] = {};
-  uint64_t records_[16] = {};
-  uint64_t since_[16] = {};
 };
 
-void Watch::check() {
-  for (unsigned q = 0; q < queues(); ++q) {
-    const QueueSoft& soft = h_.queue(q);
-    if (!soft.configured) continue;
-    uint64_t records = soft.jobs_done + soft.faults;
-    if (soft.beats != beats_[q] || records != records_[q] || soft.outstanding.empty() || soft.faulted) {
-      beats_[q] = soft.beats;
-      records_[q] = records;
-      since_[q] = h_.cycle;
-      continue;
-    }
-    if (h_.cycle - since_[q] > kQueueStall) {
-      h_.fail(format("watchdog: queue %u moved no gather beat and wrote no record for %" PRIu64
-                     " cycles with %zu jobs outstanding from index %u (Q_STATE %#x, FETCH %u, HEAD %u)",
-                     q, h_.cycle - since_[q], soft.outstanding.size(), soft.outstanding.begin()->first,
-                     h_.read_reg(HGM_Q(q, HGM_Q_STATE)), h_.read_reg(HGM_Q(q, HGM_Q_FETCH)) & 0xFFFF,
-                     h_.read_reg(HGM_Q(q, HGM_Q_HEAD)) & 0xFFFF));
-    }
-  }
-  if (!report_ || h_.cycle < next_) return;
+void Report::update() {
+  if (h_.cycle < next_) return;
   next_ = h_.cycle + 25000;
   std::string beats;
   for (unsigned q = 0; q < queues(); ++q) {
@@ -189,9 +164,9 @@ void Watch::check() {
 void run_until(Harness& h, unsigned first_busy, unsigned last_busy, const std::function<bool()>& condition,
                uint64_t limit, const std::string& what, uint16_t& tag) {
   uint64_t start = h.cycle;
-  Watch watch(h);
+  Report report(h);
   while (!condition()) {
-    watch.check();
+    report.update();
     for (unsigned q = first_busy; q <= last_busy; ++q) {
       if (!h.queue(q).faulted) top_up_queue(h, q, 3, [&] { return short_spec(h, tag++); });
     }
@@ -404,9 +379,7 @@ void ShortChurn::run() {
   // Traffic with faults and resets
   uint64_t start = h_.cycle;
   uint64_t next_report = start + 20000;
-  Watch watch(h_, false);
   while (h_.cycle < start + kChurnCycles) {
-    watch.check();
     for (unsigned q = 0; q < count_; ++q) {
       handle_fault(q);
       top_up(q);
@@ -429,7 +402,6 @@ void ShortChurn::run() {
       busy = busy || h_.queue(q).faulted;
     }
     if (!busy) break;
-    watch.check();
     if (h_.cycle - drain_start > 400000) h_.fail("jobs stopped draining");
     h_.run(256);
   }
@@ -543,9 +515,9 @@ void test_stream_lag_faults(Harness& h) {
 
   // Watch every queue: the state while the older job runs, the record, then resume
   uint64_t start = h.cycle;
-  Watch watch(h);
+  Report report(h);
   for (;;) {
-    watch.check();
+    report.update();
     bool finished = true;
     for (unsigned q = 0; q < lag_queues; ++q) {
       Round& round = rounds[q];
