@@ -64,6 +64,16 @@ checks every output row bit for bit, every completion and fault record, the
 fault registers and the counters. Tests marked "both" also run on the reduced
 build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
 
+The harness also fails a test when a queue with work shows no progress for
+20,000 cycles. A queue has work while it is enabled, not quiesced, FAULTED or
+resetting, has a nonzero weight and quantum, and holds a job whose doorbell has
+been written and whose record has not arrived. Progress is a record of the
+queue, a gather AR or R beat inside one of its table windows, a read of its
+ring or CSR arrays, or a write of its outputs or records. The limit is twice
+the sum of target 4's bound for a whole job under full load (7,520 cycles) and
+the abort bound (2,000 cycles), to leave room for the longer latencies, stall
+bursts and larger quanta that the tests use.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 8 44 24
@@ -198,8 +208,7 @@ build with a ``reduced_`` prefix. Run one with ``make top-<name>``.
        older job's last rows, queue resets in mid-job, and churn of jobs of
        zero to three rows at the smallest caps with random faults and resets
      - Outputs and records against the model, completion order, fault code,
-       row and nonzero, no record for an aborted younger job, a watchdog per
-       queue of 100,000 cycles without a beat or record
+       row and nonzero, no record for an aborted younger job
    * - ``target1_util`` to ``target4_latency``, ``util_sweep``
      - full
      - The four targets of the requirements (see `Targets`_), and gather-port
