@@ -52,6 +52,7 @@ struct Lane {
   uint32_t max_beats = 0;
   uint32_t max_acc = 0;
   std::vector<uint64_t> jobs;
+  std::vector<std::pair<uint64_t, Caps>> cap_history;
   uint64_t fault_job = 0;
   uint64_t faults_seen = 0;
   uint64_t dip_end = 0;
@@ -91,6 +92,13 @@ struct StallEpoch {
 };
 
 constexpr uint64_t kFeltMinimum = 200;
+
+// Job time bound. A request can find a full return buffer ahead of it, drained at the memory model's slowest
+// R rate of 0.7 beats a cycle
+constexpr uint64_t kFixedRounds = 6;
+constexpr uint64_t kRoundOverhead = 64;
+constexpr uint64_t kQueueingBeats = HGM_RB_SLOTS * 10 / 7;
+constexpr uint32_t kChunkCapLimited = 8;
 constexpr uint64_t kAbortLimit = 2000;
 constexpr double kStrayRate = 0.002;
 
@@ -118,6 +126,12 @@ class RandomTest {
   void chip_reset_event();
   void remove_rules(int owner);
   void progress();
+  void log_caps(unsigned q, const Caps& caps);
+  Caps lowest_caps(const Lane& lane, uint64_t start, uint64_t end) const;
+  uint64_t round_trip(uint64_t start, uint64_t end) const;
+  uint64_t quiesced(uint64_t start, uint64_t end) const;
+  uint64_t job_bound(const Lane& lane, const Job& job, uint64_t start, uint64_t end) const;
+  void check_job_times();
   void plan_stalls();
   void next_stalls();
   bool plan_done() const;
@@ -143,6 +157,10 @@ class RandomTest {
   uint64_t gather_strays_ = 0;
   uint64_t mem_strays_ = 0;
   uint64_t stray_flags_ = 0;
+
+  // Slowest read latency and quiesce spans over time, for the job time bound
+  std::vector<std::pair<uint64_t, uint32_t>> latency_history_;
+  std::vector<std::pair<uint64_t, uint64_t>> quiesce_spans_;
 };
 
 void RandomTest::build_lane(unsigned q) {
@@ -196,6 +214,7 @@ void RandomTest::program_lane(unsigned q) {
   h_.write_reg(HGM_Q(q, HGM_Q_WEIGHT), lane.weight);
   h_.write_reg(HGM_Q(q, HGM_Q_QUANTUM), lane.quantum);
   h_.set_caps(q, lane.caps);
+  log_caps(q, lane.caps);
   h_.enable_queue(q, true);
   lane.fault_job = 0;
   lane.dip_end = 0;
@@ -415,6 +434,7 @@ void RandomTest::random_memory() {
     c.b_gap = 0.1 * pick(0, 4);
     c.interleave = 0.1 * pick(2, 9);
   }
+  latency_history_.push_back({h_.cycle, h_.gather->config().read_latency_max});
   h_.note(format("memory profile %u", profile));
 }
 
@@ -435,6 +455,10 @@ void RandomTest::cap_event() {
     if (reg == HGM_Q_CAP_BEATS || reg == HGM_Q_CAP_SLOTS) value = pick(0, lane.max_beats - 1);
     if (reg == HGM_Q_CAP_ACC) value = pick(0, lane.max_acc - 1);
     h_.write_reg(HGM_Q(q, reg), value);
+    Caps lowered = lane.caps;
+    uint32_t* fields[4] = {&lowered.beats, &lowered.slots, &lowered.acc, &lowered.chunks};
+    *fields[(reg - HGM_Q_CAP_BEATS) / 4] = value;
+    log_caps(q, lowered);
     lane.dip_end = h_.cycle + pick(500, 3000);
     h_.note(format("queue %u: cap register %#x lowered to %u until cycle %" PRIu64, q, reg, value, lane.dip_end));
     ++tally_.cap_dips;
@@ -442,6 +466,7 @@ void RandomTest::cap_event() {
   }
   lane.caps = random_caps(lane);
   h_.set_caps(q, lane.caps);
+  log_caps(q, lane.caps);
   h_.note(format("queue %u: caps %u/%u/%u/%u", q, lane.caps.beats, lane.caps.slots, lane.caps.acc, lane.caps.chunks));
   ++tally_.cap_writes;
 }
@@ -451,6 +476,7 @@ void RandomTest::end_dips(bool all) {
     Lane& lane = lanes_[q];
     if (lane.dip_end == 0 || (!all && h_.cycle < lane.dip_end)) continue;
     h_.set_caps(q, lane.caps);
+    log_caps(q, lane.caps);
     lane.dip_end = 0;
   }
 }
@@ -507,6 +533,7 @@ void RandomTest::quiesce_event() {
   if (h_.records_seen() != records || h_.gather_beats_total() != beats) h_.fail("traffic while quiesced");
   h_.note(format("quiesced after %" PRIu64 " cycles, idle for 1,500", h_.cycle - start - 1500));
   h_.write_reg(HGM_CTRL, 0);
+  quiesce_spans_.push_back({start, h_.cycle});
   ++tally_.quiesces;
 }
 
@@ -549,6 +576,127 @@ void RandomTest::progress() {
                  " quiesces, %" PRIu64 " chip resets",
                  tally_.jobs, tally_.empty_jobs, tally_.injected, good, rows, tally_.faults, h_.gather_beats_total(),
                  tally_.cap_writes, tally_.cap_dips, tally_.queue_resets, tally_.quiesces, tally_.chip_resets));
+}
+
+void RandomTest::log_caps(unsigned q, const Caps& caps) { lanes_[q].cap_history.push_back({h_.cycle, caps}); }
+
+// Lowest value of each cap in force at any time in [start, end)
+Caps RandomTest::lowest_caps(const Lane& lane, uint64_t start, uint64_t end) const {
+  Caps lowest = {0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF};
+  for (size_t i = 0; i < lane.cap_history.size(); ++i) {
+    const auto& entry = lane.cap_history[i];
+    bool superseded = i + 1 < lane.cap_history.size() && lane.cap_history[i + 1].first <= start;
+    if (superseded || entry.first >= end) continue;
+    lowest.beats = std::min(lowest.beats, entry.second.beats);
+    lowest.slots = std::min(lowest.slots, entry.second.slots);
+    lowest.acc = std::min(lowest.acc, entry.second.acc);
+    lowest.chunks = std::min(lowest.chunks, entry.second.chunks);
+  }
+  return lowest;
+}
+
+// Worst round trip of one request in [start, end), at the slowest latency in force
+uint64_t RandomTest::round_trip(uint64_t start, uint64_t end) const {
+  uint32_t latency = 0;
+  for (size_t i = 0; i < latency_history_.size(); ++i) {
+    bool superseded = i + 1 < latency_history_.size() && latency_history_[i + 1].first <= start;
+    if (superseded || latency_history_[i].first >= end) continue;
+    latency = std::max(latency, latency_history_[i].second);
+  }
+  return latency + kQueueingBeats + kRoundOverhead;
+}
+
+uint64_t RandomTest::quiesced(uint64_t start, uint64_t end) const {
+  uint64_t cycles = 0;
+  for (const auto& span : quiesce_spans_) {
+    uint64_t from = std::max(span.first, start);
+    uint64_t to = std::min(span.second, end);
+    if (to > from) cycles += to - from;
+  }
+  return cycles;
+}
+
+// Longest time a job should take once it is at the front of its queue. Caps below two requests, two blocks or a
+// few chunks turn its requests, row slices or chunk reads into one round trip each. A queue with a small credit
+// also waits for the others' turns, at half a beat a cycle or more
+uint64_t RandomTest::job_bound(const Lane& lane, const Job& job, uint64_t start, uint64_t end) const {
+  const Window& window = lane.windows[(job.desc.control >> HGM_DESC_WINDOW_SHIFT) & HGM_DESC_WINDOW_MASK];
+  uint32_t slices = hgm_model::slice_count(window.dim);
+
+  // Count requests and row slices
+  uint64_t requests = 0, row_slices = 0, empty_slices = 0;
+  uint32_t pointer = h_.memory.read32(job.desc.rowptr_addr);
+  for (uint32_t r = 0; r < job.desc.rows; ++r) {
+    uint32_t next = h_.memory.read32(job.desc.rowptr_addr + 4ull * (r + 1));
+    requests += static_cast<uint64_t>(next - pointer) * slices;
+    (next == pointer ? empty_slices : row_slices) += slices;
+    pointer = next;
+  }
+
+  // Serialized rounds under the lowest caps of the span
+  Caps caps = lowest_caps(lane, start, end);
+  uint32_t beats = hgm_model::max_request_beats(window);
+  uint32_t block = hgm_model::max_acc_vectors(window);
+  uint64_t in_flight = std::max<uint32_t>(1, std::max(std::min(caps.beats, caps.slots), beats) / beats);
+  uint64_t blocks = std::max<uint32_t>(1, std::max(caps.acc, block) / block);
+  uint64_t rounds = std::max((requests + in_flight - 1) / in_flight, (row_slices + blocks - 1) / blocks);
+  if (caps.chunks <= kChunkCapLimited) {
+    uint64_t chunks = std::max<uint32_t>(1, std::max<uint32_t>(caps.chunks, 2) - 2);
+    rounds = std::max(rounds, (row_slices + empty_slices + chunks - 1) / chunks);
+  }
+
+  // Add the wait for other queues' turns
+  uint64_t credits = 0;
+  for (const Lane& other : lanes_) credits += other.used ? other.weight * other.quantum : 0;
+  uint64_t own = std::max<uint64_t>(1, lane.weight * lane.quantum);
+  return (kFixedRounds + rounds) * round_trip(start, end) + 2 * job.gather_beats * credits / own;
+}
+
+// Time each completed job from the later of its doorbell and the previous record of its queue, less quiesced
+// time. The latency from the doorbell also holds the older jobs of the ring, so it is only reported
+void RandomTest::check_job_times() {
+  uint64_t checked = 0;
+  double worst = 0.0;
+  std::string worst_job, longest_job, slowest_job;
+  uint64_t longest = 0, slowest = 0;
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    const Lane& lane = lanes_[q];
+    uint64_t previous = 0;
+    for (uint64_t id : lane.jobs) {
+      const Job& job = h_.job(id);
+      if (!job.done || job.record_index == 0 || !job.submitted) continue;
+      uint64_t start = std::max(job.submit_cycle, previous);
+      uint64_t end = job.record_cycle;
+      previous = std::max(previous, end);
+
+      // Record the longest wait from the doorbell
+      if (end - job.submit_cycle > slowest) {
+        unsigned ahead = 0;
+        for (uint64_t other : lane.jobs) {
+          ahead += other < id && h_.job(other).done && h_.job(other).record_cycle > job.submit_cycle;
+        }
+        slowest = end - job.submit_cycle;
+        slowest_job = format("queue %u index %u, %" PRIu64 " cycles of it behind %u older jobs", q, job.index,
+                             start - job.submit_cycle, ahead);
+      }
+      if (job.faulted) continue;
+
+      // Check the job's own time
+      uint64_t time = end - start - quiesced(start, end);
+      uint64_t bound = job_bound(lane, job, start, end);
+      std::string what = format("queue %u index %u, %" PRIu64 " cycles from %" PRIu64 ", bound %" PRIu64, q, job.index,
+                                time, start, bound);
+      if (time > bound) h_.fail("job took longer than its bound: " + what);
+      double ratio = static_cast<double>(time) / static_cast<double>(bound);
+      if (ratio > worst) worst = ratio, worst_job = what;
+      if (time > longest) longest = time, longest_job = what;
+      ++checked;
+    }
+  }
+  if (checked == 0) h_.fail("no completed job to check against its bound");
+  h_.note(format("job time: %" PRIu64 " jobs within their bounds, longest %s, closest to its bound (%.2f) %s",
+                 checked, longest_job.c_str(), worst, worst_job.c_str()));
+  h_.note(format("job latency: longest %" PRIu64 " cycles from the doorbell, %s", slowest, slowest_job.c_str()));
 }
 
 // Every channel alone, all together, random mixes and the two flow patterns, in an order set by the seed
@@ -883,6 +1031,7 @@ void RandomTest::run() {
     if (lanes_[q].used) h_.check_counters(q);
   }
   progress();
+  if (!stalls_) check_job_times();
   if (!reset_done) h_.fail("the chip reset never ran");
   if (stalls_) {
     expect_ports_idle("every queue idle");
