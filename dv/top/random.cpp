@@ -618,7 +618,7 @@ uint64_t RandomTest::quiesced(uint64_t start, uint64_t end) const {
 
 // Longest time a job should take once it is at the front of its queue. Caps below two requests, two blocks or a
 // few chunks turn its requests, row slices or chunk reads into one round trip each. A queue with a small credit
-// also waits for the others' turns, at half a beat a cycle or more
+// also waits for the others' turns
 uint64_t RandomTest::job_bound(const Lane& lane, const Job& job, uint64_t start, uint64_t end) const {
   const Window& window = lane.windows[(job.desc.control >> HGM_DESC_WINDOW_SHIFT) & HGM_DESC_WINDOW_MASK];
   uint32_t slices = hgm_model::slice_count(window.dim);
@@ -633,23 +633,32 @@ uint64_t RandomTest::job_bound(const Lane& lane, const Job& job, uint64_t start,
     pointer = next;
   }
 
-  // Serialized rounds under the lowest caps of the span
+  // Serialized rounds under the lowest caps of the span, the shared slots, IDs and accumulator space, and the
+  // job's share of the chunk pool
   Caps caps = lowest_caps(lane, start, end);
+  uint64_t credits = 0, active = 0;
+  for (const Lane& other : lanes_) {
+    credits += other.used ? other.weight * other.quantum : 0;
+    active += other.used;
+  }
   uint32_t beats = hgm_model::max_request_beats(window);
   uint32_t block = hgm_model::max_acc_vectors(window);
-  uint64_t in_flight = std::max<uint32_t>(1, std::max(std::min(caps.beats, caps.slots), beats) / beats);
-  uint64_t blocks = std::max<uint32_t>(1, std::max(caps.acc, block) / block);
+  uint32_t gather_cap = std::min<uint32_t>(std::max(std::min(caps.beats, caps.slots), beats), HGM_RB_SLOTS);
+  uint32_t acc_cap = std::min<uint32_t>(std::max(caps.acc, block), HGM_ACC_VECTORS - 8 * (HGM_NUM_QUEUES - 1));
+  uint32_t chunk_cap = std::min<uint32_t>(caps.chunks, std::max<uint32_t>((HGM_CSR_CHUNKS - active) / active, 2));
+  uint64_t in_flight = std::max<uint32_t>(1, std::min<uint32_t>(gather_cap / beats, HGM_NUM_TAGS / 2));
+  uint64_t blocks = std::max<uint32_t>(1, acc_cap / block);
   uint64_t rounds = std::max((requests + in_flight - 1) / in_flight, (row_slices + blocks - 1) / blocks);
-  if (caps.chunks <= kChunkCapLimited) {
-    uint64_t chunks = std::max<uint32_t>(1, std::max<uint32_t>(caps.chunks, 2) - 2);
+  if (chunk_cap <= kChunkCapLimited) {
+    uint64_t chunks = std::max<uint32_t>(1, std::max<uint32_t>(chunk_cap, 2) - 2);
     rounds = std::max(rounds, (row_slices + empty_slices + chunks - 1) / chunks);
   }
 
-  // Add the wait for other queues' turns
-  uint64_t credits = 0;
-  for (const Lane& other : lanes_) credits += other.used ? other.weight * other.quantum : 0;
+  // Add the wait for other queues' turns, whose beats move at half a beat a cycle or one per ID and round trip
+  uint64_t trip = round_trip(start, end);
   uint64_t own = std::max<uint64_t>(1, lane.weight * lane.quantum);
-  return (kFixedRounds + rounds) * round_trip(start, end) + 2 * job.gather_beats * credits / own;
+  uint64_t cycles_per_beat = std::max<uint64_t>(2, (trip + HGM_NUM_TAGS - 1) / HGM_NUM_TAGS);
+  return (kFixedRounds + rounds) * trip + job.gather_beats * credits * cycles_per_beat / own;
 }
 
 // Time each completed job from the later of its doorbell and the previous record of its queue, less quiesced
