@@ -97,7 +97,7 @@ constexpr uint64_t kFeltMinimum = 200;
 // R rate of 0.7 beats a cycle
 constexpr uint64_t kFixedRounds = 6;
 constexpr uint64_t kRoundOverhead = 64;
-constexpr uint64_t kQueueingBeats = HGM_RB_SLOTS * 10 / 7;
+constexpr uint64_t kQueueingCycles = HGM_RB_SLOTS * 10 / 7;
 constexpr uint32_t kChunkCapLimited = 8;
 constexpr uint64_t kAbortLimit = 2000;
 constexpr double kStrayRate = 0.002;
@@ -603,7 +603,7 @@ uint64_t RandomTest::round_trip(uint64_t start, uint64_t end) const {
     if (superseded || latency_history_[i].first >= end) continue;
     latency = std::max(latency, latency_history_[i].second);
   }
-  return latency + kQueueingBeats + kRoundOverhead;
+  return latency + kQueueingCycles + kRoundOverhead;
 }
 
 uint64_t RandomTest::quiesced(uint64_t start, uint64_t end) const {
