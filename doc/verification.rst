@@ -95,7 +95,10 @@ bursts and larger quanta that the tests use.
        fault kind injected, cap writes and short cap cuts, queue resets,
        quiesce and one chip reset followed by a register read in the first
        cycle after it. The seed is the number in the name
-     - Every job, record, fault register, DOORBELL and counter
+     - Every job, record, fault register, DOORBELL and counter. Each job's
+       own time, from its doorbell or its queue's previous record, is within
+       the round trips that the caps in force allow (not checked in the
+       ``random_stall`` tests)
    * - ``random_stall_s4`` to ``random_stall_s6``, ``random_stall_s10``
      - full, reduced (s10)
      - The random tests with stall bursts on every channel of the three ports

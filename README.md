@@ -312,18 +312,17 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   reset, at 2 queues, 8 slots and 4 IDs, because k-induction would need
   invariants on the buffer's internal registers. The progress bounds that they
   state are checked only within that depth.
-- Before the streamer's register-file rework, `make top-random_s1` ran 889,904
-  cycles with a longest job of 496,634 cycles. Before the gather-ID change and
-  the row-start hold it ran 460,352 cycles with a longest job of 120,544. Its
-  stimulus follows the block's timing, and the longer run wrote 17 caps, among
-  them a chunk cap of 2 on a queue with multi-slice rows. Every output was
-  checked, and the cause of the long job has not been traced.
-- With caps of 8 accumulator vectors, the jobs of `make top-reduced_random_s2`
-  are held to one block and drain slowly. Before the streamer's register-file
-  rework it ran 2,077,080 cycles (1,911,138 before the gather-ID change, with a
-  longest job of 1,149,636 cycles), so the random tests have a limit of
-  4,000,000 cycles. The watchdog that fails a test after 300,000 cycles without
-  a completion record still catches a hang of the whole block.
+- A job of a queue whose beat cap is below twice its largest request moves one
+  request per memory round trip, as the caps section of the Hingham-SpMM
+  Architecture states, and the jobs behind it in its ring wait for it. In
+  `make top-random_s1` the longest job took 228,175 cycles from its doorbell,
+  225,465 of them behind 63 older jobs of such a queue (beat cap 15 against
+  requests of up to 14 beats at a mean latency of 824 cycles), and the run took
+  602,007 cycles. The random tests bound every job's own time by the round
+  trips that the caps in force allow, and the closest job came to 0.37 of its
+  bound in that run and 0.84 in `make top-reduced_random_s9`. The bound is loose
+  for queues with little credit, so it catches a hang or gross starvation but
+  not a small slowdown. The random tests have a limit of 4,000,000 cycles.
 - The random stall tests (`make top-random_stall_s4` and the others of that
   name) check the abort bound loosely. They subtract every cycle in which any
   request is held on `m_mem` AR, AW or W, not only the faulting queue's own,
