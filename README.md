@@ -123,6 +123,8 @@ pins only and 30% of the period as port delay.
 |---|---|---|---|
 | Target 1, gather utilisation, one queue BF16 dim 128 | 95.29% | at least 90% | `make top-target1_util` |
 | Target 2, worst relative share error | 0.15% | under 5% | `make top-target2_fair` |
+| Weighted shares, every queue backlogged at weights 1 to 4 | worst relative share error 3.04% full, 3.76% reduced | under 5% | `make top-trace_weighted_shares`, `make top-reduced_trace_weighted_shares` |
+| Weight or quantum write to the queue's first burst on `m_gather` AR | 16 to 18 cycles full, 16 to 17 reduced | 20 cycles | `make top-trace_weight_latency`, `make top-reduced_trace_weight_latency` |
 | Target 3, share change with one queue faulting | 0.09%, outputs bit-identical, 27 aborts, worst abort 408 cycles | under 2% | `make top-target3_isolation` |
 | Target 4, loaded over unloaded latency | 1.81 (3,693 over 2,042 cycles) | at most 4 | `make top-target4_latency` |
 | Abort, last gather beat to fault record B | 1,207 cycles worst in the full build, 1,003 in the reduced build | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
