@@ -39,7 +39,7 @@ TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_
 
 # Verilator build of one configuration: $(1) name, $(2) parameters, $(3) C++ defines.
 # The C++ compile runs under this make's job server. Model code at -O2 because
-# the target runs are long, start-up code at -O1 because it runs once
+# the target runs are long, start-up code at -O0 because it runs once
 define top_build
 $(TOP_DIR)/$(1)/Vhgm_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(COVER_SOURCES) $(TOP_COVER_FILES) dv/top/top.mk
 	@mkdir -p $(TOP_DIR)/$(1)
@@ -50,12 +50,15 @@ $(TOP_DIR)/$(1)/Vhgm_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(COVER_SOURC
 	     -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -I$(CURDIR)/sw $(3)" \
 	     -Mdir $(TOP_DIR)/$(1)/obj -o ../Vhgm_top $(TOP_SOURCES) dv/cover/hgm_cover_save.cpp \
 	   && $$(MAKE) --no-print-directory -C $(TOP_DIR)/$(1)/obj -f Vhgm_top.mk OBJCACHE=$(OBJCACHE) \
-	     OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2; } > $(TOP_DIR)/$(1)/build.log 2>&1 \
+	     OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2; } > $(TOP_DIR)/$(1)/build.log 2>&1 \
 	  || { tail -30 $(TOP_DIR)/$(1)/build.log; echo "FAIL: top-build-$(1) (see $(TOP_DIR)/$(1)/build.log)"; exit 1; }
 endef
 
 $(eval $(call top_build,full,,))
 $(eval $(call top_build,reduced,$(REDUCED_PARAMS),-DHGM_REDUCED_BUILD))
+
+TOP_BUILDS := $(TOP_DIR)/full/Vhgm_top $(TOP_DIR)/reduced/Vhgm_top $(TOP_DIR)/selftest/test_model \
+  $(TOP_DIR)/selftest/test_axi_memory
 
 top-build: $(TOP_DIR)/full/Vhgm_top $(TOP_DIR)/reduced/Vhgm_top
 
