@@ -74,8 +74,12 @@ endif
 .SECONDEXPANSION:
 .SECONDARY:
 
-# Unit testbenches: dv/unit/NAME/tb.f, optional gen.py. Short runs, so -O1
+# Unit testbenches: dv/unit/NAME/tb.f, optional gen.py. Model code at -O1, or at
+# -O0 for the units whose runs stay within a few seconds at -O0. Start-up code
+# at -O0. The mutant copies build the same way
 UNIT_DIR := $(BUILD)/unit$(SIM_SUFFIX)
+UNIT_SHORT_RUNS := align_conv dequant desc_fetch fault_mgr gather_issue regs return_buf
+unit_opt = $(if $(filter $(1),$(UNIT_SHORT_RUNS)),-O0,-O1)
 
 # A testbench may list sources of another unit's folder in its tb.f
 UNIT_SOURCES = $(wildcard dv/unit/$(1)/*) $(filter dv/%,$(shell cat dv/unit/$(1)/tb.f 2>/dev/null))
@@ -86,7 +90,7 @@ $(UNIT_DIR)/%/sim: $(RTL_FILES) $(COVER_SOURCES) $$(call UNIT_SOURCES,$$*) Makef
 	@{ $(VERILATOR) --cc --exe --main --timing $(SIM_FLAGS) $(COVER_FLAGS) $(SPLIT_FLAGS) \
 	     --prefix Vsim -Mdir $(@D)/obj -o ../sim -f dv/unit/$*/tb.f $(COVER_SOURCES) \
 	   && $(MAKE) --no-print-directory -C $(@D)/obj -f Vsim.mk OBJCACHE=$(OBJCACHE) \
-	     OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1; } > $(@D)/build.log 2>&1 \
+	     OPT_FAST=$(call unit_opt,$*) OPT_SLOW=-O0 OPT_GLOBAL=-O1; } > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; echo "FAIL: $* (build)"; exit 1; }
 
 $(UNIT_DIR)/%/vectors.done: dv/unit/%/gen.py
@@ -129,12 +133,37 @@ $(LOG_DIR)/cross-check.log: $(wildcard dv/ref/* dv/model/* dv/tests/cases/*)
 	  if [ $$status -ne 0 ] && ! grep -q "^FAIL: " $@.run; then echo "FAIL: cross_check (exit status $$status)" >> $@.run; fi; \
 	  mv $@.run $@; grep -E "^(PASS|FAIL): " $@
 
-.PHONY: test-logs
-test-logs: $(TEST_LOGS)
+# Runs of 40 s or more in the last full run, longest first. make test builds
+# every binary before it starts any run, because make starts a run whose binary
+# finishes late only on its next pass through the list, behind shorter runs
+LONG_RUNS := top-reduced_index_wrap top-util_sweep top-random_s1 top-random_s2 top-reduced_random_s2 \
+  top-reduced_random_s1 top-target3_isolation top-random_s3 top-reduced_random_s9 top-reduced_random_s3 \
+  top-random_stall_s6 top-random_stall_s4 top-random_stall_s5 top-target2_fair top-write_stall \
+  top-stream_lag_faults unit-csr_stream_min top-reduced_random_stall_s10 top-reduced_stream_lag \
+  top-stream_lag_reset unit-csr_stream_full top-reduced_write_fault_isolation top-write_fault_isolation \
+  top-stream_lag top-target1_util top-reduced_stream_lag_faults top-cap_mix top-stream_short_churn \
+  top-repeat_faults top-reduced_stream_short_churn top-reduced_stream_lag_reset unit-fair_arb \
+  top-reset_storm top-reduced_decerr_reuse top-reduced_cap_mix top-reset_traffic top-decerr_reuse \
+  top-reduced_write_stall top-reduced_reset_storm top-fault_count top-bf16_short_rows top-stall_bursts
+RUN_ORDER := $(filter $(TEST_LOGS),$(addprefix $(LOG_DIR)/,$(addsuffix .log,$(LONG_RUNS))))
+RUN_ORDER += $(filter-out $(RUN_ORDER),$(TEST_LOGS))
+
+# Every binary the tests need, the slowest builds first
+UNIT_BUILD_ORDER := csr_stream_full csr_stream_min fair_arb out_writer
+UNIT_BUILD_ORDER += $(filter-out $(UNIT_BUILD_ORDER),$(UNIT_TESTS))
+TEST_BUILDS := $(TOP_BUILDS) $(addprefix $(UNIT_DIR)/,$(addsuffix /sim,$(filter $(UNIT_TESTS),$(UNIT_BUILD_ORDER)))) \
+  $(foreach unit,$(UNIT_TESTS),$(if $(wildcard dv/unit/$(unit)/gen.py),$(UNIT_DIR)/$(unit)/vectors.done))
+
+.PHONY: test-builds test-logs
+test-builds: $(TEST_BUILDS)
+
+test-logs: $(RUN_ORDER)
 
 test:
 	@rm -rf $(LOG_DIR) $(COV_DIR)
-	@echo "test: building and running $(words $(TEST_LOGS)) test groups with $(JOBS) jobs"
+	@echo "test: building $(words $(TEST_BUILDS)) binaries with $(JOBS) jobs"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-builds; true
+	@echo "test: running $(words $(TEST_LOGS)) test groups with $(JOBS) jobs, longest first"
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-logs; true
 	@for log in $(TEST_LOGS); do \
 	  name=$$(basename $$log .log); \
@@ -152,7 +181,8 @@ COVER_DATA := $(BUILD)/coverage
 coverage:
 	@if [ "$(COVER)" != 1 ]; then echo "FAIL: coverage needs COVER=1 builds"; exit 1; fi
 	@mkdir -p $(COVER_DATA)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-logs > $(COVER_DATA)/tests.log 2>&1; true
+	@{ $(MAKE) --no-print-directory -k -j$(JOBS) test-builds; \
+	   $(MAKE) --no-print-directory -k -j$(JOBS) test-logs; } > $(COVER_DATA)/tests.log 2>&1; true
 	@{ missing=0; for log in $(filter-out %/cross-check.log %/top-selftest.log,$(TEST_LOGS)); do \
 	    name=$$(basename $$log .log); \
 	    if [ ! -s $(COV_DIR)/$$name.dat ]; then echo "FAIL: coverage_data $$name left no coverage file"; missing=1; fi; \
@@ -204,5 +234,5 @@ gls:
 # Planted-fault table against the unit tests, one copy of the tree per row
 .PHONY: mutants
 mutants:
-	@MUTANT_WORK=$(CURDIR)/$(BUILD)/mutants MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh | tee $(BUILD)/mutants.log
+	@MUTANT_WORK=$(abspath $(BUILD)/mutants) MUTANT_TIMES=$(abspath $(LOG_DIR)) MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh | tee $(BUILD)/mutants.log
 	@bash dv/summary.sh $(BUILD)/mutants.log dv/known_failures.txt

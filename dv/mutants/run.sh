@@ -51,9 +51,23 @@ run_one() {
 export -f run_one
 export root work results waived table limit
 
+# Order the rows by the last run time of their test, slowest first, so that a
+# long run does not start last. Without make test's logs the table order stays
+last_run() {
+  sed -n "s/^time: unit-$1 \([0-9]*\) s$/\1/p" "${MUTANT_TIMES:-}/unit-$1.log" 2>/dev/null | tail -1
+}
+order=()
+while IFS=$'\t' read -r id test; do
+  seconds="$(last_run "$test")"
+  order+=("${seconds:-0} $id")
+done < <(grep -v '^#' "$table" | tail -n +2 | cut -f1,7 | grep -E "^(${MUTANT_ONLY:-.*})"$'\t')
+echo "mutants: running ${#order[@]} rows with $jobs jobs, slowest tests first"
+
 # Run the rows in parallel. MUTANT_ONLY picks rows by a pattern, for example "M03|M17"
-grep -v '^#' "$table" | tail -n +2 | cut -f1 | grep -xE "${MUTANT_ONLY:-.*}" \
-  | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+if [ "${#order[@]}" -gt 0 ]; then
+  printf '%s\n' "${order[@]}" | sort -s -k1,1nr | cut -d' ' -f2 \
+    | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+fi
 
 # Report every row, then the totals
 count() { cut -f2 "$results" | grep -cx "$1"; }
