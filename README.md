@@ -64,15 +64,17 @@ make lint test elab coverage formal mutants
 ```
 
 `.ci/run` installs ccache and the Python reference packages (softfloatpy, ml-dtypes,
-numpy) and runs the six targets one after another, each timed, and fails at the end
-if any failed. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++
-and Python 3. Tests, coverage shortfalls and mutants listed in
-`dv/known_failures.txt` are reported but do not fail a target.
+numpy) and runs the six targets, each timed, and fails at the end if any failed.
+`make lint`, `make elab` and `make formal` need nothing from the tests, so they run
+in the background beside `make test` and their output is printed after it. CI
+needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++ and Python 3.
+Tests, coverage shortfalls and mutants listed in `dv/known_failures.txt` are
+reported but do not fail a target.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, with the checkers, and a limit of 600 lines of logic per module (declarations not counted) |
-| `make test` | Every unit testbench, the top-level tests in both builds and the model cross-check, built and run in parallel (`JOBS`, default the core count), ending with `N passed, N failed` |
+| `make test` | Every unit testbench, the top-level tests in both builds and the model cross-check, built and then run in parallel (`JOBS`, default the core count), ending with `N passed, N failed` |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an initial value, or an undriven or multiply driven net. The reduced read also maps every memory to flops and fails on an undriven bit, which is what an array read with more index codes than entries leaves |
 | `make coverage` | Line, branch and cover-point coverage merged over the runs of `make test`. It fails below 90% or on a cover point never hit |
 | `make formal` | The SymbiYosys proofs under `formal/`, in parallel |
@@ -88,6 +90,40 @@ and Python 3. Tests, coverage shortfalls and mutants listed in
 The full build is `NUM_QUEUES=16 RB_SLOTS=512 NUM_TAGS=128 ACC_VECTORS=256
 CSR_CHUNKS=64`. The reduced build is `4 64 16 64 16` from the same RTL, SDC and
 `syn/config.mk`.
+
+### CI time
+
+`make test` builds every binary first and then starts the runs longest first, in
+the order of the run times of the last full run, so that the long runs overlap the
+short ones. Start-up code is built at `-O0`, as is the model code of the seven units
+whose runs stay within a few seconds at `-O0`. The last `.ci/run` before these
+changes took 3,120 s on 8 cores shared with two layout runs, of which `make test`
+took 2,139 s, `make elab` 271 s, `make mutants` 543 s, `make formal` 108 s and
+`make lint` 54 s.
+
+The figures below were measured with `JOBS=2` on 8 cores shared with other builds
+(load average 10 to 16), one build at a time. Building the top-level start-up code
+at `-O0` left the run times and coverage files unchanged (`formats` ran in 30.8 and
+35.7 s before and in 28.2 and 35.0 s after). The unit builds were measured with
+nine units at `-O0`. `out_writer` and `reduce` went back to `-O1` because their
+runs grew from 2 to 13 s, which puts the unit builds at about 1,620 s. The mutant
+rows are now started with the slowest test first, which made no difference on
+four rows.
+
+| Step | Before | After |
+|---|---|---|
+| Full build, C++ compile (CPU time) | 972 s | 683 s |
+| Reduced build, C++ compile (CPU time) | 462 s | 403 s |
+| All 15 unit builds with an empty cache (CPU time) | 1,871 s | 1,455 s |
+| Nine reduced-build runs, old order against longest first | 221 s | 193 s |
+| Four mutant rows (`MUTANT_ONLY='M14\|M19\|M22\|M27'`) | 118 s | 117 s |
+
+The whole `.ci/run` was not repeated. Replaying the run times of the last CI run
+against the measured build times gives `make test` about 12% shorter, or about
+1,870 s on the same 8 cores. Lint, elab and formal then finish inside it, and the
+whole run should take about 2,500 s, which is still over the half hour. On 2 cores
+the test runs alone add up to about 5,100 s, so the present tests cannot fit the
+half hour there, and the whole run would likely exceed the 120-minute limit of CI.
 
 ## Measured results
 
