@@ -51,8 +51,8 @@ run_one() {
 export -f run_one
 export root work results waived table limit
 
-# Order the rows by the last run time of their test, slowest first, so that a
-# long run does not start last. Without make test's logs the table order stays
+# Start the rows whose test ran longest in make test first, so that a long run
+# does not start last. Without make test's logs the rows keep the table order
 last_run() {
   sed -n "s/^time: unit-$1 \([0-9]*\) s$/\1/p" "${MUTANT_TIMES:-}/unit-$1.log" 2>/dev/null | tail -1
 }
