@@ -65,8 +65,8 @@ make lint test elab coverage formal mutants
 
 `.ci/run` installs ccache and the Python reference packages (softfloatpy, ml-dtypes,
 numpy) and runs the six targets, each timed, and fails at the end if any failed.
-`make lint`, `make elab` and `make formal` need nothing from the tests, so they run
-in the background beside `make test` and their output is printed after it. CI
+`make lint` and `make elab` need nothing from the tests, so they run in the
+background beside `make test` and their output is printed after it. CI
 needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, g++ and Python 3.
 Tests, coverage shortfalls and mutants listed in `dv/known_failures.txt` are
 reported but do not fail a target.
@@ -120,8 +120,8 @@ four rows.
 
 The whole `.ci/run` was not repeated. Replaying the run times of the last CI run
 against the measured build times gives `make test` about 12% shorter, or about
-1,870 s on the same 8 cores. Lint, elab and formal then finish inside it, and the
-whole run should take about 2,500 s, which is still over the half hour. On 2 cores
+1,870 s on the same 8 cores. Lint and elab then finish inside it, and the whole
+run should take about 2,600 s, which is still over the half hour. On 2 cores
 the test runs alone add up to about 5,100 s, so the present tests cannot fit the
 half hour there, and the whole run would likely exceed the 120-minute limit of CI.
 
