@@ -95,20 +95,14 @@ CSR_CHUNKS=64`. The reduced build is `4 64 16 64 16` from the same RTL, SDC and
 
 `make test` builds every binary first and then starts the runs longest first, in
 the order of the run times of the last full run, so that the long runs overlap the
-short ones. Start-up code is built at `-O0`, as is the model code of the seven units
-whose runs stay within a few seconds at `-O0`. The last `.ci/run` before these
-changes took 3,120 s on 8 cores shared with two layout runs, of which `make test`
-took 2,139 s, `make elab` 271 s, `make mutants` 543 s, `make formal` 108 s and
-`make lint` 54 s.
+short ones. The top-level model code is built at `-Os`. Start-up code is built at
+`-O0`, as is the model code of the seven units whose runs stay within a few seconds
+at `-O0`. The last `.ci/run` before these changes took 3,120 s on 8 cores shared
+with two layout runs, of which `make test` took 2,139 s, `make elab` 271 s,
+`make mutants` 543 s, `make formal` 108 s and `make lint` 54 s.
 
 The figures below were measured with `JOBS=2` on 8 cores shared with other builds
-(load average 10 to 16), one build at a time. Building the top-level start-up code
-at `-O0` left the run times and coverage files unchanged (`formats` ran in 30.8 and
-35.7 s before and in 28.2 and 35.0 s after). The unit builds were measured with
-nine units at `-O0`. `out_writer` and `reduce` went back to `-O1` because their
-runs grew from 2 to 13 s, which puts the unit builds at about 1,620 s. The mutant
-rows are now started with the slowest test first, which made no difference on
-four rows.
+(load average 10 to 18), one build at a time.
 
 | Step | Before | After |
 |---|---|---|
@@ -116,14 +110,27 @@ four rows.
 | Reduced build, C++ compile (CPU time) | 462 s | 403 s |
 | All 15 unit builds with an empty cache (CPU time) | 1,871 s | 1,455 s |
 | Nine reduced-build runs, old order against longest first | 221 s | 193 s |
+| Nine paired top-level runs, model code at `-O2` against `-Os` (sum) | 649 s | 590 s |
 | Four mutant rows (`MUTANT_ONLY='M14\|M19\|M22\|M27'`) | 118 s | 117 s |
 
+Building the top-level start-up code at `-O0` left the run times and coverage files
+unchanged (`formats` ran in 30.8 and 35.7 s before and in 28.2 and 35.0 s after).
+The `-Os` model code compiles in the same time as `-O2` (678 and 683 s for the full
+build). The paired runs covered `cap_mix`, `stream_short_churn`, `reset_traffic`,
+`reduced_decerr_reuse` and `reduced_write_stall`, five of them with both binaries
+running at the same time. `-Os` was faster in eight of the nine pairs, with the same
+results and coverage files. The unit builds were measured with nine units at
+`-O0`. `out_writer` and `reduce` went back to `-O1` because their runs grew from 2
+to 13 s, which puts the unit builds at about 1,620 s. The mutant rows now start
+with the slowest test first, which made no difference on four rows.
+
 The whole `.ci/run` was not repeated. Replaying the run times of the last CI run
-against the measured build times gives `make test` about 12% shorter, or about
-1,870 s on the same 8 cores. Lint and elab then finish inside it, and the whole
-run should take about 2,600 s, which is still over the half hour. On 2 cores
-the test runs alone add up to about 5,100 s, so the present tests cannot fit the
-half hour there, and the whole run would likely exceed the 120-minute limit of CI.
+against the measured build times, with the top-level runs 9% shorter, gives
+`make test` about 18% shorter, or about 1,750 s on the same 8 cores. Lint and elab
+then finish inside it, and the whole run should take about 2,450 s, which is still
+over the half hour. On 2 cores the test runs alone add up to about 4,700 s, so the
+present tests cannot fit the half hour there, and the whole run would likely exceed
+the 120-minute limit of CI.
 
 ## Measured results
 
