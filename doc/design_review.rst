@@ -488,8 +488,9 @@ Streamer progress and area
      - Request costs are derived from the offer head, one deficit is worked
        out per queue, the block owners and row bases sit in register files,
        rooms are computed once per queue and one multiplier computes the
-       queues' credits in turn. Unit synthesis gives 70,114 cells, still over
-       the budget (see the README's known issues).
+       queues' credits in turn. Unit synthesis gives 70,114 cells, and
+       71,467 with the credit scan's marks, still over the budget (see the
+       README's known issues).
      - ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` at full size, unit
        ``fair_arb``
    * - P4

@@ -497,17 +497,20 @@ period as input and output delay on every port. The arbiter is budgeted at
 
 .. list-table:: Full-size unit timing (``syn/unit_timing.sh``)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 31 23 23 23
 
    * - Measure
      - Before the rework
      - After
+     - With the credit scan marks
    * - Cells
      - 116,578
      - 70,114
+     - 71,467 (12,062 um2, 11 register files)
    * - Worst slack at 2,083 ps
      - +44.5 ps
      - +163.8 ps
+     - +195.9 ps before any driver is resized
 
 The figures before the rework are those of the tag-ring arbiter, which gave
 103,467 cells in the full-size ``make synth``. The arbiter therefore still
@@ -516,12 +519,11 @@ it. The worst path after the rework runs
 from ``u_acc_alloc.claim_last_base`` through the fit in the queue's own
 reservation and the scheduler to ``req.take``.
 
-These figures predate the marks of the credit scan. Its copies of every
-weight and quantum, the marks and the one-hot read stages add about 290 flops
-and sixteen 16-bit compares, and the unit has not been timed again since. The
-new paths are short. A mark is set from one compare of the register against
-its copy, and the read stage takes a find-first over the marks and a 16-way
-AND-OR select, so neither stage is on the path through the scheduler.
+The marks of the credit scan (copies of every weight and quantum, the marks
+and the one-hot read stages) added 1,353 cells. The worst path is the same
+with them, because a mark is set from one compare of the register against its
+copy and the read stage takes a find-first over the marks and a 16-way AND-OR
+select, so neither stage is on the path through the scheduler.
 
 The flow flattens the unit, so the statistic per module below comes from Yosys
 with ``read_slang`` at full size: ``synth -noabc`` with the hierarchy kept, then

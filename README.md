@@ -188,7 +188,7 @@ pins only and 30% of the period as port delay.
 | Mutants | 28 killed, 2 waived as equivalent, 0 survived, 5 rows retired because their lines are gone and replaced | | `make mutants`, before the streamer's register-file rework |
 | Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix and every later change |
 | Reduced build, whole design (857,303 cells, 131,150 um2) | +277.7 ps, none failing (worst in `hgm_csr_stream`) | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision as `make synth` |
-| Worst slack, `hgm_fair_arb` (70,114 cells) | +163.8 ps | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
+| Worst slack, `hgm_fair_arb` (71,467 cells, 11 register files) | +195.9 ps before any driver is resized | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
 | Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced`, before the arbiter's area rework |
 | Worst slack, `hgm_csr_stream` (262,470 cells, 69 register files) | +119.7 ps before any driver is resized | 0 | `syn/unit_timing.sh hgm_csr_stream rtl/csr.f` |
 | Worst slack, `hgm_csr_stream`, reduced (127,762 cells, 24 register files) | +161.4 ps | 0 | `HGM_BUILD=reduced syn/unit_timing.sh hgm_csr_stream rtl/csr.f`, before the stream queues moved into RAMs |
@@ -262,7 +262,8 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   lanes that the INT8 rate needs.
 - The CSR streamer and the fair arbiter miss their full-size area budgets of
   200,000 and 60,000 cells after two attempts each. Unit synthesis gives 262,470
-  cells for the streamer and 70,114 for the arbiter. The arbiter's 64 offer
+  cells for the streamer and 71,467 for the arbiter (70,114 before its credit
+  scan began to visit a written queue first). The arbiter's 64 offer
   register pairs must stay flops because every stream can push in the same
   cycle, and one grant per cycle needs a compare for every stream and queue.
   Most of the streamer is the walker, row-pointer reader and two stores of each
