@@ -147,3 +147,9 @@ endif
 ifeq ($(HGM_UNIT),hgm_csr_stream_csr_rowptr)
 export CORE_UTILIZATION = 25
 endif
+
+# The segment store part holds one 64x64 register file, which with its halo is
+# 32 um tall, more than the 31 um core that its 1,158 cells give at 40%
+ifeq ($(HGM_UNIT),hgm_csr_stream_csr_store)
+export CORE_UTILIZATION = 30
+endif
