@@ -202,9 +202,9 @@ pins only and 30% of the period as port delay.
 | Worst slack, `hgm_mem_port` (17,673 cells) | +239.8 ps | 0 | `syn/unit_timing.sh hgm_mem_port rtl/front.f` |
 | Worst slack, `hgm_regs` (87,910 cells) | +595.0 ps | 0 | `syn/unit_timing.sh hgm_regs rtl/front.f` |
 | Worst slack, `hgm_fault_mgr` (35,075 cells) | +711.7 ps | 0 | `syn/unit_timing.sh hgm_fault_mgr rtl/out.f`, before the fault-count fix |
-| Gate-level netlist, reduced build | 857,303 cells, 363,311 of them in the top, 0 driver conflicts | | `make gls-netlist` (4,437 s, 4.2 GB peak), same revision as `make synth` |
-| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known after it, ID read correct in the first cycle | | `make gls-reset` (Icarus, 105 s and 8.0 GB to compile, 154 s to run), same netlist |
-| Gate-level top-level test, reduced netlist | `formats` passes, 65,347 cycles, 42 records, each in the same cycle as on the RTL | | `make gls-top` (Verilator, 2,018 s in all with 4.2 GB peak, 680 s of it to run), same netlist |
+| Gate-level netlist, reduced build | 807,210 cells (313,218 in the top, 32 FMA lanes of 11,092, 32 dequant lanes of 3,333, 8 output multipliers of 4,049), 0 driver conflicts | | `make gls` (`gls-netlist` step, 4,138 s to map the top, 4.0 GB peak in the flat read), before the credit scan marks |
+| Gate-level reset from X, reduced netlist | Handshakes and `irq` 0 in reset, every control output known for the 288 cycles after it, ID read correct in the first cycle | | `make gls` (`gls-reset` step, Icarus, 371 s and 7.5 GB to compile, 379 s to run), same netlist |
+| Gate-level top-level test, reduced netlist | `formats` passes, 63,942 cycles, 42 records, each in the same cycle as `make top-reduced_formats` on the same RTL | | `make gls` (`gls-top` step, Verilator, 3,498 s in all with 3.7 GB peak, 1,524 s of it to run), same netlist. The whole `make gls` took 151 min |
 | Layout, `hgm_fma32` (10,720 cells, 1,464.6 um2) | WC setup +500.5 ps, hold +65.2 ps, BC setup +1,017.2 ps, hold +38.3 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (155 min, 3.6 GB, with other builds on the machine), before the 10 ps hold margin |
 | Layout, `hgm_out_fmul` (3,933 cells, 513.2 um2) | WC setup +699.3 ps, hold +51.6 ps, BC setup +1,112.2 ps, hold +38.7 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
 | Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB), before the 10 ps hold margin |
@@ -283,10 +283,9 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   packed array) reads X past its last entry instead of leaving undriven bits, and
   the check does not see it.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more
-  than 18 GB to compile the full-size netlist. Its three steps (`make
-  gls-netlist`, `make gls-reset` and `make gls-top`) passed one at a time on one
-  netlist, from the revision of the last full-size synthesis, and `make gls` has
-  not been run in one call.
+  than 18 GB to compile the full-size netlist. It passed in one call on the
+  revision before the credit scan marks of the arbiter, and has not been run
+  since that change.
 - `make pnr` does not pass. The reduced build is laid out unit by unit (see
   Hingham-SpMM Architecture, Layout), because about 60,000 cells take 18 GB on
   ASAP7. On the RTL of this revision, `hgm_fma32`, `hgm_dequant`,
