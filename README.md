@@ -29,12 +29,11 @@ cache, deduplication of repeated indices, a backward scatter-add and a translati
 port to the system MMU) is not part of it.
 
 A release is checked on one revision by the test command and by the sign-off runs
-`make synth`, `make gls` and `make pnr`. On the RTL and tests of this revision,
-`.ci/run` passed `make lint`, `make test`, `make elab`, `make coverage` and
-`make formal`. In its `make mutants` run mutant M30 survived, because the streamer
-rework had changed the traffic of the test that used to catch it. M30 now runs
-against `make unit-csr_stream`, which kills it, and the test command has not been
-run again in one call since that change.
+`make synth`, `make gls` and `make pnr`. This revision passes the test command
+(`.ci/run`, every target). `make gls` passed in one call on the revision just
+before the arbiter's credit scan began to visit a written queue first, and
+`make synth` and `make pnr` have not yet been run on one revision, so release 1.0
+is not yet signed off. The known issues say what remains.
 
 You can find the figures under Measured results. Each row names the run that
 measured it, and a figure from an older revision names the change that it
@@ -144,13 +143,11 @@ results and coverage files. The unit builds were measured with nine units at
 to 13 s, which puts the unit builds at about 1,620 s. The mutant rows now start
 with the slowest test first, which made no difference on four rows.
 
-The whole `.ci/run` was not repeated. Replaying the run times of the last CI run
-against the measured build times, with the top-level runs 9% shorter, gives
-`make test` about 18% shorter, or about 1,750 s on the same 8 cores. Lint and elab
-then finish inside it, and the whole run should take about 2,450 s, which is still
-over the half hour. On 2 cores the test runs alone add up to about 4,700 s, so the
-present tests cannot fit the half hour there, and the whole run would likely exceed
-the 120-minute limit of CI.
+The first `.ci/run` with this schedule took 3,714 s on the same 8 cores, with
+`make test` at 3,190 s for 124 tests, while a full-size synthesis and three layout
+runs shared the machine, so it cannot be set against the figure before. On 2 cores
+the test runs alone add up to about 4,700 s, so the present tests cannot fit the
+half hour there.
 
 ## Measured results
 
@@ -182,10 +179,11 @@ pins only and 30% of the period as port delay.
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
 | Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` (interlock and forwarding reached) |
 | Model against references | 26,826 chains, 380,371 primitive queries, 0 disagreements | | `make cross-check` |
-| Coverage | 99.5% of lines, 99.0% of branches, 109 of 109 cover points | 90%, every point | `make coverage`, before the streamer's register-file rework |
+| Coverage | 99.5% of lines (4,337 of 4,358), 99.0% of branches (1,635 of 1,651), 109 of 109 cover points | 90%, every point | `make coverage` |
 | Formal proofs | 10 of 10 passed: the bounded-grant proof, and nine return-buffer proofs bounded at 10 to 18 cycles | | `make formal` |
 | Largest module | 598 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
-| Mutants | 28 killed, 2 waived as equivalent, 0 survived, 5 rows retired because their lines are gone and replaced | | `make mutants`, before the streamer's register-file rework |
+| Test command | 124 tests passed, `util_sweep` the only known failure, every target passed | | `.ci/run` (3,714 s on 8 cores shared with a full-size synthesis and three layout runs) |
+| Mutants | 36 killed, 2 waived as equivalent, 0 survived, 5 rows retired because their lines are gone and replaced | | `make mutants` |
 | Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix and every later change |
 | Reduced build, whole design (857,303 cells, 131,150 um2) | +277.7 ps, none failing (worst in `hgm_csr_stream`) | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision as `make synth` |
 | Worst slack, `hgm_fair_arb` (71,467 cells, 11 register files) | +195.9 ps before any driver is resized | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
@@ -376,11 +374,9 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   them, and the queue's older job can have its CSR reads wait behind another
   queue's held read. The register stalls of these tests also slow the random
   loop, so one seed writes a cap once and resets no queue.
-- `.ci/run` took 52 minutes (3,120 s) on 8 cores, from a fresh clone with an
-  empty HOME while two layout runs shared the machine. That is over the half
-  hour that CI aims at. `make test` took 36 minutes of it (116 tests) and `make
-  elab` 4.5 minutes. The streamer stress tests and the race tests added about 18
-  top-level runs, the longest of them 300 to 1,000 s each, and coverage
-  instrumentation, which is on in every test build, doubles the run time of the
-  long top-level tests. The run has not been timed on 2 cores, where it would
-  take far longer.
+- `.ci/run` took 62 minutes (3,714 s) on 8 cores, from a fresh clone with an
+  empty HOME, while a full-size synthesis and three layout runs shared the
+  machine, and `make test` took 53 minutes of it (124 tests). That is over the
+  half hour that CI aims at. The longest top-level runs take 400 to 1,200 s
+  each, and coverage instrumentation, which is on in every test build, doubles
+  the run time of the long ones.
