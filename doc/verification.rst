@@ -993,17 +993,16 @@ on the previous netlist verilated in 430 s, compiled 559 files in 21.6
 minutes with 1.1 GB for both jobs, and passed ``formats`` (65,534 cycles)
 in 14.6 minutes.
 
-``gls_top`` passes on the current netlist. ``formats`` passed its scoreboard
-with all 42 records, and its log is the same line for line as that of ``make
-top-reduced_formats`` on the same RTL, every record in the same cycle. ``make
-gls-top`` took
-2,018 s with a peak of 4.2 GB, in the Yosys step. ``gls_reset`` passed on
-the previous netlist, where every handshake output and ``irq`` was 0 from
-cycle 33 of reset, every control output was known in every cycle after reset
-and the ID register read back correctly in the first cycle after reset. It
-has not been run on the current netlist, because its Icarus compile needs
-about 10 GB and the machine did not have that much free, so ``make gls`` as
-a whole has not been run (see the known issues in the README).
+``make gls`` passed in one call in 151 minutes on the revision before the
+arbiter's credit scan marks. Its netlist has 807,210 cells, 313,218 of them in
+the top. ``gls_reset`` compiled in 371 s with a peak of 7.5 GB and ran in
+379 s, with every handshake output and ``irq`` 0 in reset, every control
+output known in each of the 288 cycles after it, and the ID register correct
+in the first cycle. ``gls_top`` took 3,498 s, 1,524 s of it to run
+``formats``, which passed its scoreboard with all 42 records in 63,942
+cycles. Its record lines are the same, cycle for cycle, as those of ``make
+top-reduced_formats`` on the same RTL. Note that this comparison is made by
+hand and is not part of ``make gls``.
 
 Continuous integration
 ----------------------
