@@ -206,11 +206,16 @@ pins only and 30% of the period as port delay.
 | Layout, `hgm_fma32` (10,720 cells, 1,464.6 um2) | WC setup +500.5 ps, hold +65.2 ps, BC setup +1,017.2 ps, hold +38.3 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (155 min, 3.6 GB, with other builds on the machine), before the 10 ps hold margin |
 | Layout, `hgm_out_fmul` (3,933 cells, 513.2 um2) | WC setup +699.3 ps, hold +51.6 ps, BC setup +1,112.2 ps, hold +38.7 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
 | Layout, `hgm_dequant` (3,427 cells, 405.3 um2) | WC setup +266.6 ps, hold +37.7 ps, BC setup +909.9 ps, hold +27.5 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB), before the 10 ps hold margin |
-| Layout, `hgm_fault_mgr` (8,887 cells, 1,246.6 um2) | WC setup +502.5 ps, hold -0.1 ps, BC setup +998.1 ps, hold +1.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (113 min, 7.0 GB), failed on hold, before the 10 ps hold margin |
+| Layout, `hgm_fault_mgr` (8,900 cells, 1,249.5 um2) | WC setup +352.7 ps, hold +12.5 ps, BC setup +939.7 ps, hold +13.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (190 min, 5.7 GB, with other builds on the machine) |
+| Layout, `hgm_fault_mgr`, before the 10 ps hold margin (8,887 cells, 1,246.6 um2) | WC setup +502.5 ps, hold -0.1 ps, BC setup +998.1 ps, hold +1.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (113 min, 7.0 GB), failed on hold |
 | Layout, `hgm_fault_mgr`, before the fault-count fix (8,740 cells, 1,245.2 um2) | WC setup +334.2 ps, hold +5.8 ps, BC setup +897.4 ps, hold +8.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` |
 | Layout, `hgm_mem_port` (19,160 cells, 2,624.8 um2) | WC setup +80.9 ps, hold +43.9 ps, BC setup +460.8 ps, hold +25.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (146 min, 8.3 GB), before the SDC took port delays from a flop of the unit |
 | Layout, `hgm_gather_issue` (21,621 cells, 3,339.3 um2) | WC setup +487.9 ps, hold +17.5 ps, BC setup +725.6 ps, hold +14.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (78 min, 7.8 GB), before the 10 ps hold margin |
 | Layout, `hgm_regs` (24,645 cells, 3,290.3 um2) | WC setup +444.9 ps, hold +41.3 ps, BC setup +675.3 ps, hold +30.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (231 min, 9.9 GB, with other builds on the machine), before the 10 ps hold margin |
+| Layout, `hgm_csr_stream` lane part (1,087 cells, 143.7 um2, placed 16 times) | WC setup +212.2 ps, hold +45.4 ps, BC setup +562.6 ps, hold +32.9 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (17 min, 1.2 GB) |
+| Layout, `hgm_csr_stream` row-pointer part (2,815 cells, 357.0 um2, placed 4 times) | WC setup +580.6 ps, hold +43.4 ps, BC setup +716.3 ps, hold +30.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (32 min, 1.8 GB) |
+| Layout, `hgm_csr_stream` walker part (3,673 cells, 464.0 um2, placed 4 times) | WC setup +361.8 ps, hold +37.2 ps, BC setup +614.9 ps, hold +29.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB) |
+| Layout, `hgm_csr_stream` segment store part (1,327 cells, 395.5 um2, placed 4 times) | WC setup +287.3 ps, hold +33.5 ps, BC setup +588.5 ps, hold +6.0 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | the flow with the settings of `make pnr`, started by hand after the core fix (10 min, 1.6 GB) |
 
 The full-size run of `make synth` times the stitched netlist of the whole block
 at the slow corner, after the same driver resizing as the unit runs. The table
@@ -287,28 +292,28 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
 - `make pnr` does not pass. The reduced build is laid out unit by unit (see
   Hingham-SpMM Architecture, Layout), because about 60,000 cells take 18 GB on
   ASAP7. On the RTL of this revision, `hgm_fma32`, `hgm_dequant`,
-  `hgm_out_fmul`, `hgm_regs` and `hgm_gather_issue` passed. `hgm_fault_mgr`
-  routed clean but ended at -0.1 ps of hold slack at the slow corner, because
-  hold was then repaired to exactly zero. Every run now repairs hold to 10 ps,
-  and `hgm_fault_mgr` has not been laid out again with that margin. The
+  `hgm_out_fmul`, `hgm_regs`, `hgm_gather_issue`, `hgm_fault_mgr` and the lane,
+  row-pointer, walker and segment store parts of `hgm_csr_stream` passed. The
+  store part first stopped in macro placement, because its register file did not
+  fit the core that its cells gave, and it passed with a larger core. The
   `hgm_mem_port` layout predates the SDC that takes port delays from a flop of
   the unit.
-- `hgm_fair_arb` and `hgm_desc_fetch` have not been routed. `hgm_fair_arb`
-  (32,375 cells, 28% utilization) met setup (+0.4 ps) and hold (+0.6 ps) after
-  global routing with no overflow, and was stopped for time in the second pass
-  of detailed routing, with 8,491 violations after the first. `hgm_desc_fetch`
-  (25,307 cells, 18% utilization) had 6,120 violations after the first pass and
-  was stopped at 12.5 GB by the build machine's memory limit. Each of these
-  detailed routers needs 11 to 13 GB, so only one runs at a time, for about an
-  hour per pass. Their utilization is now 35% and 25%, with pins on M5 and M7,
-  and neither has been laid out since.
-- `hgm_reduce` (34,214 cells with 32 lane macros), `hgm_align_conv` (49,251
-  cells), `hgm_out_writer` (51,400 cells) and `hgm_return_buf` (19,588 cells)
-  fit in one layout run each and have not been laid out on this revision.
-  `hgm_csr_stream` is over the 60,000-cell limit of one run. It is split into
-  six parts (its 16 lanes, 4 walkers, 4 row-pointer readers and 4 segment
-  stores, each laid out once, and the pool and the refill pipeline) and a glue
-  run of 19,401 cells, and none of them has been laid out.
+- `hgm_fair_arb` and `hgm_desc_fetch` have not been routed. Before their dies
+  shrank, `hgm_fair_arb` (32,375 cells, 28% utilization) met setup (+0.4 ps)
+  and hold (+0.6 ps) after global routing and was stopped for time in the second
+  pass of detailed routing, with 8,491 violations after the first, and
+  `hgm_desc_fetch` (25,307 cells, 18% utilization) had 6,120 violations after
+  the first pass and was stopped at 12.5 GB by the build machine's memory
+  limit. At 25% utilization with pins on M5 and M7, `hgm_desc_fetch` was
+  stopped again at 10% of its first pass, to keep the machine from running out
+  of memory while the test command ran beside it. Neither stop was a result of
+  the flow, so neither counts as an attempt. The arbiter with the credit scan
+  marks was in detailed routing at 35% utilization at the time of writing.
+- `hgm_reduce` (34,232 cells with 32 lane macros), `hgm_align_conv` (49,251
+  cells), `hgm_out_writer` (51,400 cells) and `hgm_return_buf` (19,682 cells)
+  fit in one layout run each and have not been laid out on this revision. The
+  pool and refill parts of `hgm_csr_stream` and its glue run of 19,420 cells,
+  which places all six parts, have not been laid out either.
 - Paths between units are checked only as two halves against the block's port
   budget, because the units are not assembled into one layout. The port delays
   hold only if the top-level clock tree clocks every unit's flops within 20 ps
