@@ -116,6 +116,11 @@ stops converging after a few passes (``hgm_mem_port`` stalled at 720 violations
 at 40%). At 25% the violations of ``hgm_mem_port`` still lay within about 15 um
 of the edge, but they fell to 0 in four passes.
 
+A part that holds a register file needs a core at least as tall as the macro
+and its halo. The segment store part of ``hgm_csr_stream`` (1,327 cells and one
+64x64 register file, 28 um tall) stopped in macro placement at 40%, where its
+core was 31 um, and is laid out at 30%.
+
 Checks
 ~~~~~~
 
@@ -126,7 +131,7 @@ routed design. A run that was not laid out, or whose report is missing, fails.
 Hold is repaired to 10 ps past zero (``HOLD_SLACK_MARGIN``) in every run.
 With a margin of zero, ``hgm_fault_mgr`` ended at -0.1 ps of hold slack at the
 slow corner, because the parasitics of the routed design differ slightly from
-the estimate that the repair used.
+the estimate that the repair used. With the margin it ended at +12.5 ps.
 The router also writes its violations after every pass
 (``5_route_drc.rpt-N.rpt`` among the run's reports), so a run that is stopped
 early still shows where they lie.
