@@ -308,12 +308,17 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   stopped again at 10% of its first pass, to keep the machine from running out
   of memory while the test command ran beside it. Neither stop was a result of
   the flow, so neither counts as an attempt. The arbiter with the credit scan
-  marks was in detailed routing at 35% utilization at the time of writing.
-- `hgm_reduce` (34,232 cells with 32 lane macros), `hgm_align_conv` (49,251
-  cells), `hgm_out_writer` (51,400 cells) and `hgm_return_buf` (19,682 cells)
-  fit in one layout run each and have not been laid out on this revision. The
-  pool and refill parts of `hgm_csr_stream` and its glue run of 19,420 cells,
-  which places all six parts, have not been laid out either.
+  marks reached detailed routing at 35% utilization (3,607 violations at 80% of
+  the first pass) and has not finished a layout.
+- `hgm_reduce` (34,232 cells with 32 lane macros) did not converge in global
+  placement: its overflow went from 0.63 to 0.69 over 4,340 iterations in 90
+  minutes, on a core of 333,666 um2 that its lane macros set. `hgm_align_conv`
+  (49,251 cells), `hgm_out_writer` (51,400 cells) and `hgm_return_buf` (19,682
+  cells) fit in one layout run each and have not been laid out on this
+  revision. The chunk pool part of `hgm_csr_stream` ended global routing with 35
+  overflows around its 12 register files at 40% utilization and now has 30%.
+  Neither it, the refill part nor the glue run of 19,420 cells, which places
+  all six parts, has been laid out.
 - Paths between units are checked only as two halves against the block's port
   budget, because the units are not assembled into one layout. The port delays
   hold only if the top-level clock tree clocks every unit's flops within 20 ps
