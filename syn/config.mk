@@ -154,8 +154,3 @@ ifeq ($(HGM_UNIT),hgm_csr_stream_csr_store)
 export CORE_UTILIZATION = 30
 endif
 
-# At 40% the streamer's chunk pool part ended global routing with 35 overflows
-# around its register files, on 26% of the routing resources up to M6
-ifeq ($(HGM_UNIT),hgm_csr_stream_csr_pool)
-export CORE_UTILIZATION = 30
-endif

@@ -315,10 +315,11 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   minutes, on a core of 333,666 um2 that its lane macros set. `hgm_align_conv`
   (49,251 cells), `hgm_out_writer` (51,400 cells) and `hgm_return_buf` (19,682
   cells) fit in one layout run each and have not been laid out on this
-  revision. The chunk pool part of `hgm_csr_stream` ended global routing with 35
-  overflows around its 12 register files at 40% utilization and now has 30%.
-  Neither it, the refill part nor the glue run of 19,420 cells, which places
-  all six parts, has been laid out.
+  revision. The chunk pool part of `hgm_csr_stream` (4,735 cells and 12 register files)
+  ended global routing with 35 overflows at 40% utilization, on 26% of the
+  routing resources up to M6, and with 81 at 30%, so the congestion does not
+  come from the cell density. The refill part and the glue run of 19,420 cells,
+  which places all six parts, have not been laid out.
 - Paths between units are checked only as two halves against the block's port
   budget, because the units are not assembled into one layout. The port delays
   hold only if the top-level clock tree clocks every unit's flops within 20 ps
