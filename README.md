@@ -308,8 +308,9 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   stopped again at 10% of its first pass, to keep the machine from running out
   of memory while the test command ran beside it. Neither stop was a result of
   the flow, so neither counts as an attempt. The arbiter with the credit scan
-  marks reached detailed routing at 35% utilization (3,607 violations at 80% of
-  the first pass) and has not finished a layout.
+  marks reached detailed routing at 35% utilization, ended the first pass with
+  6,118 violations and was stopped in the second to free memory for the
+  full-size timing. It has not finished a layout.
 - `hgm_reduce` (34,232 cells with 32 lane macros) did not converge in global
   placement: its overflow went from 0.63 to 0.69 over 4,340 iterations in 90
   minutes, on a core of 333,666 um2 that its lane macros set. `hgm_align_conv`
