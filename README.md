@@ -184,7 +184,7 @@ pins only and 30% of the period as port delay.
 | Largest module | 598 lines of logic (`hgm_csr_stream`), none over 600 | 600 | `make lint-size` |
 | Test command | 124 tests passed, `util_sweep` the only known failure, every target passed | | `.ci/run` (3,714 s on 8 cores shared with a full-size synthesis and three layout runs) |
 | Mutants | 36 killed, 2 waived as equivalent, 0 survived, 5 rows retired because their lines are gone and replaced | | `make mutants` |
-| Full-size synthesis, whole design (1,399,585 cells, 222,423 um2, 145 register files) | +244.3 ps, none failing (worst in `hgm_fair_arb`) | 0 | `make synth`, before the fault-count fix and every later change |
+| Full-size synthesis, whole design (1,237,463 cells, 208,334 um2, 180 register files) | +157.2 ps before any driver is resized, none failing (worst in `hgm_fair_arb`) | 0 | `make synth` (258 min), before the credit scan marks of the arbiter |
 | Reduced build, whole design (857,303 cells, 131,150 um2) | +277.7 ps, none failing (worst in `hgm_csr_stream`) | 0 | `syn/sta_synth.tcl` on the `make gls-netlist` netlist, same revision as `make synth` |
 | Worst slack, `hgm_fair_arb` (71,467 cells, 11 register files) | +195.9 ps before any driver is resized | 0 | `syn/unit_timing.sh hgm_fair_arb rtl/arb.f` |
 | Worst slack, `hgm_fair_arb`, reduced (29,796 cells, 3 register files) | +266.0 ps | 0 | the same with `HGM_BUILD=reduced`, before the arbiter's area rework |
@@ -218,31 +218,32 @@ pins only and 30% of the period as port delay.
 | Layout, `hgm_csr_stream` segment store part (1,327 cells, 395.5 um2, placed 4 times) | WC setup +287.3 ps, hold +33.5 ps, BC setup +588.5 ps, hold +6.0 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | the flow with the settings of `make pnr`, started by hand after the core fix (10 min, 1.6 GB) |
 
 The full-size run of `make synth` times the stitched netlist of the whole block
-at the slow corner, after the same driver resizing as the unit runs. The table
-below gives its units, from the revision named above, with the worst slack before
-resizing where it differs.
+at the slow corner, before and after the same driver resizing as the unit runs.
+The table below gives its units, from the revision named above. Resizing changed
+only the slack of `hgm_reduce`.
 
 | Unit | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|
-| `hgm_csr_stream` | 396,669 | 64,842.1 | +251.0 ps |
-| `hgm_reduce` (with 32 FMA lanes) | 388,679 | 60,448.7 | +831.1 ps, +189.4 ps unresized |
-| `hgm_align_conv` (with 32 dequant lanes) | 156,945 | 18,866.3 | +627.7 ps |
-| `hgm_fair_arb` | 103,467 | 14,808.6 | +244.3 ps |
-| `hgm_regs` | 91,384 | 12,374.4 | +436.5 ps |
-| `hgm_out_writer` (with 8 output multipliers) | 84,984 | 17,406.2 | +273.0 ps |
-| `hgm_return_buf` | 68,721 | 19,318.9 | +548.8 ps, -421.0 ps unresized |
-| `hgm_gather_issue` | 42,429 | 5,766.8 | +508.1 ps |
-| `hgm_desc_fetch` | 24,383 | 3,335.0 | +261.5 ps |
-| `hgm_fault_mgr` | 22,170 | 2,679.8 | +335.5 ps |
-| `hgm_mem_port` | 19,283 | 2,513.7 | +968.8 ps |
-| top-level glue | 471 | 62.7 | +433.8 ps |
-| ports | | | +1,183.0 ps |
+| `hgm_reduce` (with 32 FMA lanes) | 388,676 | 60,448.2 | +831.1 ps, +233.4 ps unresized |
+| `hgm_csr_stream` | 261,485 | 50,355.5 | +253.1 ps |
+| `hgm_align_conv` (with 32 dequant lanes) | 156,859 | 18,850.7 | +627.7 ps |
+| `hgm_regs` | 89,561 | 12,206.1 | +472.7 ps |
+| `hgm_out_writer` (with 8 output multipliers) | 84,691 | 17,366.2 | +291.7 ps |
+| `hgm_return_buf` | 80,013 | 22,855.4 | +474.9 ps |
+| `hgm_fair_arb` | 65,433 | 11,492.9 | +157.2 ps |
+| `hgm_gather_issue` | 46,995 | 6,368.0 | +499.5 ps |
+| `hgm_desc_fetch` | 24,670 | 3,356.8 | +256.2 ps |
+| `hgm_fault_mgr` | 21,249 | 2,617.4 | +372.3 ps |
+| `hgm_mem_port` | 17,380 | 2,356.0 | +987.4 ps |
+| top-level glue | 451 | 61.0 | +410.6 ps |
+| ports | | | +1,215.1 ps |
 
-The run took 3 h 2 min on this machine, 2 h 39 min of it in the Yosys synthesis
-step (peak 4.9 GB). The flat read before it peaks at 11.5 GB and the timing at
-about 10 GB. The first full-size run, before the streamer and arbiter RAMs, the
-output multiplier cut and the per-tag landing slot, gave 1,820,888 cells,
-270,378 um2 and -71.5 ps on 336 endpoints of `hgm_return_buf`.
+The run took 4 h 18 min on 8 cores shared with layout runs, the test command and
+`make gls`, 3 h 52 min of it in the Yosys synthesis step (2 h 14 min in ABC, peak
+4.4 GB). The run before it, on the revision before the fault-count fix, gave
+1,399,585 cells, 222,423 um2 and +244.3 ps, and the first full-size run, before
+the streamer and arbiter RAMs, the output multiplier cut and the per-tag landing
+slot, gave 1,820,888 cells and -71.5 ps on 336 endpoints of `hgm_return_buf`.
 
 ## Known issues
 
@@ -259,10 +260,12 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   dimension 32, BF16 rows of dimension 64 and FP32 rows of dimension 16 at a
   4-byte offset take two. Every shape of three or more beats passes.
 - Area is far over the plan's estimate of about 300,000 cells. The last
-  full-size run of `make synth`, made before the fault-count fix, gave 1,399,585
-  cells (222,423 um2). The 32 FMA lanes of `hgm_reduce` take about 355,000 of
-  them, and two thirds of `hgm_align_conv` (156,945 cells) are the 32 dequant
-  lanes that the INT8 rate needs.
+  full-size run of `make synth`, made before the credit scan marks of the
+  arbiter, gave 1,237,463 cells (208,334 um2). The 32 FMA lanes of `hgm_reduce`
+  take about 355,000 of them, and two thirds of `hgm_align_conv` (156,859 cells)
+  are the 32 dequant lanes that the INT8 rate needs. In that run the streamer
+  has 261,485 cells against its budget of 200,000 and the arbiter 65,433
+  against 60,000.
 - The CSR streamer and the fair arbiter miss their full-size area budgets of
   200,000 and 60,000 cells after two attempts each. Unit synthesis gives 262,470
   cells for the streamer and 71,467 for the arbiter (70,114 before its credit
