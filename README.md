@@ -277,10 +277,11 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   at once. Meeting the budget would need one walker and one reader shared by the
   queues in turn, with their state in register files.
 - The full-size timing of `make synth` is taken before placement, so no net is
-  buffered and only drivers are resized. In the last run 23 drivers were resized
-  and 13,586 pins stayed above the library's 320 ps slew limit, nearly all on the
-  fanout of the scale and control registers of `hgm_align_conv` and
-  `hgm_reduce`. Their paths were timed with those slow edges. The head-slot and
+  buffered and only drivers are resized. In the last run the resizer found 138
+  slew and 96 capacitance violations and resized 24 drivers. In the run before
+  it, 13,586 pins stayed above the library's 320 ps slew limit, nearly all on
+  the fanout of the scale and control registers of `hgm_align_conv` and
+  `hgm_reduce`, and their paths were timed with those slow edges. The head-slot and
   landing-slot registers of `hgm_return_buf` also drive more load than the
   library allows, so the layout must buffer them.
 - `make elab` maps memories to flops only in its reduced-build read, so an array
