@@ -30,9 +30,9 @@ port to the system MMU) is not part of it.
 
 A release is checked on one revision by the test command and by the sign-off runs
 `make synth`, `make gls` and `make pnr`. This revision passes the test command
-(`.ci/run`, every target). `make gls` passed in one call on the revision just
-before the arbiter's credit scan began to visit a written queue first, and
-`make synth` and `make pnr` have not yet been run on one revision, so release 1.0
+(`.ci/run`, every target). `make synth` (met 480 MHz at full size) and `make gls`
+(in one call) passed on the revision just before the arbiter's credit scan began
+to visit a written queue first, and `make pnr` does not yet pass, so release 1.0
 is not yet signed off. The known issues say what remains.
 
 You can find the figures under Measured results. Each row names the run that
