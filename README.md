@@ -216,6 +216,7 @@ pins only and 30% of the period as port delay.
 | Layout, `hgm_csr_stream` row-pointer part (2,815 cells, 357.0 um2, placed 4 times) | WC setup +580.6 ps, hold +43.4 ps, BC setup +716.3 ps, hold +30.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (32 min, 1.8 GB) |
 | Layout, `hgm_csr_stream` walker part (3,673 cells, 464.0 um2, placed 4 times) | WC setup +361.8 ps, hold +37.2 ps, BC setup +614.9 ps, hold +29.4 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (34 min, 1.8 GB) |
 | Layout, `hgm_csr_stream` segment store part (1,327 cells, 395.5 um2, placed 4 times) | WC setup +287.3 ps, hold +33.5 ps, BC setup +588.5 ps, hold +6.0 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | the flow with the settings of `make pnr`, started by hand after the core fix (10 min, 1.6 GB) |
+| Layout, `hgm_csr_stream` refill part (8,725 cells, 2,042.1 um2) | WC setup +124.8 ps, hold +36.4 ps, BC setup +513.4 ps, hold +1.1 ps, 0 DRC, 0 unrouted nets | 0, 0 DRC | `make pnr` (60 min, 4.8 GB) |
 
 The full-size run of `make synth` times the stitched netlist of the whole block
 at the slow corner, before and after the same driver resizing as the unit runs.
@@ -297,7 +298,7 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   Hingham-SpMM Architecture, Layout), because about 60,000 cells take 18 GB on
   ASAP7. On the RTL of this revision, `hgm_fma32`, `hgm_dequant`,
   `hgm_out_fmul`, `hgm_regs`, `hgm_gather_issue`, `hgm_fault_mgr` and the lane,
-  row-pointer, walker and segment store parts of `hgm_csr_stream` passed. The
+  row-pointer, walker, segment store and refill parts of `hgm_csr_stream` passed. The
   store part first stopped in macro placement, because its register file did not
   fit the core that its cells gave, and it passed with a larger core. The
   `hgm_mem_port` layout predates the SDC that takes port delays from a flop of
@@ -323,8 +324,8 @@ one of these reasons is listed in `dv/known_failures.txt` and does not fail
   revision. The chunk pool part of `hgm_csr_stream` (4,735 cells and 12 register files)
   ended global routing with 35 overflows at 40% utilization, on 26% of the
   routing resources up to M6, and with 81 at 30%, so the congestion does not
-  come from the cell density. The refill part and the glue run of 19,420 cells,
-  which places all six parts, have not been laid out.
+  come from the cell density. The glue run of 19,420 cells, which places all six
+  parts, has not been laid out.
 - Paths between units are checked only as two halves against the block's port
   budget, because the units are not assembled into one layout. The port delays
   hold only if the top-level clock tree clocks every unit's flops within 20 ps
