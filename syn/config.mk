@@ -154,3 +154,14 @@ ifeq ($(HGM_UNIT),hgm_csr_stream_csr_store)
 export CORE_UTILIZATION = 30
 endif
 
+# The chunk pool part holds 12 register files whose pins sit on one long edge.
+# Placed by the macro placer in rows 4 um apart, with pins facing a neighbour or
+# the die edge, global routing overflowed beside the pin edges. Its register
+# files are stacked in back-to-back pairs in the middle of a tall core, pins
+# facing the left and right edges, which hold every port.
+ifeq ($(HGM_UNIT),hgm_csr_stream_csr_pool)
+export MACRO_PLACEMENT_TCL = $(HGM_ROOT)/syn/pnr_macros.tcl
+export CORE_UTILIZATION = 25
+export CORE_ASPECT_RATIO = 3
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+endif
