@@ -1,0 +1,75 @@
+# Lane array with register files in its channels
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+lassign $::env(HGM_PNR_ARRAY) columns rows channel
+
+proc index_of {inst pattern} {
+  set index 0
+  regexp "$pattern\\\\?\\\[(\\d+)" [$inst getName] -> index
+  return $index
+}
+
+proc by_lane {first second} {
+  return [expr {[index_of $first g_lane] - [index_of $second g_lane]}]
+}
+
+proc by_column {first second} {
+  return [expr {[index_of $first g_column] - [index_of $second g_column]}]
+}
+
+proc size_of {inst} {
+  set master [$inst getMaster]
+  set dbu [[ord::get_db_block] getDbUnitsPerMicron]
+  return [list [expr {double([$master getWidth]) / $dbu}] \
+    [expr {double([$master getHeight]) / $dbu}]]
+}
+
+# Split the macros into lanes and register files
+set lanes {}
+set files {}
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  if {[string match fakeregfile_* [[$inst getMaster] getName]]} {
+    lappend files $inst
+  } else {
+    lappend lanes $inst
+  }
+}
+set lanes [lsort -command by_lane $lanes]
+set files [lsort -command by_column $files]
+if {[llength $lanes] != $columns * $rows} {
+  error "pnr_array: [llength $lanes] lanes do not fill $columns by $rows"
+}
+lassign [size_of [lindex $lanes 0]] lane_width lane_height
+set left [expr {double([$core xMin]) / $dbu}]
+set bottom [expr {double([$core yMin]) / $dbu}]
+puts "pnr_array: placing [llength $lanes] lanes of $lane_width by $lane_height um\
+  in $rows rows of $columns, $channel um apart"
+
+# Place lane i at row i / columns and column i % columns, a channel from its
+# neighbours and from the core edge
+foreach inst $lanes {
+  set lane [index_of $inst g_lane]
+  set x [expr {$left + $channel + ($lane % $columns) * ($lane_width + $channel)}]
+  set y [expr {$bottom + $channel + ($lane / $columns) * ($lane_height + $channel)}]
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
+}
+
+# Each register file holds the bits of two neighbouring lanes. Place it in the
+# channel between them against the right lane, with its pins facing left, so
+# that its pin edge keeps most of the channel in front of it.
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+set per_file [expr {[llength $lanes] / max(1, [llength $files])}]
+foreach inst $files {
+  lassign [size_of $inst] file_width file_height
+  set lane [expr {[index_of $inst g_column] * $per_file}]
+  set column [expr {$lane % $columns + $per_file - 1}]
+  set x [expr {$left + $channel + $column * ($lane_width + $channel) - $halo_x - $file_width}]
+  set y [expr {$bottom + $channel + ($lane / $columns) * ($lane_height + $channel) +
+    ($lane_height - $file_height) / 2}]
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
+}
