@@ -6,20 +6,40 @@ pnr_dir="$1"
 jobs="$2"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 cell_limit="${HGM_PNR_CELL_LIMIT:-60000}"
-part_min="${HGM_PNR_PART_MIN:-4000}"
+plan="$root/syn/pnr_plan.txt"
+lef_dir="$FLOW_HOME/platforms/asap7/lef"
 export TMPDIR=/tmp
 
-# Lanes first, because their abstracts are placed in the units, then units
-lanes=(hgm_fma32 hgm_dequant hgm_out_fmul)
-declare -A lane_lists=([hgm_fma32]=rtl/dp.f [hgm_dequant]=rtl/dp.f [hgm_out_fmul]=rtl/out.f)
-units=(hgm_fault_mgr hgm_mem_port hgm_gather_issue hgm_regs hgm_return_buf hgm_reduce
-  hgm_desc_fetch hgm_fair_arb hgm_csr_stream hgm_align_conv hgm_out_writer)
-read -r -a runs <<< "${HGM_PNR_RUNS:-${lanes[*]} ${units[*]}}"
+# Read the runs of the plan, lanes first, because their abstracts are placed in
+# the units
+declare -A lane_lists=() unit_of=()
+lanes=()
+units=()
+while read -r run unit kind cut; do
+  unit_of[$run]="$unit"
+  if [ "$kind" = lane ]; then
+    lanes+=("$run")
+    lane_lists[$run]="$cut"
+  elif [[ " ${units[*]} " != *" $unit "* ]]; then
+    units+=("$unit")
+    unit_of[$unit]="$unit"
+  fi
+done < <(sed 's/#.*//' "$plan" | awk 'NF >= 3')
+
+# Take a selection of lanes, units or single runs of a unit
+read -r -a selection <<< "${HGM_PNR_RUNS:-${lanes[*]} ${units[*]}}"
+for run in "${selection[@]}"; do
+  if [ -z "${unit_of[$run]:-}" ]; then
+    echo "pnr: $run is not a run or unit of the layout plan"
+    exit 1
+  fi
+done
 
 abstracts="$pnr_dir/abstract"
 top_netlist="$pnr_dir/top/results/asap7/hgm_reduced/base/1_2_yosys.v"
 top_elaborated="$pnr_dir/top/results/asap7/hgm_reduced/base/1_1_yosys_canonicalize.rtlil"
 mkdir -p "$abstracts" "$pnr_dir/netlist"
+started="$(mktemp)"
 
 flow() {
   local work="$1"
@@ -27,12 +47,25 @@ flow() {
   make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$jobs" "$@" < /dev/null
 }
 
+# Name the revision of the RTL, marked when the tree holds changes to it
+revision() {
+  local commit
+  commit="$(git -C "$root" rev-parse HEAD)"
+  if [ -n "$(git -C "$root" status --porcelain -- rtl syn/constraint.sdc)" ]; then
+    commit="$commit-modified"
+  fi
+  echo "$commit"
+}
+
 # Synthesize the reduced top with its hierarchy kept and the lanes as black boxes.
 # Only the units of this pass are kept, so a selection that the last synthesis
 # does not hold needs a new one. HGM_PNR_KEEP adds units to keep for later passes.
 selected=()
-for run in "${runs[@]}"; do
-  [[ " ${units[*]} " == *" $run "* ]] && selected+=("$run")
+for run in "${selection[@]}"; do
+  unit="${unit_of[$run]}"
+  if [[ " ${lanes[*]} " != *" $run "* ]] && [[ " ${selected[*]} " != *" $unit "* ]]; then
+    selected+=("$unit")
+  fi
 done
 if [ "${#selected[@]}" -gt 0 ]; then
   kept="$(cat "$pnr_dir/top/units" 2>/dev/null || true)"
@@ -52,10 +85,12 @@ if [ "${#selected[@]}" -gt 0 ]; then
     echo "pnr: synthesis FAILED (see $pnr_dir/top.log)"
     exit 1
   }
+  if [ "$top_netlist" -nt "$started" ]; then
+    revision > "$pnr_dir/top/revision"
+  fi
 fi
 
 failed=()
-checked=()
 
 # Lay out one run, and write its abstract when another run places it
 lay_out() {
@@ -64,7 +99,6 @@ lay_out() {
   local work="$pnr_dir/$run"
   mkdir -p "$work"
   printf '%s\n' "$@" > "$work/settings"
-  checked+=("$run")
   if [ "$abstract" = 1 ]; then
     rm -f "$abstracts/$run".lef "$abstracts/$run"_*.lib
   fi
@@ -97,28 +131,59 @@ lay_out() {
   fi
 }
 
-for run in "${runs[@]}"; do
+# Find the abstract of a lane, part or slice. One laid out in another copy of the
+# tree (a pnr folder named in HGM_PNR_FROM) is taken only when it was made from
+# the same RTL revision as this pass.
+take_abstract() {
+  local macro="$1" source
+  [ -f "$abstracts/$macro.lef" ] && return 0
+  for source in ${HGM_PNR_FROM:-}; do
+    if [ -f "$source/abstract/$macro.lef" ] && [ -f "$source/$macro/revision" ] &&
+      cmp -s "$source/$macro/revision" "$pnr_dir/top/revision"; then
+      echo "pnr: taking the abstract of $macro from $source"
+      cp "$source/abstract/$macro"{.lef,_WC.lib,_BC.lib} "$abstracts/"
+      return 0
+    fi
+  done
+  return 1
+}
+
+for lane in "${lanes[@]}"; do
+  [[ " ${selection[*]} " == *" $lane "* ]] || continue
+
   # Take a lane from its own RTL. It keeps to M6 like every run that is placed
   # as a macro.
-  if [[ " ${lanes[*]} " == *" $run "* ]]; then
-    settings=(HGM_UNIT="$run" HGM_UNIT_LIST="${lane_lists[$run]}" HGM_PNR_MACRO_RUN=1)
-    mkdir -p "$pnr_dir/$run"
-    cells="$(flow "$pnr_dir/$run" "${settings[@]}" synth > "$pnr_dir/$run/synth.log" 2>&1 &&
-      awk '$NF == "cells" {count = $1} END {print count + 0}' \
-        "$pnr_dir/$run/reports/asap7/$run/base/synth_stat.txt")" || cells=0
-    lay_out "$run" "$cells" 1 "${settings[@]}" || true
-    continue
+  settings=(HGM_UNIT="$lane" HGM_UNIT_LIST="${lane_lists[$lane]}" HGM_PNR_MACRO_RUN=1)
+  work="$pnr_dir/$lane"
+  mkdir -p "$work"
+  cells="$(flow "$work" "${settings[@]}" synth > "$work/synth.log" 2>&1 &&
+    awk '$NF == "cells" {count = $1} END {print count + 0}' \
+      "$work/reports/asap7/$lane/base/synth_stat.txt")" || cells=0
+  if [ "$work/results/asap7/$lane/base/1_2_yosys.v" -nt "$started" ]; then
+    revision > "$work/revision"
   fi
+  lay_out "$lane" "$cells" 1 "${settings[@]}" || true
+done
 
-  # Cut a unit from the top netlist. A unit over the limit comes back as one run
-  # per part (a set of equal children) and a glue run that places the parts as
-  # macros.
-  netlists="$pnr_dir/netlist/$run"
+for unit in "${units[@]}"; do
+  # Lay out the whole unit when it is selected, or else its selected runs
+  wanted=()
+  for run in "${selection[@]}"; do
+    if [ "$run" = "$unit" ] || [ "${unit_of[$run]}" = "$unit" ]; then
+      wanted+=("$run")
+    fi
+  done
+  [ "${#wanted[@]}" -gt 0 ] || continue
+
+  # Cut the unit's runs from the top netlist
+  netlists="$pnr_dir/netlist/$unit"
   rm -rf "$netlists.new"
-  if ! plan="$(python3 "$root/syn/pnr_netlist.py" "$top_netlist" "$top_elaborated" "$run" \
-    "u_${run#hgm_}" "$netlists.new" --limit "$cell_limit" --part-min "$part_min" \
-    --lanes "${lanes[*]}")"; then
-    lay_out "$run" 0 0 || true
+  if ! cut="$(python3 "$root/syn/pnr_netlist.py" "$top_netlist" "$top_elaborated" "$unit" \
+    "u_${unit#hgm_}" "$netlists.new" --plan "$plan" --lanes "${lanes[*]}" \
+    --lef "$lef_dir/asap7sc7p5t_28_R_1x_220121a.lef" --lef "$lef_dir/fakeregfile_64x64.lef" \
+    --lef "$lef_dir/fakeregfile_128x64.lef")"; then
+    echo "pnr: $unit could not be cut from the top netlist"
+    failed+=("$unit")
     continue
   fi
   mkdir -p "$netlists"
@@ -126,31 +191,40 @@ for run in "${runs[@]}"; do
     cmp -s "$netlist" "$netlists/${netlist##*/}" || mv "$netlist" "$netlists/"
   done
   rm -rf "$netlists.new"
-  sed "s/^/pnr: plan /" <<< "$plan"
+  sed "s/^/pnr: plan /" <<< "$cut"
 
   while read -r name cells role macros; do
+    if [[ " ${wanted[*]} " != *" $unit "* ]] && [[ " ${wanted[*]} " != *" $name "* ]]; then
+      continue
+    fi
     settings=(HGM_UNIT="$name" HGM_PNR_NETLIST="$netlists/$name.v")
     [ "$role" = part ] && settings+=(HGM_PNR_MACRO_RUN=1)
     missing=()
     for macro in $macros; do
-      [ -f "$abstracts/$macro.lef" ] || missing+=("$macro")
+      take_abstract "$macro" || missing+=("$macro")
     done
     if [ -n "$macros" ]; then
       settings+=(HGM_PNR_MACROS="$macros" HGM_PNR_ABSTRACTS="$abstracts")
     fi
     if [ "${#missing[@]}" -gt 0 ]; then
       echo "pnr: $name needs the abstracts of ${missing[*]}"
-      checked+=("$name")
       failed+=("$name")
       continue
     fi
+    mkdir -p "$pnr_dir/$name"
+    if [ -f "$pnr_dir/top/revision" ]; then
+      cp "$pnr_dir/top/revision" "$pnr_dir/$name/revision"
+    else
+      rm -f "$pnr_dir/$name/revision"
+    fi
     lay_out "$name" "$cells" "$([ "$role" = part ] && echo 1 || echo 0)" "${settings[@]}" || true
-  done <<< "$plan"
+  done <<< "$cut"
 done
+rm -f "$started"
 
-echo "pnr: checking the routed runs"
+echo "pnr: checking every run of the plan"
 status=0
-bash "$root/syn/check_pnr.sh" "$pnr_dir" "${checked[@]}" || status=1
+bash "$root/syn/check_pnr.sh" "$pnr_dir" || status=1
 if [ "${#failed[@]}" -gt 0 ]; then
   echo "pnr: FAILED ${failed[*]}"
   status=1

@@ -132,6 +132,236 @@ class Netlist:
         Path(path).write_text("".join(lines))
 
 
+# Slices of a unit's own logic
+
+CELL_RE = re.compile(r"^  (\S+) +(\\\S+ |[^\s(]+) *\($")
+PIN_RE = re.compile(r"^    \.(\w+)\((.*)\),?$")
+PORT_RE = re.compile(r"^  (input|output|inout) +(?:\[(\d+):(\d+)\] +)?(\\\S+ |\S+);$")
+BIT_RE = re.compile(r"\s*,\s*")
+REGISTER_RE = re.compile(r"^\\?(\w+)\[(\d+)\]")
+
+
+def lef_directions(paths):
+    directions = {}
+    macro = pin = None
+    for path in paths:
+        for line in Path(path).read_text().splitlines():
+            words = line.split()
+            if len(words) < 2:
+                continue
+            if words[0] == "MACRO":
+                macro = words[1]
+                directions[macro] = {}
+            elif words[0] == "PIN" and macro:
+                pin = words[1]
+            elif words[0] == "DIRECTION" and macro and pin:
+                directions[macro][pin] = words[1]
+    return directions
+
+
+def bits_of(expression):
+    expression = expression.strip()
+    if expression.startswith("{"):
+        return [bit.strip() for bit in BIT_RE.split(expression[1:-1].strip())]
+    return [expression]
+
+
+class Cells:
+    def __init__(self, netlist, module, directions):
+        # Parse the cells of one module with the direction of every pin
+        self.lines = netlist.text[module]
+        self.cells = {}
+        self.spans = {}
+        self.outputs = set()
+        for child in netlist.children(module):
+            for line in netlist.text[child]:
+                match = PORT_RE.match(line)
+                if match and match.group(1) == "output":
+                    directions.setdefault(child, {})[plain(match.group(4))] = "OUTPUT"
+        current = None
+        for number, line in enumerate(self.lines):
+            if line.startswith("  assign "):
+                sys.exit(f"pnr_netlist: {plain(module)} has assignments, which slices do not handle")
+            match = PORT_RE.match(line)
+            if match and match.group(1) == "output":
+                name = match.group(4).strip()
+                if match.group(2) is None:
+                    self.outputs.add(name)
+                else:
+                    low, high = sorted((int(match.group(2)), int(match.group(3))))
+                    space = " " if name.startswith("\\") else ""
+                    self.outputs.update(f"{name}{space}[{index}]" for index in range(low, high + 1))
+            match = CELL_RE.match(line)
+            if match and not line.startswith("  input") and not line.startswith("  output"):
+                current = plain(match.group(2))
+                self.cells[current] = (plain(match.group(1)), {})
+                start = number
+                while start > 0 and self.lines[start - 1].startswith("  (*"):
+                    start -= 1
+                self.spans[current] = (start, None)
+                continue
+            if current is None:
+                continue
+            match = PIN_RE.match(line.rstrip("\n"))
+            if match:
+                self.cells[current][1][match.group(1)] = bits_of(match.group(2))
+            elif line.startswith("  );"):
+                self.spans[current] = (self.spans[current][0], number)
+                current = None
+        self.directions = directions
+        self.driver = {}
+        self.loads = {}
+        for name, (master, pins) in self.cells.items():
+            for pin, bits in pins.items():
+                for bit in bits:
+                    if self.is_output(master, pin):
+                        self.driver[bit] = name
+                    else:
+                        self.loads.setdefault(bit, []).append(name)
+
+    def is_output(self, master, pin):
+        return self.directions.get(master, {}).get(pin) == "OUTPUT"
+
+    def is_register(self, master):
+        return master.startswith("DFF")
+
+    def cone(self, seeds):
+        # Registers and the logic in front of them, back to other registers,
+        # ports, macros and child modules
+        found = set(seeds)
+        stack = list(seeds)
+        while stack:
+            master, pins = self.cells[stack.pop()]
+            for pin, bits in pins.items():
+                if self.is_output(master, pin):
+                    continue
+                for bit in bits:
+                    source = self.driver.get(bit)
+                    if source is None or source in found:
+                        continue
+                    source_master = self.cells[source][0]
+                    if self.is_register(source_master) or not source_master.endswith("_ASAP7_75t_R"):
+                        continue
+                    found.add(source)
+                    stack.append(source)
+        return found
+
+
+def slice_ports(cells, members, owner, index):
+    # Inputs are read and not driven inside. Outputs are driven inside and read
+    # by the unit or by a slice without its own copy of the driver, and a cell
+    # copied into several slices drives them from the first.
+    inputs = []
+    outputs = []
+    seen = set()
+    for name in sorted(members[index]):
+        master, pins = cells.cells[name]
+        for pin, bits in pins.items():
+            for bit in bits:
+                output = cells.is_output(master, pin)
+                if (bit, output) in seen or constant(bit):
+                    continue
+                seen.add((bit, output))
+                if not output:
+                    if cells.driver.get(bit) not in members[index]:
+                        inputs.append(bit)
+                    continue
+                if min(owner[name]) != index:
+                    continue
+                needed = bit in cells.outputs
+                for load in cells.loads.get(bit, []):
+                    if load not in owner or any(name not in members[other] for other in owner[load]):
+                        needed = True
+                if needed:
+                    outputs.append(bit)
+    return inputs, outputs
+
+
+def constant(bit):
+    return re.fullmatch(r"\d+'[bhd][0-9a-fA-FxXzZ]+", bit) is not None
+
+
+def escape(name):
+    # Net and cell names as written, with bit selects folded into the name
+    name = name.replace(" ", "").lstrip("\\")
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
+
+
+def spaced(bit):
+    return f"{bit} " if bit.startswith("\\") and " " not in bit else bit
+
+
+def write_slice(path, name, cells, members, inputs, outputs):
+    wires = set()
+    body = []
+    for cell in sorted(members):
+        master, pins = cells.cells[cell]
+        connections = []
+        for pin, bits in pins.items():
+            renamed = [bit if constant(bit) else escape(bit) for bit in bits]
+            wires.update(bit for bit in renamed if not constant(bit))
+            joined = renamed[0] if len(renamed) == 1 else "{ " + " , ".join(renamed) + " }"
+            connections.append(f"    .{pin}({joined})")
+        body.append(f"  {master} {escape(cell)} (\n" + ",\n".join(connections) + "\n  );\n")
+    ports = [escape(bit) for bit in inputs + outputs]
+    lines = [f"module {name} ({', '.join(ports)});\n"]
+    lines += [f"  input {escape(bit)};\n" for bit in inputs]
+    lines += [f"  output {escape(bit)};\n" for bit in outputs]
+    lines += [f"  wire {wire};\n" for wire in sorted(wires)]
+    Path(path).write_text("".join(lines + body + ["endmodule\n"]))
+
+
+def cut_slices(netlist, top, slices, directions, out_dir):
+    # Each slice takes its registers and every cell in front of them. A cell in
+    # front of several slices is copied into each, and the unit keeps the rest.
+    cells = Cells(netlist, top, directions)
+    members = []
+    owner = {}
+    for index, (name, registers, width, first, last) in enumerate(slices):
+        seeds = []
+        for cell, (master, pins) in cells.cells.items():
+            match = REGISTER_RE.match(cell)
+            if (cells.is_register(master) and match and match.group(1) in registers
+                    and first <= int(match.group(2)) % width <= last):
+                seeds.append(cell)
+        if not seeds:
+            sys.exit(f"pnr_netlist: no registers for the slice {name}")
+        cone = cells.cone(seeds)
+        members.append(cone)
+        for cell in cone:
+            owner.setdefault(cell, set()).add(index)
+    instances = []
+    counts = []
+    for index, (name, *_rest) in enumerate(slices):
+        inputs, outputs = slice_ports(cells, members, owner, index)
+        write_slice(out_dir / f"{name}.v", name, cells, members[index], inputs, outputs)
+        counts.append(len(members[index]))
+        ports = [f"    .{escape(bit)}({spaced(bit)})" for bit in inputs + outputs]
+        instances.append(f"  {name} u_{name} (\n" + ",\n".join(ports) + "\n  );\n")
+
+    # Take the sliced cells out of the unit's module and place the slices
+    dropped = set()
+    for cell in owner:
+        start, end = cells.spans[cell]
+        dropped.update(range(start, end + 1))
+    lines = [line for number, line in enumerate(cells.lines) if number not in dropped]
+    lines[-1:-1] = instances
+    netlist.text[top] = lines
+    netlist.instances[top] = [
+        plain(match.group(1)) for match in map(INSTANCE_RE.match, lines) if match
+    ]
+    return counts
+
+
+def read_plan(path, unit):
+    entries = []
+    for line in Path(path).read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if len(words) >= 3 and words[1] == unit:
+            entries.append(words)
+    return entries
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
@@ -139,9 +369,9 @@ def main():
     parser.add_argument("unit")
     parser.add_argument("instance")
     parser.add_argument("out_dir")
-    parser.add_argument("--limit", type=int, default=60000)
-    parser.add_argument("--part-min", type=int, default=4000)
+    parser.add_argument("--plan", required=True)
     parser.add_argument("--lanes", default="")
+    parser.add_argument("--lef", action="append", default=[])
     args = parser.parse_args()
 
     netlist = Netlist(args.netlist, args.elaborated)
@@ -151,6 +381,9 @@ def main():
         sys.exit(f"pnr_netlist: no module for {args.unit}")
     out_dir = Path(args.out_dir)
     out_dir.mkdir(parents=True, exist_ok=True)
+    entries = read_plan(args.plan, args.unit)
+    if not entries:
+        sys.exit(f"pnr_netlist: the layout plan has no run for {args.unit}")
 
     def lanes_below(module):
         found = set()
@@ -158,46 +391,57 @@ def main():
             found |= netlist.lanes(name, lane_names)
         return found
 
-    # A unit within the limit is one run
+    # A unit without parts is one run
     total = netlist.cells(top)
-    if total <= args.limit:
+    if [entry[2] for entry in entries] == ["unit"]:
         netlist.write(out_dir / f"{args.unit}.v", top, args.unit)
         print(args.unit, total, "unit", *sorted(lanes_below(top)))
         return
 
-    # Lay out every set of equal children that holds no lane in one run, when
-    # the set has at least part_min cells. The rest stays with the unit's own
-    # logic in the glue run.
-    groups = {}
-    for child in netlist.children(top):
-        if not lanes_below(child):
-            groups.setdefault(netlist.signature(child), []).append(child)
-    parts = {
-        signature: members
-        for signature, members in groups.items()
-        if sum(netlist.cells(member) for member in members) >= args.part_min
-    }
-    names = {}
-    bases = [base_name(members[0]) for members in parts.values()]
-    for members in parts.values():
-        base = base_name(members[0])
-        if bases.count(base) > 1:
-            base = re.sub(r"\W", "_", members[0].rsplit(".", 1)[-1])
-        names[members[0]] = f"{args.unit}_{base.removeprefix('hgm_').removeprefix('u_')}"
+    # Parts are sets of equal children, named by module and, where one module
+    # has several sets, by instance
     rename = {}
-    for members in parts.values():
+    parts = []
+    for run, _unit, kind, *cut in entries:
+        if kind != "part":
+            continue
+        module, _, instance = cut[0].partition(":")
+        members = [
+            child for child in netlist.children(top)
+            if base_name(child) == module
+            and (not instance or child.rsplit(".", 1)[-1] == instance)
+        ]
+        if not members or len({netlist.signature(member) for member in members}) > 1:
+            sys.exit(f"pnr_netlist: {run} needs equal instances of {cut[0]}, found {len(members)}")
+        if lanes_below(members[0]):
+            sys.exit(f"pnr_netlist: {run} holds lanes, which a part cannot place")
         for member in members:
-            rename[member] = names[members[0]]
+            rename[member] = run
+        parts.append((run, members))
 
-    for members in parts.values():
-        part = members[0]
-        netlist.write(out_dir / f"{names[part]}.v", part, names[part])
-        print(names[part], netlist.cells(part), "part", *sorted(lanes_below(part)))
+    for run, members in parts:
+        netlist.write(out_dir / f"{run}.v", members[0], run)
+        print(run, netlist.cells(members[0]), "part")
+
+    # Slices of the unit's own logic, each laid out as a run of its own
+    slices = []
+    for run, _unit, kind, *cut in entries:
+        if kind == "slice":
+            registers, width, positions = cut
+            first, _, last = positions.partition("-")
+            slices.append((run, set(registers.split(",")), int(width), int(first), int(last or first)))
+    glue_cells = total - sum(netlist.cells(member) for member in rename)
+    if slices:
+        counts = cut_slices(netlist, top, slices, lef_directions(args.lef), out_dir)
+        netlist.cell_counts.clear()
+        for (run, *_rest), count in zip(slices, counts):
+            print(run, count, "part")
+        glue_cells = netlist.cells(top) - sum(netlist.cells(member) for member in rename)
 
     glue = f"{args.unit}_glue"
     netlist.write(out_dir / f"{glue}.v", top, glue, rename, skip=set(rename))
-    glue_cells = total - sum(netlist.cells(member) for member in rename)
-    print(glue, glue_cells, "glue", *sorted(lanes_below(top) | set(names.values())))
+    macros = lanes_below(top) | {run for run, _members in parts} | {run for run, *_rest in slices}
+    print(glue, glue_cells, "glue", *sorted(macros))
 
 
 if __name__ == "__main__":
