@@ -200,7 +200,7 @@ coverage:
 FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(BUILD)/flow_$(1) HGM_BUILD=$(1) NUM_CORES=$(JOBS)
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-check
 synth:
 	bash syn/flat_rtl.sh $(BUILD)/flow_full full
 	$(call FLOW_MAKE,full) $(CURDIR)/$(BUILD)/flow_full/results/asap7/hgm_full/base/1_2_yosys.v
@@ -208,6 +208,11 @@ synth:
 
 pnr:
 	bash syn/pnr.sh $(CURDIR)/$(BUILD)/pnr $(JOBS)
+
+# Every run of the layout plan, from run folders or the committed record
+PNR_DIRS ?= $(CURDIR)/$(BUILD)/pnr
+pnr-check:
+	bash syn/check_pnr.sh $(PNR_DIRS)
 
 # Gate-level checks on a netlist of the reduced build: reset from X in Icarus
 # and one top-level test in Verilator
