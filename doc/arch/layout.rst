@@ -6,6 +6,8 @@ times the size that one layout run can hold on a build machine (about 60,000
 cells take 18 GB on ASAP7), so ``make pnr`` takes every unit of ``hgm_top``
 through the OpenROAD flow on its own, from the one ``syn/config.mk`` and
 ``syn/constraint.sdc``. The units are not assembled into a top-level layout.
+Every run of the reduced build is listed in ``syn/pnr_plan.txt``, which also
+gives how each unit is cut.
 
 You start it with ``make pnr``. It runs these steps:
 
@@ -18,9 +20,9 @@ You start it with ``make pnr``. It runs these steps:
    LEF view and a timing model at each corner).
 #. Each unit is cut out of the top netlist with the modules below it
    (``syn/pnr_netlist.py``) and laid out. A unit places its lanes as macros
-   from their abstracts. A unit over the cell limit is split into parts first,
-   as described below.
-#. ``syn/check_pnr.sh`` reads back every routed run and prints one results row
+   from their abstracts. A unit that the plan cuts into parts and slices is laid
+   out as described below.
+#. ``syn/check_pnr.sh`` checks every run of the plan and prints one results row
    per run.
 
 Taking the units from the top netlist keeps their ports at the widths of the
@@ -49,60 +51,105 @@ every unit's flops at the same time, to within the 20 ps minimum delay.
 Macros and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run whose abstract is placed by another run (a lane or a part) routes only up
-to M6, because its abstract blocks every layer that it uses. A run that places
+A run whose abstract is placed by another run (a lane, part or slice) routes only
+up to M6, because its abstract blocks every layer that it uses. A run that places
 such macros takes its power grid from ``syn/pdn_macros.tcl``. It is the
 platform's grid with M7 straps added, and the M7 straps cross the macros and
 connect to their M6 power pins. The register-file macros keep the platform's
 connection from M4 to M5.
 
-Split units
-~~~~~~~~~~~
+Cutting the units
+~~~~~~~~~~~~~~~~~
 
-A unit above the cell limit (``HGM_PNR_CELL_LIMIT``, 60,000 cells) is laid out
-as several runs:
+A run of about 20,000 cells finishes within four hours on a build machine that
+is running one other layout. A unit above that size is cut into runs of three
+kinds:
 
-* Direct children that hold no lane and are equal as elaborated (same module
-  and parameters) form a set, and every set with at least ``HGM_PNR_PART_MIN``
-  cells in all (4,000 by default) is a part with one run. Its abstract is placed
-  once per instance. Equal instances are compared before synthesis, because
-  synthesis can give them slightly different cell counts (981 and 987 cells
-  for two stream lanes of ``hgm_csr_stream``).
-* The glue run, ``<unit>_glue``, holds the unit's own logic, its small
-  children and every child that places lanes, with the parts and the lanes as
-  macros.
+* A part is a set of equal children of the unit, named in the plan by module
+  (and by instance where one module has several sets, as ``hgm_csr_store`` has).
+  It is laid out once and its abstract is placed once per instance. Equal
+  instances are compared before synthesis, because synthesis can give them
+  slightly different cell counts (981 and 987 cells for two stream lanes of
+  ``hgm_csr_stream``).
+* A slice is cut from the unit's own logic. It takes the named registers at the
+  given bit positions of each word, with every cell in front of them back to
+  other registers, ports and macros. A cell in front of several slices is copied
+  into each of them. For the cut of ``hgm_align_conv`` below, the glue and its
+  four slices were proved equivalent to the uncut unit in Yosys.
+* The glue run, ``<unit>_glue``, holds the rest of the unit, its small children
+  and every child that places lanes, with the parts, slices and lanes as macros.
 
-A part is named after the unit and its module (``hgm_out_writer_out_jobs``, for
-example), or after its instance when two parts share a module. The parts are
-laid out before the glue, and the glue run needs the abstract of every part. A
-part that is still over the limit is not split again, and the run is refused.
-
-Runs
-~~~~
+Parts and slices are laid out before their glue, and the glue needs the abstract
+of every one of them. The cut of each unit follows its narrow interfaces.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
+   :widths: 18 30 52
 
-   * - Run
-     - Contents
-   * - ``hgm_fma32``
-     - One FMA lane, placed 32 times in ``hgm_reduce``
-   * - ``hgm_dequant``
-     - One dequantization lane, placed 32 times in ``hgm_align_conv``
-   * - ``hgm_out_fmul``
-     - One output scale multiplier, placed 8 times in the glue run of
-       ``hgm_out_writer``
+   * - Unit
+     - Runs (cells)
+     - Reason
    * - ``hgm_reduce``
-     - Accumulator, skids and interlock, with 16 ``fakeregfile_64x64`` macros
-       and the 32 lane macros
+     - One run (34,232)
+     - Its own logic and its two skids meet the 32 lanes on 1,024-bit buses,
+       so every cut would give macros of over 2,000 pins
    * - ``hgm_align_conv``
-     - Aligner, widening and dequantization preparation, with the 32 lane
-       macros
-   * - Parts and glue of a split unit
-     - As described under split units
-   * - Each other unit
-     - The unit with every module below it
+     - Four realignment slices (7,268 to 7,370) and the glue (25,299)
+     - The realignment shifter is a word shift, so each bit position of a word
+       is shifted on its own. A slice takes 8 bit positions of the three-beat
+       window and of ``raw_x``, with 184 inputs and 513 to 629 outputs
+   * - ``hgm_out_writer``
+     - ``hgm_out_prep`` (18,379), ``hgm_out_jobs`` (11,057) and the glue (21,954)
+     - The scale preparation and the job table have 395 and 236 ports. The
+       beat packer and record writer stay in the glue, because each has 874
+       or more ports for 5,000 cells or fewer
+   * - ``hgm_csr_stream``
+     - Parts for the stream lanes, row pointers, walkers, segment stores, refill
+       and chunk pool (981 to 6,555), and the glue (19,496)
+     - Each part is a per-queue or per-stream block behind a narrow interface
+   * - ``hgm_desc_fetch``
+     - ``hgm_desc_check`` (14,631) and the glue (10,635)
+     - Prepared in case the unit, with about 4,600 ports, stays over what one
+       run can route
+   * - ``hgm_fair_arb``
+     - Parts for the offer registers, round robin, credit scan, allocator (with
+       its block searches) and waiters, and the glue (8,433)
+     - Prepared in case the unit, with about 4,400 ports, stays over what one
+       run can route. The block searches stay in the allocator part, which
+       instantiates them
+
+The cell counts are those of the reduced top synthesized on the revision that
+introduced this plan. Each other unit is one run of 8,000 to 22,000 cells.
+``hgm_reduce`` and the glue of ``hgm_align_conv`` are the largest runs of the
+plan and have not been laid out at this size.
+
+Register files
+~~~~~~~~~~~~~~
+
+Every pin of a ``fakeregfile_64x64`` sits on one 28 um edge on M4, 208 signal
+pins in all, and the macro blocks M1 to M4. A pin edge therefore needs a clear
+channel in front of it, away from other macros and from the die edge where the
+ports are.
+
+The chunk pool part of ``hgm_csr_stream`` holds 12 register files. The macro
+placer put them in rows 4 um apart, with pin edges facing a neighbour or within
+a halo of the die edge, and global routing overflowed there (78 overflows at
+40% utilization). Its register files are now stacked by ``syn/pnr_macros.tcl``
+in back-to-back pairs in the middle of a core three times as tall as wide, pins
+facing left and right, with every port on the left and right edges. Global
+routing then has no overflow.
+
+The 32 lanes of ``hgm_reduce`` are placed by ``syn/pnr_array.tcl`` as an array
+of 4 rows of 8, 24 um apart and 24 um from the core edge. Each of its 16
+register files holds the bits of two neighbouring lanes and is placed in the
+channel between them, against the right lane, with its pins facing left. The
+core is sized from the lane abstract in ``syn/config.mk``. At 40% of its cell
+area the core was 333,666 um2, the macro placer scattered the lanes, and global
+placement did not converge (overflow rose from 0.63 to 0.69 over 4,340
+iterations). In the array it converges in about 700 iterations.
+
+Dies set by their ports
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A unit with many ports and few cells gets its die from the pin count, because
 each pin takes about 0.1 um of die edge. Its core utilization is lowered in the
@@ -121,25 +168,50 @@ and its halo. The segment store part of ``hgm_csr_stream`` (1,327 cells and one
 64x64 register file, 28 um tall) stopped in macro placement at 40%, where its
 core was 31 um, and is laid out at 30%.
 
-Checks
-~~~~~~
+Checks and the run record
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A run passes when every signal net is routed, the router reports no DRC
 violation, and the worst setup and hold slack at both the slow (``WC``) and the
 fast (``BC``) corner is zero or more, with the parasitics extracted from the
-routed design. A run that was not laid out, or whose report is missing, fails.
-Hold is repaired to 10 ps past zero (``HOLD_SLACK_MARGIN``) in every run.
-With a margin of zero, ``hgm_fault_mgr`` ended at -0.1 ps of hold slack at the
-slow corner, because the parasitics of the routed design differ slightly from
-the estimate that the repair used. With the margin it ended at +12.5 ps.
-The router also writes its violations after every pass
+routed design. Hold is repaired to 10 ps past zero (``HOLD_SLACK_MARGIN``) in
+every run. With a margin of zero, ``hgm_fault_mgr`` ended at -0.1 ps of hold
+slack at the slow corner, because the parasitics of the routed design differ
+slightly from the estimate that the repair used. With the margin it ended at
++12.5 ps. The router also writes its violations after every pass
 (``5_route_drc.rpt-N.rpt`` among the run's reports), so a run that is stopped
 early still shows where they lie.
 
-You can lay out a subset with ``HGM_PNR_RUNS``, for example
+Run folders are not kept, so ``syn/check_pnr.sh`` keeps a record of every clean
+run in ``syn/pnr_record.tsv``. It writes the row itself when it reads a routed
+run folder that passes, with the cells, area, slacks, DRC count, layout time,
+peak memory and the RTL revision that the run was made from. ``make pnr`` notes
+that revision when it synthesizes. A row also lists the files that the run's
+netlist comes from: the RTL reached from the run's module, ``rtl/hgm_top.sv``
+for every run cut from the reduced top, and the SDC. You commit the record with
+the rest of the tree.
+
+``make pnr-check`` checks every run of the plan. A run is taken from a run
+folder when one of the folders in ``PNR_DIRS`` (by default ``build/pnr``) holds
+it, and from the record otherwise. It fails on a run that has neither, that is
+not routed, that has a DRC violation or negative slack, whose RTL revision is
+not known (a run made from a tree with uncommitted RTL changes, for example), or
+whose listed files differ in this tree from its revision. The table that it
+prints gives the revision of every run, and the layout results of the README are
+taken from it.
+
+Running a subset
+~~~~~~~~~~~~~~~~
+
+You can lay out a subset with ``HGM_PNR_RUNS``, which takes lanes, units and
+single runs of the plan, for example
 ``make pnr HGM_PNR_RUNS="hgm_fma32 hgm_reduce"``. A unit that places a lane needs
-the lane's run, either in the same call or from an earlier one. A run whose
-netlist and settings are unchanged resumes from the steps that it has finished.
+the lane's run, either in the same call or from an earlier one. A glue run needs
+the abstracts of its parts and slices. ``HGM_PNR_FROM`` names the pnr folders
+of other copies of the tree, from which abstracts made from the same RTL
+revision are taken, so that the parts of a unit can be laid out in two copies at
+once and the glue in a third. A run whose netlist and settings are unchanged
+resumes from the steps that it has finished.
 
 The reduced top is synthesized again whenever a call selects a unit that the
 last synthesis did not keep. To lay out several units in separate calls from one
