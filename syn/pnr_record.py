@@ -24,7 +24,7 @@ WORD_RE = re.compile(r"\b\w+\b")
 
 # Files that every run cut from the reduced top depends on besides its own
 # modules, because they set its parameters and its timing
-TOP_FILES = ["rtl/hgm_top.sv"]
+TOP_FILE = "rtl/hgm_top.sv"
 TIMING_FILES = ["syn/constraint.sdc"]
 
 
@@ -81,8 +81,25 @@ def sources(run, revision):
     if entry["kind"] == "part":
         found.append(declared[entry["unit"]][1])
     if entry["kind"] != "lane":
-        found += TOP_FILES
+        found.append(TOP_FILE)
     return sorted(set(found)) + TIMING_FILES
+
+
+def top_view(text, unit):
+    # The top as one unit sees it: the instances of the other units are left
+    # out, so that rewiring one unit leaves the runs of the others standing
+    others = {entry["unit"] for entry in read_plan() if entry["kind"] != "lane"} - {unit}
+    lines = []
+    skipping = False
+    for line in COMMENT_RE.sub("", text).splitlines():
+        match = re.match(r"^  (\w+)\b", line)
+        if match and match.group(1) in others:
+            skipping = True
+        if not skipping and line.strip():
+            lines.append(line.rstrip())
+        if skipping and line.rstrip() == "  );":
+            skipping = False
+    return lines
 
 
 def read_record():
@@ -111,6 +128,11 @@ def status(row):
     except subprocess.CalledProcessError:
         return "unknown revision"
     changed = git("diff", "--name-only", row["revision"], "--", *row["sources"].split()).split()
+    if TOP_FILE in changed:
+        unit = plan_entry(row["run"])["unit"]
+        then = top_view(git("show", f"{row['revision']}:{TOP_FILE}"), unit)
+        if then == top_view((ROOT / TOP_FILE).read_text(), unit):
+            changed.remove(TOP_FILE)
     if changed:
         return "stale, changed since: " + " ".join(changed)
     return "current"

@@ -188,8 +188,10 @@ run folder that passes, with the cells, area, slacks, DRC count, layout time,
 peak memory and the RTL revision that the run was made from. ``make pnr`` notes
 that revision when it synthesizes. A row also lists the files that the run's
 netlist comes from: the RTL reached from the run's module, ``rtl/hgm_top.sv``
-for every run cut from the reduced top, and the SDC. You commit the record with
-the rest of the tree.
+for every run cut from the reduced top, and the SDC. In ``rtl/hgm_top.sv`` the
+instances of the other units are not compared, so that rewiring one unit leaves
+the runs of the others standing. You commit the record with the rest of the
+tree.
 
 ``make pnr-check`` checks every run of the plan. A run is taken from a run
 folder when one of the folders in ``PNR_DIRS`` (by default ``build/pnr``) holds
