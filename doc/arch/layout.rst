@@ -108,9 +108,11 @@ of every one of them. The cut of each unit follows its narrow interfaces.
        and chunk pool (981 to 6,555), and the glue (19,496)
      - Each part is a per-queue or per-stream block behind a narrow interface
    * - ``hgm_desc_fetch``
-     - ``hgm_desc_check`` (14,631) and the glue (10,635)
-     - Prepared in case the unit, with about 4,600 ports, stays over what one
-       run can route
+     - One run (25,266 before its settings ports were narrowed)
+     - It has 1,895 ports since it looks up the settings of one queue at a
+       time, down from 4,612, so a cut would leave both runs with most of
+       them. A cut into ``hgm_desc_check`` (14,631) and the glue (10,635) is
+       prepared in the plan, in case the unit run stops for time or memory
    * - ``hgm_fair_arb``
      - Parts for the offer registers, round robin, credit scan, allocator (with
        its block searches) and waiters, and the glue (8,433)
