@@ -1008,16 +1008,25 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs ccache and the Python reference packages and runs six
-targets in order, each timed: ``lint``, ``test``, ``elab``, ``coverage``,
-``formal`` and ``mutants``. It fails at the end if any target failed.
-``make test`` builds and runs every test under one make job server with
-``JOBS`` jobs (default: the number of cores). The unit builds compile at
-``-O1``. The top-level builds compile the model at ``-O2`` and its start-up code
-at ``-O1``, because the target runs are long. Verilator splits the model into
-functions of about 1,000 statements, because gcc takes many minutes on a
-single function of several megabytes. ccache keeps the Verilator runtime and
-every unchanged file across builds and mutant copies, and a binary that is up
-to date is not rebuilt.
+targets, each timed: ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and
+``mutants``. It fails at the end if any target failed. ``make lint`` and
+``make elab`` need nothing from the tests, so they run in the background beside
+``make test`` and their output is printed after it. ``make formal`` stays in the
+foreground, because its proofs have a wall-clock time-out that a loaded machine
+could reach.
+
+``make test`` builds every binary under one make job server with ``JOBS`` jobs
+(default: the number of cores) before it starts any run, and then starts the
+runs in the order of ``LONG_RUNS`` in the ``Makefile``, longest first, so that
+the long runs overlap the short ones. When you add a long test, add it to that
+list. Top-level builds compile the model code at ``-Os``, which runs the long
+tests faster than ``-O2`` with the same results. Unit builds compile it at
+``-O1``, or at ``-O0`` for the units whose runs stay within a few seconds.
+Start-up code is compiled at ``-O0`` everywhere. Verilator splits the model into
+functions of about 1,000 statements, because gcc takes many minutes on a single
+function of several megabytes. ccache keeps the Verilator runtime and every
+unchanged file across builds and mutant copies, and a binary that is up to date
+is not rebuilt.
 
 Coverage instrumentation makes the long top-level runs about twice as slow.
 ``make COVER=0 test`` builds without it when you only need the results, and
