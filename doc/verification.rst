@@ -840,11 +840,9 @@ the table header, so the draw can be repeated. New rows are appended, and the
 retired row records the ID that replaced it.
 
 Rows M36 to M43 were not drawn. They were chosen by hand in the CSR streamer's
-stream cursors, row tags, store counts and last-pointer pick after the
-streamer's register-file rework, to test the new logic. M42 and M43 (a row tag
-one bit narrow) survived the tests of that time, because no job had more than
-64 rows, and the long-jobs phase of ``make unit-csr_stream`` was added to kill
-them.
+stream cursors, row tags, store counts and last-pointer pick, which were added
+after the draw. M42 and M43 (a row tag one bit narrow) show only in jobs of
+more than 64 rows, which the long-jobs phase of ``make unit-csr_stream`` runs.
 
 Gate-level simulation
 ---------------------
