@@ -905,102 +905,40 @@ gls-reset`` and ``make gls-top``. Each step of the checks has a time limit of
 fails or a step that runs out of time prints a ``FAIL:`` line, and ``make
 gls`` ends with the usual ``N passed, N failed`` summary.
 
-The netlist of the reduced build has 857,303 cells: 363,311 in the top,
-32 FMA lanes of 11,092, 32 dequant lanes of 3,333 and 8 output multipliers of
-4,049. The steps below were measured with ``JOBS=2`` on a machine with 23 GB
-shared with other jobs. The Icarus figures are from the previous netlist of
-1,064,603 cells.
+Verilator's memory grows with the nets and statements it reads, and the
+Liberty functions give one net per cell pin. Folding every gate net that has a
+single reader into that reader is what brings the netlist within reach, because
+Verilator keeps every declared net through elaboration, where its peak is
+reached. The C++ is compiled at ``-O0``, because the netlist's files compile
+several times faster than at ``-O1``, which more than makes up for the slower
+run. Verilator still writes the code of a lane once per instance.
+
+The figures below come from one call of ``make gls`` on the revision before the
+arbiter's credit scan marks. The whole call took 151 minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 20 50 30
 
    * - Step
-     - Time
-     - Peak memory
-   * - Flat read of the reduced build
-     - 239 s
-     - 4.1 GB
-   * - Top mapped, lanes as black boxes
-     - 3,933 s
-     - 2.0 GB
-   * - Each lane mapped once
-     - 42 to 72 s
-     - 0.2 GB
-   * - Icarus compile of the netlist
-     - 146 s
-     - 10.0 GB
-   * - Icarus reset check, 64 cycles of reset, the ID read and 256 idle cycles
-     - 229 s
-     - 3.7 GB
-   * - Cells reduced to Liberty functions in Yosys, names dropped
-     - 199 s
-     - 4.2 GB
-   * - Single-reader gate nets folded (528,649 of 667,214 in the top)
-     - 22 s
-     - 0.6 GB
-   * - Verilator, DFG off
-     - 307 s
-     - 3.7 GB
-   * - C++ compile at ``-O0``, two jobs
-     - 809 s
-     - 1.0 GB
-   * - ``formats`` on the netlist, 65,347 cycles
-     - 680 s
-     - 0.1 GB
+     - Result
+     - Time and peak memory
+   * - ``gls-netlist``
+     - 807,210 cells: 313,218 in the top, 32 FMA lanes of 11,092, 32 dequant
+       lanes of 3,333 and 8 output multipliers of 4,049. No driver conflict
+     - 4,138 s to map the top, 4.0 GB in the flat read
+   * - ``gls-reset``
+     - Every handshake output and ``irq`` 0 in reset, every control output
+       known in each of the 288 cycles after it, the ID register correct in
+       the first cycle
+     - 371 s and 7.5 GB to compile, 379 s to run
+   * - ``gls-top``
+     - ``formats`` passed its scoreboard with all 42 records in 63,942 cycles
+     - 3,498 s in all and 3.7 GB, 1,524 s of it to run ``formats``
 
-Verilator's memory grows with the number of nets and statements it reads,
-and the Liberty functions give one net per cell pin. On the previous netlist
-the top alone held 3.9 million named nets and 2.5 million assigns, and
-Verilator held 14.7 GB when it was stopped. The changes below were
-measured one at a time on that netlist, Verilator only.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Netlist and options
-     - Time
-     - Peak memory
-   * - Pin aliases and unused names removed, DFG on
-     - stopped at an 8.5 GB limit after 275 s
-     - over 8.5 GB
-   * - The same with ``-fno-dfg``
-     - 640 s
-     - 7.2 GB
-   * - Internal names also replaced by short ones
-     - stopped after 631 s for lack of memory on the machine
-     - 7.0 GB when stopped
-   * - Gates mapped again by ABC to complex gates (410,000 cells in the top)
-     - not finished after 900 s
-     - 4.1 GB when stopped
-   * - Single-reader gate nets folded, as ``make gls-top`` does
-     - 430 s
-     - 4.7 GB
-
-Folding is what cuts the memory, because Verilator keeps every declared net
-through elaboration and scoping, where its peak is reached. Hierarchical
-Verilation of the lanes was tried and not kept, because the parent Verilator
-process held 4.1 GB while it ran the lane and top builds as child processes.
-Note that Verilator still writes the code of a lane once per instance, which
-is about half of the C++ (177 of 336 MB on the current netlist).
-The C++ is compiled at ``-O0``. A file of the top compiles in 2.6 s at
-``-O0`` against 12 s at ``-O1``, and an FMA lane on its own runs at 65 us per
-cycle against 33 us, so the whole build is shorter at ``-O0``. The same flow
-on the previous netlist verilated in 430 s, compiled 559 files in 21.6
-minutes with 1.1 GB for both jobs, and passed ``formats`` (65,534 cycles)
-in 14.6 minutes.
-
-``make gls`` passed in one call in 151 minutes on the revision before the
-arbiter's credit scan marks. Its netlist has 807,210 cells, 313,218 of them in
-the top. ``gls_reset`` compiled in 371 s with a peak of 7.5 GB and ran in
-379 s, with every handshake output and ``irq`` 0 in reset, every control
-output known in each of the 288 cycles after it, and the ID register correct
-in the first cycle. ``gls_top`` took 3,498 s, 1,524 s of it to run
-``formats``, which passed its scoreboard with all 42 records in 63,942
-cycles. Its record lines are the same, cycle for cycle, as those of ``make
-top-reduced_formats`` on the same RTL. Note that this comparison is made by
-hand and is not part of ``make gls``.
+The record lines of ``gls-top`` were the same, cycle for cycle, as those of
+``make top-reduced_formats`` on the same RTL. Note that this comparison was made
+by hand and is not part of ``make gls``.
 
 Continuous integration
 ----------------------
