@@ -359,20 +359,11 @@ carries its own behavioural model.
      - 32 (128 x 64)
      - 64 x 1,024 bits
      - 16 (64 x 64)
-   * - Burst table
-     - 128 x 164 bits
-     - 3 (128 x 64)
-     - 16 x 164 bits
-     - flops
-   * - CSR staging
-     - 512 nonzeros x 64 bits
-     - 4 (128 x 64)
-     - 128 x 64 bits
-     - 1 (128 x 64)
 
-The burst table width is that of ``burst_t`` (148 bits of ``meta_t`` plus
-slot, beat count and two flags). The CSR staging figure assumes a column and
-a value per nonzero. The streamer's own section gives its final layout.
+The other arrays behind the wrapper are given in the sections of their units:
+the record RAM of the return buffer, the payload, owner and row-base RAMs of
+the fair arbiter, the staging, store and cursor RAMs of the CSR streamer, and
+the item, slice, job and tag RAMs of the output writer.
 
 Budgets
 -------
