@@ -434,31 +434,29 @@ between 192 and 384 cycles (mean 288 cycles).
        is not on the path because the abort waits only for the dead IDs to
        land, and the records are dropped at release by their generation
 
-The design changes the budgets of the original plan in four places. Row slices cap a
-request at 17 beats and a block at 8 vectors, which leaves the interleave and
-burst figures of target 1 as they were (``dim`` 128 is one slice). The default
-quantum drops from 32 to 8 beats, so a round of fifteen other queues is 120
-beats instead of 480 and the wait of target 4 shrinks. The reserve of 8
-vectors per queue takes half of the full accumulator out of the shared pool
-and removes the accumulator wait from target 4. Because metadata travels with
-each burst, a CSR chunk can be freed once its nonzeros are granted, so the
+Four choices shape these budgets. Row slices cap a request at 17 beats and a
+block at 8 vectors, and ``dim`` 128 is one slice, so the interleave and burst
+figures of target 1 hold. The default quantum is 8 beats, so a round of fifteen
+other queues is 120 beats, which keeps the wait of target 4 short. The reserve
+of 8 vectors per queue takes half of the full accumulator out of the shared
+space and removes the accumulator wait from target 4. Because metadata travels
+with each burst, a CSR chunk can be freed once its nonzeros are granted, so the
 staging budget covers the CSR read latency and not the gather round trip.
 
-The plan expected the full build at about 300,000 cells. It synthesizes to
-about 1.4 million (``make synth``, see the README's results), because the 32
-FMA lanes alone take about 355,000 and the CSR streamer's per-queue state,
-row-pointer beats and chunk staging take about 400,000 even with their queues
-in register files. The 32 dequantization lanes and the 8 output multipliers
-are a smaller share.
+The full build synthesizes to about 1.24 million cells in ``make synth``, far
+above the estimate of about 300,000. The 32 FMA lanes of the reduction take
+most of ``hgm_reduce``, and the CSR streamer, with its per-queue walkers,
+row-pointer readers and stores, is the next largest unit. The README gives the
+figures by unit.
 
-Changes to the plan
--------------------
+Design choices
+--------------
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
-   * - Change
+   * - Choice
      - Reason
    * - A granted request is never dropped. Bursts of an aborted job are
        still issued, and their IDs are marked dead, also for IDs written
@@ -487,11 +485,16 @@ Changes to the plan
        beat and vector
      - Removes a shared table and its allocation, and a reused ID or block
        cannot change data already in flight
+   * - 8 output multipliers time-shared over a write beat, instead of 16
+     - An output row of n nonzeros reaches the writer at most 32/n elements
+       a cycle, so 8 multipliers, the port's FP32 rate, limit only rows of
+       fewer than four nonzeros and halve the multiplier area
 
-Decisions taken in the interface
---------------------------------
+Points fixed by the interface
+-----------------------------
 
-The plan left some behaviour open that the interface fixes. INT8 elements are
+The interface settles these points, which the requirements leave open. INT8
+elements are
 signed two's complement. The nonzero index of an ``INDEX_RANGE`` record is the
 position in the column array, counted as the row pointers count. A queue reset
 clears ``ENABLE`` and the doorbell as well as head and fetch. A weight or
@@ -500,11 +503,6 @@ and ``CNT_FAULTS`` fault records.
 
 Units
 -----
-
-   * - 8 output multipliers time-shared over a write beat, instead of 16
-     - An output row of n nonzeros reaches the writer at most 32/n elements
-       a cycle, so 8 multipliers, the port's FP32 rate, limit only rows of
-       fewer than four nonzeros and halve the multiplier area
 
 .. include:: arch/datapath.rst
 
