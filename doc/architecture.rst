@@ -494,12 +494,11 @@ Points fixed by the interface
 -----------------------------
 
 The interface settles these points, which the requirements leave open. INT8
-elements are
-signed two's complement. The nonzero index of an ``INDEX_RANGE`` record is the
-position in the column array, counted as the row pointers count. A queue reset
-clears ``ENABLE`` and the doorbell as well as head and fetch. A weight or
-quantum of 0 stops the queue's grants. ``CNT_JOBS`` counts successful records
-and ``CNT_FAULTS`` fault records.
+elements are signed two's complement. The nonzero index of an ``INDEX_RANGE``
+record is the position in the column array, counted as the row pointers count.
+A queue reset clears ``ENABLE`` and the doorbell as well as head and fetch. A
+weight or quantum of 0 stops the queue's grants. ``CNT_JOBS`` counts successful
+records and ``CNT_FAULTS`` fault records.
 
 Units
 -----
