@@ -354,14 +354,12 @@ synthesized flat.
      - ``abort.jobs`` input to ``abort.drained``
 
 In the aligner, the worst internal path has +378 ps, from the aligned bias
-to the window of a dequant lane. Before the dequant product was built from
-shared multiples, the aligner had 155,097 cells and +223 ps, on a path from
-the shared scale significand through an 8-row array multiplier. Each bit of
-the scale significand and of ``scale_triple`` drives 128 row selects, and
-synthesis buffers it as a chain. The 32 dequant lanes are about two thirds of the
-aligner, as the table below shows. The lane count is set by the rate of one INT8 vector per cycle, so it cannot be
-lowered. The stall register copies are kept in both netlists (33 in the
-aligner, 34 in the reduction unit). None of these figures includes placement
+to the window of a dequant lane. Each bit of the scale significand and of
+``scale_triple`` drives 128 row selects, and synthesis buffers it as a chain.
+The 32 dequant lanes are about two thirds of the aligner, as the table below
+shows. The lane count is set by the rate of one INT8 vector per cycle, so it
+cannot be lowered. The stall register copies are kept in both netlists (33 in
+the aligner, 34 in the reduction unit). None of these figures includes placement
 or wires, so the high-fanout nets (the stall copies, the shared scale operands
 and ``clk``) must be checked again after placement.
 
@@ -399,8 +397,7 @@ Most of the aligner's own cells are the word shifter that cuts a 128-byte
 FP32 vector at any 4-byte offset out of the 192-byte window, and the
 registers of the three beats. Both are set by one FP32 vector every two beats
 at any row alignment. The output skid holds the vector that is in flight when
-``vec.ready`` falls, which keeps ``vec.ready`` off the pipeline enables.
-Feeding the extracted vector into the lanes without the extraction register
-would save about 1,100 flops, but every vector then arrives one cycle
-earlier. With the fixed seeds of the target runs that moved the worst target 4
-probe from 4,281 to 7,349 cycles, so the register is kept.
+``vec.ready`` falls, which keeps ``vec.ready`` off the pipeline enables. The
+extraction register is kept, although feeding the extracted vector into the
+lanes directly would save about 1,100 flops, because the earlier arrival of
+every vector lengthened the worst target 4 latency in the target runs.
