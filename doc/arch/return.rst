@@ -310,33 +310,13 @@ descriptor fetcher must not dispatch a job into a fenced job slot.
 Timing
 ^^^^^^
 
-``syn/unit_timing.sh hgm_gather_issue rtl/ret.f`` and
-``syn/unit_timing.sh hgm_return_buf rtl/ret.f`` synthesize each full-size unit
-and time it at the slow corner before placement, with 30% of the period as
-input and output delay on every port.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 18 42
-
-   * - Unit
-     - Cells
-     - Worst slack
-     - Worst path
-   * - ``hgm_gather_issue``
-     - 37,255
-     - +758.1 ps
-     - ``abort.flush`` to ``abort.drained``
-   * - ``hgm_return_buf``
-     - 78,122
-     - +403.4 ps
-     - Head slot through the filled flag to the read enable of a data RAM
-       macro
-
-The return buffer's figure includes 44 register files of 128 x 64, 32 for the
-data RAM and 12 for the record RAM. Its worst slack is +361.7 ps before and
-+403.4 ps after the script resizes the drivers of high-fanout nets, on the same
-path. The landing slot is a register, so its decode to the slot flags and the
+``syn/unit_timing.sh hgm_return_buf rtl/ret.f`` synthesizes the full-size
+return buffer (78,122 cells, with 44 register files of 128 x 64, 32 for the
+data RAM and 12 for the record RAM) and times it at the slow corner before
+placement, with 30% of the period as input and output delay on every port. The
+worst path runs from the head slot through the filled flag to the read enable
+of a data RAM macro, with +361.7 ps of slack before and +403.4 ps after the
+script resizes the drivers of high-fanout nets. The landing slot is a register, so its decode to the slot flags and the
 32 data RAM macros starts a cycle of its own. The table gives the worst path of
 each stage before any resizing.
 
@@ -359,16 +339,14 @@ The head slot and landing slot registers still drive more load than the
 library allows after the resizing, so the layout must buffer them. The return
 buffer has not been laid out.
 
-The gather issuer's worst register-to-register path, from the stage 1
-registers to a partial product of the address, has +837.6 ps.
-
 Protocol models
 ~~~~~~~~~~~~~~~
 
 Two Murphi models in ``dv/murphi`` check the gather, return and abort protocol
 with Rumur. ``make model`` builds both with ``-O2 -mcx16``, runs each on two
-threads and fails on any error, on a cover point that is never reached and on
-a liveness property that does not hold. It is not part of CI.
+threads and fails on any error or on a cover point that is never reached.
+``make model-liveness`` also fails on a liveness property that does not hold.
+Neither is part of CI.
 
 The message model (``gather_protocol.m``) takes one message per step. It holds
 the fault manager with dispatch into two job slots, faults, the fault record,
@@ -460,11 +438,11 @@ records.
      - 316 to 415 s
      - No error
 
-The times are for two threads on a shared machine under varying load, and
-``make model`` took between 4.6 and 6.8 minutes in all. The sizes were cut to
-keep each run under five minutes. With four slots and both queues aborted, the
-message model reached 13.7 million states in 570 s on eight threads without an
-error and was stopped.
+The times are for two threads. The sizes were cut to keep each run of
+``make model`` under five minutes, and the liveness run, which takes longer, is
+left to ``make model-liveness``. With four slots and both queues aborted, the
+message model passes 13.7 million states without an error and does not finish
+in 570 s on eight threads, so four slots are not checked.
 
 Both models leave out requests of more than two bursts, bursts of more than
 two beats, RAM contents other than the beat identity, and the meaning of the
@@ -490,10 +468,9 @@ allowed more than the design allows it, so a pass also covers the design:
 Findings
 ^^^^^^^^
 
-The first five traces were found in the tag-ring design and the last three
-with IDs freed at landing. Every trace is a directed case in
-``dv/unit/return_buf`` under the name in the table, and the decisions are in
-the design above. The last three cases were also run against copies of
+Every trace is a directed case in ``dv/unit/return_buf`` under the name in the
+table, and the decisions are in the design above. The last three cases were
+also run against copies of
 ``hgm_return_buf`` with the fault of their trace planted, and each failed
 because the stale beat was released. The queue reset during a held abort
 fails when every rising edge of ``abort.jobs`` and of ``abort.flush`` advances
@@ -705,8 +682,7 @@ from reset, so it shows that no property fails within its depth.
 
 A copy of the checker that ignores aborts begun after a record was written
 fails ``records`` at cycle 11, so that proof reaches records dropped by
-their generation. The depths keep every proof well inside the 600 s limit on
-a busy machine.
+their generation. The depths keep every proof well inside the 600 s limit.
 No property is proved for unbounded time, because k-induction would need
 invariants on the buffer's own registers. The progress bounds are only
 checked within the depth, and a run of 14 cycles cannot show a wait much
