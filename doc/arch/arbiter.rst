@@ -492,114 +492,69 @@ Timing and area
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
 arbiter and times it at the slow corner before placement, with 30% of the
-period as input and output delay on every port. The arbiter is budgeted at
-60,000 ``make synth`` cells at full size.
-
-.. list-table:: Full-size unit timing (``syn/unit_timing.sh``)
-   :header-rows: 1
-   :widths: 31 23 23 23
-
-   * - Measure
-     - Before the rework
-     - After
-     - With the credit scan marks
-   * - Cells
-     - 116,578
-     - 70,114
-     - 71,467 (12,062 um2, 11 register files)
-   * - Worst slack at 2,083 ps
-     - +44.5 ps
-     - +163.8 ps
-     - +195.9 ps before any driver is resized
-
-The figures before the rework are those of the tag-ring arbiter, which gave
-103,467 cells in the full-size ``make synth``. The arbiter therefore still
-misses its budget of 60,000 cells. The full ``make synth`` has not been run on
-it. The worst path after the rework runs
-from ``u_acc_alloc.claim_last_base`` through the fit in the queue's own
-reservation and the scheduler to ``req.take``.
-
-The marks of the credit scan (copies of every weight and quantum, the marks
-and the one-hot read stages) added 1,353 cells. The worst path is the same
-with them, because a mark is set from one compare of the register against its
-copy and the read stage takes a find-first over the marks and a 16-way AND-OR
-select, so neither stage is on the path through the scheduler.
+period as input and output delay on every port. It gives 71,467 cells
+(12,062 um2, 11 register files) and a worst slack of +195.9 ps at 2,083 ps,
+before any driver is resized. The worst path runs from
+``u_acc_alloc.claim_last_base`` through the fit in the queue's own reservation
+and the scheduler to ``req.take``. The credit scan is off that path, because a
+mark is set from one compare of a register against its copy and the read stage
+takes a find-first over the marks and a 16-way AND-OR select. The arbiter is
+budgeted at 60,000 ``make synth`` cells at full size and misses it.
 
 The flow flattens the unit, so the statistic per module below comes from Yosys
 with ``read_slang`` at full size: ``synth -noabc`` with the hierarchy kept, then
 ``dfflibmap`` and ``abc`` onto the ASAP7 slow-corner libraries and ``stat``. It
-counts fewer cells than the flow (18% fewer before the rework and 25% after),
-because the flow maps for speed and adds buffers. Both columns were taken the
-same way, the first with the tag ring head already removed and the second on
-the final version.
+counts about a quarter fewer cells than the flow, because the flow maps for
+speed and adds buffers. The figures predate the credit scan marks, which added
+1,353 cells in the flow.
 
 .. list-table:: Cells per module at full size (Yosys ``synth``, ASAP7 mapping)
    :header-rows: 1
-   :widths: 34 10 14 14 14 14
+   :widths: 40 16 22 22
 
    * - Module
      - Copies
-     - Cells before
-     - Flops before
-     - Cells after
-     - Flops after
+     - Cells
+     - Flops
    * - ``hgm_fair_arb`` (own logic)
      - 1
-     - 42,844
-     - 4,010
      - 22,512
      - 2,588
    * - ``hgm_arb_offer``
      - 64
-     - 19,840
-     - 4,288
      - 12,544
      - 3,200
    * - ``hgm_arb_drr``
      - 1
-     - 15,166
-     - 309
      - 9,315
      - 309
    * - ``hgm_arb_acc_alloc``
      - 1
-     - 13,916
-     - 2,553
      - 4,914
      - 794
    * - ``hgm_arb_block_search``
      - 4
      - 638
      - 75
-     - 638
-     - 75
    * - ``hgm_fifo`` (grant queue)
      - 1
      - 1,518
      - 377
-     - 1,518
-     - 377
    * - ``hgm_arb_waiters``
      - 1
-     - 1,139
-     - 256
      - 1,135
      - 256
    * - ``hgm_ram_1r1w`` (macros count one cell each)
      - 1 and 4
-     - 299
-     - 1
      - 344
      - 3
    * - Total
      -
-     - 95,360
-     - 11,869
      - 52,920
      - 7,602
 
-Each step of the rework keeps state that is written and read one entry a cycle
-behind ``hgm_ram_1r1w``, or removes work that was repeated per stream:
+State that is written and read one entry a cycle sits behind
+``hgm_ram_1r1w``, and work that would repeat per stream is done once per queue:
 
 * Each offer register pair keeps its older entry in a fixed head register, so
   no select sits between the head and the arbitration logic, and the cost of
@@ -607,9 +562,9 @@ behind ``hgm_ram_1r1w``, or removes work that was repeated per stream:
 * ``hgm_arb_drr`` selects the cost of each queue's own choice first and
   prepares one deficit per queue for its own turn and one for a new turn,
   instead of one per stream. Its compares work on the cost width.
-* The owner table of the allocator moved from flops into two register-file
-  copies, and the sweep reads an owner in one cycle and frees it in the next.
-* The block bases of the open row slices moved into a register-file RAM.
+* The owner table of the allocator is kept in two register-file copies, and
+  the sweep reads an owner in one cycle and frees it in the next.
+* The block bases of the open row slices are kept in a register-file RAM.
 * The rooms are computed once per queue, not once per stream, from counts of
   ``HELD_W`` (10) bits and caps held saturated at 2,047. Beats and slots share
   one room.
@@ -620,44 +575,6 @@ RAM, two for each owner copy and one for the row bases.
 
 Most of the cells left are in the 64 offer register pairs, which must stay in
 flops because every stream can push in the same cycle, and in the compares per
-stream and per queue that one grant per cycle needs. The next cuts would
+stream and per queue that one grant per cycle needs. Further cuts would
 evaluate the own turn only for the queue at the pointer, and check accumulator
 room once per queue and class rather than once per stream.
-
-Top-level shares
-^^^^^^^^^^^^^^^^
-
-The figures below come from the full build with ``+verilator+rand+reset+2
-+verilator+seed+7``, run as ``make top-target1_util top-target2_fair
-top-target3_isolation top-target4_latency``. They were measured with the
-tag-ring arbiter and have not been run again since the gather-ID change and
-the area rework.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Measure
-     - Result
-     - Limit
-   * - Gather utilisation, one queue BF16 dim 128 (target 1)
-     - 91.73%
-     - at least 90%
-   * - Beats per 100,000-cycle window (target 2)
-     - 67,799 to 68,244
-     -
-   * - Share range of the sixteen queues (target 2)
-     - 0.0623 to 0.0626
-     - 0.0594 to 0.0656
-   * - Worst relative share error (target 2)
-     - 0.39%
-     - 5%
-   * - Largest share move of the other queues, 24 aborts (target 3)
-     - 0.36%
-     - 2%
-   * - Worst abort time from the last gather beat (target 3)
-     - 418 cycles
-     - 2,000 cycles
-   * - Loaded over unloaded latency of an eight-nonzero job (target 4)
-     - 1.89
-     - 4
