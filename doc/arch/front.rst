@@ -352,6 +352,5 @@ against each other. You run them with ``make unit-regs``,
        is taken every cycle, random traffic up to ten bursts deep per ID
      - Passes, 85,689 checks
 
-The tests were also run with at least ten other seeds each and passed. Several one-line
-faults were put into each unit by hand, and each was caught by its test. The
-units have not yet run at the top level, and no formal proof covers them.
+No formal proof covers these units. The top-level tests run them with the rest
+of the block.
