@@ -226,42 +226,6 @@ job and the row of its next push, two cycles late. The delay can let a row
 start through as the count of older streams falls, which only loosens the
 order.
 
-The table gives ``make top-target1_util`` at the stated seed and with five
-other latency draws of its memory models (``+hgm_memory_seed=N`` on the
-simulator command line), without and with the hold, on the design before the
-stream cursors moved into register files. The present design gives 95.29% at
-the stated seed and 94.74% to 95.33% over the five other draws (mean of the
-six 95.06%).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Memory draw
-     - Without the hold
-     - With the hold
-   * - Stated seed
-     - 91.73%
-     - 94.52%
-   * - 1
-     - 91.72%
-     - 94.87%
-   * - 2
-     - 91.99%
-     - 94.89%
-   * - 3
-     - 92.07%
-     - 95.58%
-   * - 4
-     - 91.91%
-     - 95.30%
-   * - 5
-     - 91.84%
-     - 94.66%
-   * - Mean of the six
-     - 91.88%
-     - 94.97%
-
 Chunk rules
 ^^^^^^^^^^^
 
@@ -425,19 +389,15 @@ requests need only slots, IDs and refills, so it finishes and frees its block.
 The oldest row slice therefore always finishes, and the argument repeats for
 the next one.
 
-A deeper store only makes the walker stop less often. Before the drain rule
-above, the following loop could stop a queue at the shipped depths. A queue
-runs an older job A and a younger job B, and B is aborted. One stream's offer
-queue holds the first request of a row of A with an entry of B behind it. The
-accumulator blocks that the request needs are held by rows of B, which the
-arbiter sweeps only at the release, or by a row of A on another stream that
-needs refills, which no stream gets while the abort is live. The drain waited
-for the arbiter to drop the entry of B, which could leave only after the
-request of A ahead of it was taken. With the segment store held two entries
-short of its depth, ``make unit-csr_stream_full`` met this loop in its random
-phase. Queue 15 had a one-nonzero row of A ahead of an entry of B on stream 2,
-with its two blocks held by a row of A on stream 1 (11 nonzeros to go) and a
-row of B on stream 3.
+A deeper store only makes the walker stop less often. The drain does not wait
+for an aborted entry behind a live one, because of the following loop, which
+can stop a queue at the shipped depths. A queue runs an older job A and a
+younger job B, and B is aborted. One stream's offer queue holds the first
+request of a row of A with an entry of B behind it. The accumulator blocks
+that the request needs are held by rows of B, which the arbiter sweeps only at
+the release, or by a row of A on another stream that needs refills, which no
+stream gets while the abort is live. A drain that waited for the entry of B
+would wait for the request of A ahead of it, and so for the release.
 
 Storage
 ^^^^^^^
@@ -534,12 +494,6 @@ making a request, takes one slot of the pipeline, and the first pick of the
 row can follow four cycles later. Reads of a row store follow picks in every
 case, and at most one is made per cycle in the whole streamer.
 
-In the shape of target 2 the chunk pool often leaves a stream without its next
-row. Before the shape phase of ``make unit-csr_stream_full`` reseeded its
-latency draws, it measured 0.913 requests per cycle with load picks only, 0.932
-with the direct pick and 0.934 with the cursors in flops. The figures with the
-present draws are given under Verification.
-
 The staged requests, the entries sent to the arbiter and the block owner of
 each stream keep only the low ``ROW_TAG_W`` (8) bits of a row. The walker
 compares them, together with the job slot and the slice, with its own row.
@@ -558,15 +512,14 @@ difference, which holds while the streams' rows lie within 128 row numbers.
 ``hgm_csr_stream`` therefore refuses a ``ROW_QUEUE_DEPTH`` for which
 ``4 * (ROW_QUEUE_DEPTH + 6)`` reaches 128.
 
-The owner check once failed in ``make top-reduced_write_fault_isolation`` and
-``make top-reduced_random_s9``, because the arbiter, whose kill mark is
-registered, granted a middle request of a row slice in the first cycle of that
-job's abort, and the stream kept its owner flag one cycle longer than the
-checker's copy. The design is right, since the walker of an aborted job makes
-no chunk operation, so the checker now counts such a take, closes the row
-slice a cycle later and asserts that no take follows the first cycle of an
-abort. Both tests cover the case, and the arbiter model of the unit
-testbenches now grants entries in that cycle as well.
+Because the arbiter's kill mark is registered, it can grant a middle request
+of a row slice in the first cycle of that job's abort, and the stream then
+keeps its owner flag one cycle longer. This is harmless, since the walker of an
+aborted job makes no chunk operation. The checker counts such a take, closes
+the row slice a cycle later and asserts that no take follows the first cycle of
+an abort. ``make top-reduced_write_fault_isolation`` and
+``make top-reduced_random_s9`` reach the case, and the arbiter model of the
+unit testbenches grants entries in that cycle as well.
 
 The refill pipeline reads the constants of a request's job (window base and
 stride, table row count, element and output formats, last slice size, value
@@ -728,45 +681,9 @@ measures two 30,000-cycle windows.
      - 0.26%
      - under 5%
 
-The figures depend on the memory latencies drawn. The table gives the stated
-draw and three others (``+shape_seed=1`` to ``3``), next to the same testbench
-run on the design that held the cursors and per-job constants in flops.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Latency draw
-     - Supply, this design
-     - Longest gap, this design
-     - Supply, cursors in flops
-     - Longest gap, cursors in flops
-   * - Stated
-     - 0.931
-     - 19 cycles
-     - 0.937
-     - 6 cycles
-   * - 1
-     - 0.930
-     - 6 cycles
-     - 0.933
-     - 37 cycles
-   * - 2
-     - 0.926
-     - 59 cycles
-     - 0.931
-     - 6 cycles
-   * - 3
-     - 0.932
-     - 5 cycles
-     - 0.934
-     - 32 cycles
-
-The supply is about 0.4% below that of the design with cursors in flops, and
-the longest gaps of both spread over the same range. A long gap comes from a
-queue whose streams all wait for chunks. A 30-cycle gap that was traced, in a
-run with other draws, came from a queue that had just started a job, with
-every stream waiting for the first chunk of its row to land.
+The figures depend on the memory latencies drawn. A long gap comes from a
+queue whose streams all wait for chunks, for example a queue that has just
+started a job, with every stream waiting for the first chunk of its row to land.
 
 With one-beat requests (BF16 or FP16 rows of dimension 32), the small queues
 would need 15/16 requests per cycle, and the 0.931 measured here falls short of
@@ -777,51 +694,12 @@ nonzeros wait for their streams.
 Timing
 ^^^^^^
 
-``hgm_csr_stream`` was synthesized on its own with ``syn/unit_timing.sh`` and
-timed at the slow corner at 2,083 ps on data pins only. The reduced run
-received ``NUM_QUEUES 4 CSR_CHUNKS 16`` as ``VERILOG_TOP_PARAMS``
-(``HGM_BUILD=reduced``). Ports carry 30% of the period as external delay.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 16 16 16 30
-
-   * - Build
-     - Worst slack
-     - Cells
-     - Cell area
-     - Worst path
-   * - Full, this revision
-     - +119.7 ps
-     - 262,470, 69 of them macros
-     - 50,603 um2
-     - ``abort.jobs`` to the registered pick of the refill pipeline
-   * - Full, cursors and job constants in RAMs, first version
-     - +84.6 ps
-     - 271,095, 69 of them macros
-     - 51,441 um2
-     - ``abort.flush`` to the read address of the row-pointer beat RAM
-   * - Full, before that change
-     - +81.9 ps
-     - 399,069, 48 of them macros
-     - 65,015 um2
-     - ``abort.flush`` to a per-job count of a segment store
-   * - Full (16 queues, 64 chunks), queues in flops
-     - +215.2 ps
-     - 701,921
-     - 97,367 um2
-     - ``abort.flush`` to a chunk's closed flag in the pool
-   * - Reduced (4 queues, 16 chunks), queues in flops
-     - +161.4 ps
-     - 127,762, 24 of them macros
-     - 22,727 um2
-     - ``abort.flush`` to a per-job count of a row store
-
-The slack of the first three runs is that of the netlist as synthesized, with
-no driver resized. The second and third were made before the row-start
-ordering of ``hgm_csr_order``, the direct pick and the store, reader and
-walker changes. The reduced run predates the move of the stream queues into
-RAMs and has not been repeated.
+``syn/unit_timing.sh hgm_csr_stream rtl/csr.f`` synthesizes the full-size
+streamer and times it at the slow corner at 2,083 ps on data pins only, with 30%
+of the period as external delay on the ports. It gives 262,470 cells (69 of
+them macros, 50,603 um2) and a worst slack of +119.7 ps before any driver is
+resized, on the path from ``abort.jobs`` to the registered pick of the refill
+pipeline.
 
 The stores and the row-pointer landing queue apply a drop one cycle after the
 abort arrives, while pushes and reads are already held off by the live abort,
@@ -835,87 +713,68 @@ The cells of each module at full size are given below, from
 ``synth`` with the hierarchy kept, then the flow's flop mapping and ABC script
 with the ASAP7 libraries), so no logic is shared across module boundaries and
 the totals lie above the flat counts of ``syn/unit_timing.sh``. Macros count
-as one cell each. The before column is the streamer with its cursors in flops
-and 32-bit rows in its staged requests, before ``hgm_csr_order`` was added.
+as one cell each.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 20 20 20
+   :widths: 40 16 22 22
 
    * - Module
      - Instances
-     - Cells before
-     - Cells after
-     - Flops after
+     - Cells
+     - Flops
    * - ``hgm_csr_lane``
      - 64
-     - 129,133
      - 65,537
      - 9,792
    * - ``hgm_csr_walker``
      - 16
-     - 69,370
      - 54,290
      - 5,680
    * - ``hgm_csr_stream`` (own logic)
      - 1
-     - 50,051
      - 38,134
      - 7,469
    * - ``hgm_csr_rowptr``
      - 16
-     - 49,521
      - 35,026
      - 4,224
    * - ``hgm_csr_store``
      - 32
-     - 46,933
      - 28,546
      - 2,912
    * - ``hgm_csr_pool``
      - 1
-     - 23,036
      - 23,350
      - 2,562
    * - ``hgm_csr_refill``
      - 1
-     - 31,259
      - 12,395
      - 1,357
    * - ``hgm_csr_order``
      - 16
-     -
      - 5,342
      - 448
    * - ``hgm_csr_fetch``
      - 1
-     - 7,426
      - 3,690
      - 528
    * - ``hgm_csr_fifo``, ``hgm_fifo``, ``hgm_csr_beats``
      - 18
-     - 5,992
      - 7,174
      - 724
    * - RAM macros
-     - 36, 39
-     - 48
+     - 39
      - 69
      -
    * - Total
      -
-     - 412,769
      - 273,553
      - 35,696
 
-The flops fell from 64,123 to 35,696. The lanes lost their cursors and most of
-their row bits, the refill pipeline its 64-to-1 cursor multiplexer and the
-per-job constants, the stores the job and side bits of every entry, the
-row-pointer readers their last-pointer selectors, and the walkers their row
-and nonzero counters. The budget of 200,000 cells is not met. About half of
-what remains is per-queue state in flops: the walker, the row-pointer reader
-and the two stores of every queue (about 7,400 cells a queue), with their
-32-bit row and offset registers and 59-bit beat addresses. These work on every
-queue at once, so they cannot share a RAM port as the streams do. Reaching the
-budget needs one walker and one reader shared by the queues in turn, with
-their state in RAMs.
+The streamer misses its budget of 200,000 cells. About half of it is per-queue
+state in flops: the walker, the row-pointer reader and the two stores of every
+queue (about 7,400 cells a queue), with their 32-bit row and offset registers
+and 59-bit beat addresses. These work on every queue at once, so they cannot
+share a RAM port as the streams do. Reaching the budget needs one walker and
+one reader shared by the queues in turn, with their state in RAMs.
