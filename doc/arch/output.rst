@@ -198,95 +198,54 @@ also waits for a record of that queue that is still in flight.
 Synthesis and timing
 ^^^^^^^^^^^^^^^^^^^^
 
-The writer was synthesized on its own with ``syn/unit_timing.sh
-hgm_out_writer rtl/out.f`` at full size and timed at the slow corner at
-2,083 ps before placement, on data pins only. For the split by module, the
-same script was run with ``SYNTH_HIERARCHICAL=1``, which keeps every module
-so that the synthesis statistic lists ASAP7 cells per module. Keeping the
-hierarchy stops optimization across module boundaries, so its totals differ
-a little from the flat run.
+``syn/unit_timing.sh hgm_out_writer rtl/out.f`` synthesizes the writer at full
+size and times it at the slow corner at 2,083 ps before placement, on data pins
+only. The flat run gives 83,834 ASAP7 cells and a worst setup slack of
++187.8 ps, on a path from the ``job.fields`` input through the adder of the
+dispatch halves target to the ``remaining`` counter. For the split by module,
+the same script runs with ``SYNTH_HIERARCHICAL=1``, which keeps every module.
+Keeping the hierarchy stops optimization across module boundaries, so its
+totals differ a little from the flat run.
 
 .. list-table:: ``hgm_out_writer`` by module, hierarchy kept
    :header-rows: 1
 
    * - Module
-     - Cells before
-     - Cells after
-     - Area before (um2)
-     - Area after (um2)
-   * - Output multipliers (``hgm_out_fmul``)
-     - 66,096 (16)
-     - 33,264 (8)
-     - 8,392
+     - Cells
+     - Area (um2)
+   * - Output multipliers (8 of ``hgm_out_fmul``)
+     - 33,264
      - 4,192
-   * - Write tag table
-     - 14,003 (flops)
-     - 3 (one 128 x 64 macro)
-     - 1,963
+   * - Write tag table (one 128 x 64 macro)
+     - 3
      - 275
    * - Job table (``hgm_out_jobs``, without its RAM)
-     - 18,891
      - 13,320
-     - 2,519
      - 1,695
    * - Reciprocal (``hgm_out_recip``)
-     - 10,420
      - 10,111
-     - 2,031
      - 2,001
    * - Slice preparation (``hgm_out_prep``, without the reciprocal)
      - 8,213
-     - 8,213
-     - 1,216
      - 1,216
    * - Scheduler and input stage (``hgm_out_writer`` itself)
-     - 11,941
      - 9,676
-     - 1,442
      - 1,249
    * - Beat builder, format, records and tags
-     - 14,187
      - 13,840
-     - 1,873
      - 1,760
    * - Item, slice and job RAMs (23 macros of 64 x 64)
      - 29
-     - 29
-     - 5,275
      - 5,275
    * - Whole unit
-     - 143,780
      - 88,456
-     - 24,711
      - 17,663
-   * - Worst setup slack
-     - +548.4 ps
-     - +473.3 ps
-     -
-     -
 
-The worst path of both runs starts at the ``final_vec.valid`` input and ends
-in the normalized divisor of the reciprocal, through the choice between a
-final vector and an empty slice. The run of this design predates the last
-change to the job table, which takes the zero flag of a dispatched job from
-its row count and only shortens a path.
-
-.. list-table:: ``hgm_out_writer``, flat run
-   :header-rows: 1
-
-   * - Figure
-     - Before
-     - After
-   * - ASAP7 cells
-     - 135,694
-     - 83,834
-   * - Worst setup slack
-     - +143.3 ps
-     - +187.8 ps
-
-In the flat run the worst path of both designs starts at the ``job.fields``
-input and passes the adder of the dispatch halves target. Before, it ended in
-``remaining_zero`` of a job slot, and now in the ``remaining`` counter.
+The hierarchical run has a worst setup slack of +473.3 ps, on a path from the
+``final_vec.valid`` input through the choice between a final vector and an
+empty slice to the normalized divisor of the reciprocal. It predates the last
+change to the job table, which takes the zero flag of a dispatched job from its
+row count and only shortens a path.
 
 Fault manager
 ~~~~~~~~~~~~~
@@ -355,12 +314,12 @@ from ``job.qid`` to a queue's ``status.fault_record`` with +711.7 ps of slack,
 and the worst register-to-register path, from the registered fault of a source
 to the same register, has +1,234.4 ps.
 
-Interface additions
-^^^^^^^^^^^^^^^^^^^
+Interface signals
+^^^^^^^^^^^^^^^^^
 
-Two signals were added to the shared interfaces for these units.
+Two interface signals serve these units in particular.
 
-.. list-table:: Added signals
+.. list-table:: Signals
    :header-rows: 1
 
    * - Signal
