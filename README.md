@@ -168,9 +168,10 @@ was laid out by the flow with the settings of `make pnr`, started by hand.
 - `make top-util_sweep` fails on rows of one and two beats. A gather ID is held
   about 298 cycles at the target memory and the requirements fix 128 bursts
   outstanding, so these rows are bound near 0.43 and 0.86 beats per cycle.
-- The full build is far over the estimate of about 300,000 cells, mostly in the
-  FMA and dequant lanes. The streamer and the arbiter miss their budgets of 200,000
-  and 60,000 cells, because their per-queue and per-stream state all works at once.
+- The full build is far over the estimate of about 300,000 cells. The largest part
+  is the 32 FMA lanes and the 32 dequant lanes that the INT8 rate needs. The
+  streamer and the arbiter miss their budgets of 200,000 and 60,000 cells, because
+  their per-queue and per-stream state all works in the same cycle.
 - `make synth` times the netlist before placement, so no net is buffered. The
   high-fanout nets of `hgm_align_conv`, `hgm_reduce` and the slot registers of
   `hgm_return_buf` keep their slack only once the layout buffers them.
@@ -195,8 +196,9 @@ was laid out by the flow with the settings of `make pnr`, started by hand.
   one-beat rows of dimension 32 would need 0.941. The limit is the chunk pool,
   which holds about 15 of its 64 chunks as reserves.
 - The wait of a first request for shared accumulator space has no proved bound.
-  The `waiters` case of `make unit-fair_arb` fails above 20,000 cycles and
-  reaches 2,591, so another seed may cross the limit.
+  The `waiters` case of `make unit-fair_arb` fails a wait over 20,000 cycles. Its
+  longest wait is 2,591 cycles in the reduced build, but another seed may cross
+  the limit.
 - The bounded-grant proof covers `hgm_arb_drr` alone. Caps, the allocator and the
   offer registers are checked in simulation only, and the arbiter checker takes
   waiter membership from the design.
