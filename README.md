@@ -4,9 +4,9 @@ Hingham-SpMM is a sixteen-queue CSR sparse-times-dense gather and reduction engi
 for embedding bags. For every CSR row of a job it gathers the table rows named by
 the column indices, weights them by the values and reduces them into one output row
 (weighted sum, mean or max). Every output element is a chain of binary32 fused
-multiply-adds in CSR order, so the result bits never depend on memory return order
-or on the traffic of other queues. Gather bandwidth, return-buffer slots and
-accumulator space are shared by weight and capped per queue.
+multiply-adds in CSR order, so its bits never depend on memory return order or on
+other queues. Gather bandwidth, return-buffer slots and accumulator space are
+shared by weight and capped per queue.
 
 ```
  s_axil ─► regs ─► desc_fetch ─► csr_stream ─► fair_arb ─► gather_issue ─► m_gather AR
@@ -44,14 +44,12 @@ not pass yet, so release 1.0 is not signed off.
 
 ## Documents
 
-The documents are in reStructuredText under `doc/`.
-
-| Document | Contents |
-|---|---|
-| Hingham-SpMM Interface | Ports, registers, descriptor and record layouts, numerics, faults and reset, enough to verify the block from |
-| Hingham-SpMM Architecture | Units, unit interfaces, resource and deadlock rules, budgets, and one section per unit |
-| Hingham-SpMM Verification Plan | Tests, cover points, invariants, targets, coverage, mutants, gate-level checks and CI |
-| Design review | Failing cases found in the plan, their fixes and the tests that cover them |
+The documents are in reStructuredText under `doc/`. The Hingham-SpMM Interface
+gives the ports, registers, memory layouts, numerics, faults and reset, enough to
+verify the block from. The Hingham-SpMM Architecture describes the units, the
+resource and deadlock rules and the budgets. The Hingham-SpMM Verification Plan
+gives the tests, cover points, invariants, coverage, mutants, gate-level checks
+and CI, and the Design review the cases found in the plan and their tests.
 
 ## Build and test
 
@@ -69,8 +67,7 @@ Failures listed in `dv/known_failures.txt` are reported but do not fail a target
 | `make coverage` | Line, branch and cover-point coverage merged over the runs of `make test`, failing below 90% or on a cover point never hit | The tools of `make test` |
 | `make formal` | The SymbiYosys proofs under `formal/` | SymbiYosys with bitwuzla and ABC |
 | `make mutants` | The mutant table `dv/mutants/mutants.tsv`, each row on its own copy, ending with `mutants: N killed, N waived, N survived, N gone` | The tools of `make test` |
-| `make unit-NAME`, `make top-NAME` | One unit testbench from `dv/unit/NAME`, or one top-level test (`reduced_` prefix for the reduced build) | As `make test` |
-| `make cross-check` | The transaction-level model against softfloatpy, ml-dtypes and NumPy | Python 3 with those packages |
+| `make unit-NAME`, `make top-NAME`, `make cross-check` | One unit testbench from `dv/unit/NAME`, one top-level test (`reduced_` prefix for the reduced build), or the model against softfloatpy, ml-dtypes and NumPy | As `make test` |
 | `make model`, `make model-liveness` | The Murphi protocol models, outside CI | rumur (installed by the target), a C compiler |
 | `make synth` | Full-size synthesis and timing at the slow corner, outside CI | OpenROAD flow in `$FLOW_HOME`, ASAP7 |
 | `make pnr` | Reduced-build layout, unit by unit, outside CI | OpenROAD flow, ASAP7, about 18 GB for a run of 60,000 cells |
@@ -98,12 +95,10 @@ scan began to read a queue with a newly written weight or quantum first.
 | Weight or quantum write to the queue's first burst on `m_gather` AR | 16 to 18 cycles full, 16 to 17 reduced | 20 cycles | `make top-trace_weight_latency`, `make top-reduced_trace_weight_latency` |
 | Utilisation, one-beat rows: FP32 dim 16, BF16 dim 32 | 42.06%, 42.00% | 90% | `make top-util_sweep`, before the credit scan marks |
 | Utilisation, two-beat rows: FP32 dim 16 at a 4-byte offset, FP32 dim 32, BF16 dim 64 | 80.24%, 81.42%, 80.04% | 90% | `make top-util_sweep`, before the credit scan marks |
-| Utilisation, FP32 dim 32 at a 4-byte offset, 64 and 1,024 | 96.29%, 97.12%, 95.30% | 90% | `make top-util_sweep`, before the credit scan marks |
-| Utilisation, BF16 dim 64 at a 4-byte offset, 128 and 1,024 | 96.55%, 97.57%, 96.88% | 90% | `make top-util_sweep`, before the credit scan marks |
+| Utilisation, FP32 dim 32 at a 4-byte offset, 64 and 1,024, BF16 dim 64 at a 4-byte offset, 128 and 1,024 | 96.29%, 97.12%, 95.30%, 96.55%, 97.57%, 96.88% | 90% | `make top-util_sweep`, before the credit scan marks |
 | Utilisation, INT8 dim 128 and 1,024 | 74.42%, 65.69% | 45% (90% of half rate) | `make top-util_sweep`, before the credit scan marks |
 | Arbiter grant rate, one queue of one-beat requests | 1.000 per cycle | at least 0.95 | `make unit-fair_arb` |
-| CSR offer supply, target 2 shape (27,953 requests in 30,000 cycles) | 0.932 per cycle | at least 0.473 | `make unit-csr_stream_full` |
-| CSR longest gap from a take to the next offer, target 2 shape | 19 cycles | at most 416 | `make unit-csr_stream_full` |
+| CSR offer supply (27,953 requests in 30,000 cycles) and longest gap from a take to the next offer, target 2 shape | 0.932 per cycle, 19 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
 | CSR offer rate, one queue BF16 dim 128 | 0.587 per cycle full, 0.302 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
 | Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` |
@@ -175,9 +170,8 @@ was laid out by the flow with the settings of `make pnr`, started by hand.
 - `make synth` times the netlist before placement, so no net is buffered. The
   high-fanout nets of `hgm_align_conv`, `hgm_reduce` and the slot registers of
   `hgm_return_buf` keep their slack only once the layout buffers them.
-- `make elab` maps memories to flops only in its reduced-build read, so it finds an
-  array read past its last entry only at the reduced size, and only in an array
-  that Yosys infers as a memory.
+- `make elab` finds an array read past its last entry only at the reduced size,
+  and only in an array that Yosys infers as a memory.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
 - `make pnr` does not pass. `hgm_fair_arb` (4,428 pins) and `hgm_desc_fetch` (4,604
