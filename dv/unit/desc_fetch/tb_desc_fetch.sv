@@ -1255,6 +1255,11 @@ module tb_desc_fetch;
       setup_queue(q, 64'h0000_0040_0000_0000 + 64'(q) * 64'h100000, $urandom_range(0, 4));
       post_budget[q] = 150;
     end
+
+    // Refuse the widest window on two queues only, so that neighbouring checks
+    // of different queues need different caps
+    cap[1][0] = 16'd16;
+    cap[3][2] = 16'd7;
     auto_post = 1'b1;
     auto_resume = 1'b1;
     bad_percent = 8;
