@@ -124,7 +124,9 @@ has flat ports.
      - Contents
    * - ``hgm_cfg_if``
      - regs to every unit
-     - Queue configuration, windows, quiesce, resume and queue reset pulses
+     - Queue configuration, quiesce, resume and queue reset pulses. For
+       desc_fetch the enable and tail of every queue and lookups of one
+       queue's ring, caps and windows
    * - ``hgm_status_if``
      - units to regs
      - Head and fetch indices, busy flags, fault records, completion, beat and
@@ -359,20 +361,11 @@ carries its own behavioural model.
      - 32 (128 x 64)
      - 64 x 1,024 bits
      - 16 (64 x 64)
-   * - Burst table
-     - 128 x 164 bits
-     - 3 (128 x 64)
-     - 16 x 164 bits
-     - flops
-   * - CSR staging
-     - 512 nonzeros x 64 bits
-     - 4 (128 x 64)
-     - 128 x 64 bits
-     - 1 (128 x 64)
 
-The burst table width is that of ``burst_t`` (148 bits of ``meta_t`` plus
-slot, beat count and two flags). The CSR staging figure assumes a column and
-a value per nonzero. The streamer's own section gives its final layout.
+The other arrays behind the wrapper are given in the sections of their units:
+the record RAM of the return buffer, the payload, owner and row-base RAMs of
+the fair arbiter, the staging, store and cursor RAMs of the CSR streamer, and
+the item, slice, job and tag RAMs of the output writer.
 
 Budgets
 -------
@@ -443,31 +436,29 @@ between 192 and 384 cycles (mean 288 cycles).
        is not on the path because the abort waits only for the dead IDs to
        land, and the records are dropped at release by their generation
 
-The design changes the budgets of the original plan in four places. Row slices cap a
-request at 17 beats and a block at 8 vectors, which leaves the interleave and
-burst figures of target 1 as they were (``dim`` 128 is one slice). The default
-quantum drops from 32 to 8 beats, so a round of fifteen other queues is 120
-beats instead of 480 and the wait of target 4 shrinks. The reserve of 8
-vectors per queue takes half of the full accumulator out of the shared pool
-and removes the accumulator wait from target 4. Because metadata travels with
-each burst, a CSR chunk can be freed once its nonzeros are granted, so the
+Four choices shape these budgets. Row slices cap a request at 17 beats and a
+block at 8 vectors, and ``dim`` 128 is one slice, so the interleave and burst
+figures of target 1 hold. The default quantum is 8 beats, so a round of fifteen
+other queues is 120 beats, which keeps the wait of target 4 short. The reserve
+of 8 vectors per queue takes half of the full accumulator out of the shared
+space and removes the accumulator wait from target 4. Because metadata travels
+with each burst, a CSR chunk can be freed once its nonzeros are granted, so the
 staging budget covers the CSR read latency and not the gather round trip.
 
-The plan expected the full build at about 300,000 cells. It synthesizes to
-about 1.4 million (``make synth``, see the README's results), because the 32
-FMA lanes alone take about 355,000 and the CSR streamer's per-queue state,
-row-pointer beats and chunk staging take about 400,000 even with their queues
-in register files. The 32 dequantization lanes and the 8 output multipliers
-are a smaller share.
+The full build synthesizes to about 1.24 million cells in ``make synth``, far
+above the estimate of about 300,000. The 32 FMA lanes of the reduction take
+most of ``hgm_reduce``, and the CSR streamer, with its per-queue walkers,
+row-pointer readers and stores, is the next largest unit. The README gives the
+figures by unit.
 
-Changes to the plan
--------------------
+Design choices
+--------------
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
-   * - Change
+   * - Choice
      - Reason
    * - A granted request is never dropped. Bursts of an aborted job are
        still issued, and their IDs are marked dead, also for IDs written
@@ -496,24 +487,23 @@ Changes to the plan
        beat and vector
      - Removes a shared table and its allocation, and a reused ID or block
        cannot change data already in flight
-
-Decisions taken in the interface
---------------------------------
-
-The plan left some behaviour open that the interface fixes. INT8 elements are
-signed two's complement. The nonzero index of an ``INDEX_RANGE`` record is the
-position in the column array, counted as the row pointers count. A queue reset
-clears ``ENABLE`` and the doorbell as well as head and fetch. A weight or
-quantum of 0 stops the queue's grants. ``CNT_JOBS`` counts successful records
-and ``CNT_FAULTS`` fault records.
-
-Units
------
-
    * - 8 output multipliers time-shared over a write beat, instead of 16
      - An output row of n nonzeros reaches the writer at most 32/n elements
        a cycle, so 8 multipliers, the port's FP32 rate, limit only rows of
        fewer than four nonzeros and halve the multiplier area
+
+Points fixed by the interface
+-----------------------------
+
+The interface settles these points, which the requirements leave open. INT8
+elements are signed two's complement. The nonzero index of an ``INDEX_RANGE``
+record is the position in the column array, counted as the row pointers count.
+A queue reset clears ``ENABLE`` and the doorbell as well as head and fetch. A
+weight or quantum of 0 stops the queue's grants. ``CNT_JOBS`` counts successful
+records and ``CNT_FAULTS`` fault records.
+
+Units
+-----
 
 .. include:: arch/datapath.rst
 
