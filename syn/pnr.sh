@@ -133,11 +133,18 @@ lay_out() {
 
 # Find the abstract of a lane, part or slice. One laid out in another copy of the
 # tree (a pnr folder named in HGM_PNR_FROM) is taken only when it was made from
-# the same RTL revision as this pass.
+# the same RTL revision as this pass and, for a part or slice, from the same
+# netlist, because a slice's port names come from the synthesis. The source
+# attributes name the copy's own path and are not compared.
 take_abstract() {
-  local macro="$1" source
+  local macro="$1" netlists="$2" source theirs
   [ -f "$abstracts/$macro.lef" ] && return 0
   for source in ${HGM_PNR_FROM:-}; do
+    theirs="$source/netlist/${netlists##*/}/$macro.v"
+    if [ -f "$netlists/$macro.v" ] && { [ ! -f "$theirs" ] ||
+      ! cmp -s <(grep -v '^ *(\*' "$netlists/$macro.v") <(grep -v '^ *(\*' "$theirs"); }; then
+      continue
+    fi
     if [ -f "$source/abstract/$macro.lef" ] && [ -f "$source/$macro/revision" ] &&
       cmp -s "$source/$macro/revision" "$pnr_dir/top/revision"; then
       echo "pnr: taking the abstract of $macro from $source"
@@ -201,7 +208,7 @@ for unit in "${units[@]}"; do
     [ "$role" = part ] && settings+=(HGM_PNR_MACRO_RUN=1)
     missing=()
     for macro in $macros; do
-      take_abstract "$macro" || missing+=("$macro")
+      take_abstract "$macro" "$netlists" || missing+=("$macro")
     done
     if [ -n "$macros" ]; then
       settings+=(HGM_PNR_MACROS="$macros" HGM_PNR_ABSTRACTS="$abstracts")

@@ -213,8 +213,10 @@ single runs of the plan, for example
 the lane's run, either in the same call or from an earlier one. A glue run needs
 the abstracts of its parts and slices. ``HGM_PNR_FROM`` names the pnr folders
 of other copies of the tree, from which abstracts made from the same RTL
-revision are taken, so that the parts of a unit can be laid out in two copies at
-once and the glue in a third. A run whose netlist and settings are unchanged
+revision and the same part netlist are taken, so that the parts of a unit can be
+laid out in two copies at once and the glue in a third. The copies must select
+the same units, because the kept units change the synthesis of the top and with
+it the port names of a slice. A run whose netlist and settings are unchanged
 resumes from the steps that it has finished.
 
 The reduced top is synthesized again whenever a call selects a unit that the
