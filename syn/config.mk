@@ -100,6 +100,13 @@ export BC_LIB_FILES += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(
 export PDN_TCL = $(HGM_ROOT)/syn/pdn_macros.tcl
 endif
 
+# Glue runs leave 4 um around each laid-out macro. With 2 um the macro placer
+# left a channel 1.4 um tall between two macros of the output writer's glue,
+# which the power grid could not fill (PDN-0179).
+ifneq ($(filter %_glue,$(HGM_UNIT)),)
+export MACRO_PLACE_HALO = 4 4
+endif
+
 # A run whose abstract is placed in another run keeps to M6, because its
 # abstract blocks every layer it routes on and the parent's straps need M7
 ifeq ($(HGM_PNR_MACRO_RUN),1)

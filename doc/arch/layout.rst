@@ -56,7 +56,10 @@ up to M6, because its abstract blocks every layer that it uses. A run that place
 such macros takes its power grid from ``syn/pdn_macros.tcl``. It is the
 platform's grid with M7 straps added, and the M7 straps cross the macros and
 connect to their M6 power pins. The register-file macros keep the platform's
-connection from M4 to M5.
+connection from M4 to M5. A glue run places its macros with a 4 um halo instead
+of 2 um, because with 2 um the macro placer left a channel 1.4 um tall between
+two macros of the output writer's glue, and the power grid stopped on it
+(``PDN-0179``).
 
 Cutting the units
 ~~~~~~~~~~~~~~~~~
