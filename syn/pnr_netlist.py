@@ -291,22 +291,41 @@ def spaced(bit):
     return f"{bit} " if bit.startswith("\\") and " " not in bit else bit
 
 
-def write_slice(path, name, cells, members, inputs, outputs):
+def port_names(cells, members, ports):
+    # Give every port a plain name. The timing model of the slice reads a name
+    # with brackets as a bit of a bus, and the flow stops on it.
+    used = {escape(bit) for cell in members for bits in cells.cells[cell][1].values()
+            for bit in bits}
+    names = {}
+    for bit in ports:
+        base = re.sub(r"\W", "_", bit.replace(" ", "").lstrip("\\"))
+        base = base if re.match(r"[A-Za-z_]", base) else f"n{base}"
+        name = base
+        count = 1
+        while name in used and name != escape(bit):
+            count += 1
+            name = f"{base}_{count}"
+        used.add(name)
+        names[bit] = name
+    return names
+
+
+def write_slice(path, name, cells, members, inputs, outputs, ports):
     wires = set()
     body = []
     for cell in sorted(members):
         master, pins = cells.cells[cell]
         connections = []
         for pin, bits in pins.items():
-            renamed = [bit if constant(bit) else escape(bit) for bit in bits]
+            renamed = [bit if constant(bit) else ports.get(bit, escape(bit)) for bit in bits]
             wires.update(bit for bit in renamed if not constant(bit))
             joined = renamed[0] if len(renamed) == 1 else "{ " + " , ".join(renamed) + " }"
             connections.append(f"    .{pin}({joined})")
         body.append(f"  {master} {escape(cell)} (\n" + ",\n".join(connections) + "\n  );\n")
-    ports = [escape(bit) for bit in inputs + outputs]
-    lines = [f"module {name} ({', '.join(ports)});\n"]
-    lines += [f"  input {escape(bit)};\n" for bit in inputs]
-    lines += [f"  output {escape(bit)};\n" for bit in outputs]
+    wires -= set(ports.values())
+    lines = [f"module {name} ({', '.join(ports[bit] for bit in inputs + outputs)});\n"]
+    lines += [f"  input {ports[bit]};\n" for bit in inputs]
+    lines += [f"  output {ports[bit]};\n" for bit in outputs]
     lines += [f"  wire {wire};\n" for wire in sorted(wires)]
     Path(path).write_text("".join(lines + body + ["endmodule\n"]))
 
@@ -334,9 +353,10 @@ def cut_slices(netlist, top, slices, directions, out_dir):
     counts = []
     for index, (name, *_rest) in enumerate(slices):
         inputs, outputs = slice_ports(cells, members, owner, index)
-        write_slice(out_dir / f"{name}.v", name, cells, members[index], inputs, outputs)
+        ports = port_names(cells, members[index], inputs + outputs)
+        write_slice(out_dir / f"{name}.v", name, cells, members[index], inputs, outputs, ports)
         counts.append(len(members[index]))
-        ports = [f"    .{escape(bit)}({spaced(bit)})" for bit in inputs + outputs]
+        ports = [f"    .{ports[bit]}({spaced(bit)})" for bit in inputs + outputs]
         instances.append(f"  {name} u_{name} (\n" + ",\n".join(ports) + "\n  );\n")
 
     # Take the sliced cells out of the unit's module and place the slices
