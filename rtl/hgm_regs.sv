@@ -506,9 +506,6 @@ module hgm_regs
   // Drive the configuration
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_cfg
     assign cfg.qcfg[q] = qcfg_reg[q];
-    for (genvar w = 0; w < WINDOWS; w++) begin : g_window
-      assign cfg.window[q][w] = window_reg[q][w];
-    end
     assign pending[q] = |(int_status[q] & int_enable[q]);
   end
   assign cfg.quiesce = quiesce_reg;

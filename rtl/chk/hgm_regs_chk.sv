@@ -30,7 +30,7 @@ module hgm_regs_chk
 
     // Setting lookups of the fetch
     input queue_cfg_t                     qcfg            [NUM_QUEUES],
-    input window_t                        window          [NUM_QUEUES][WINDOWS],
+    input window_t [NUM_QUEUES-1:0][WINDOWS-1:0] window,
     input logic       [QUEUE_INDEX_W-1:0] ring_queue,
     input logic       [       ADDR_W-1:6] ring_base,
     input logic       [   RING_LOG_W-1:0] ring_log,
@@ -206,7 +206,7 @@ bind hgm_regs hgm_regs_chk #(
     .resume          (resume_pulse),
     .queue_reset     (reset_pulse),
     .qcfg            (cfg.qcfg),
-    .window          (cfg.window),
+    .window          (window_reg),
     .ring_queue      (cfg.ring_queue),
     .ring_base       (cfg.ring_base),
     .ring_log        (cfg.ring_log),

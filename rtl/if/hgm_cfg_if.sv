@@ -10,12 +10,6 @@ interface hgm_cfg_if #(
 
   queue_cfg_t qcfg[NUM_QUEUES];
 
-  // No unit reads the window bank, because the fetch looks up one window at a
-  // time. The bank stays in the unit modport until that modport next changes
-  /* verilator lint_off UNUSEDSIGNAL */
-  window_t window[NUM_QUEUES][WINDOWS];
-  /* verilator lint_on UNUSEDSIGNAL */
-
   logic quiesce;
   logic [NUM_QUEUES-1:0] resume;
   logic [NUM_QUEUES-1:0] queue_reset;
@@ -50,12 +44,12 @@ interface hgm_cfg_if #(
   window_t dispatch_setting;
 
   modport regs(
-      output qcfg, window, quiesce, resume, queue_reset, enable, tail,
+      output qcfg, quiesce, resume, queue_reset, enable, tail,
       output ring_base, ring_log, format_dim, format_fmt, format_valid,
       output cap_beats, cap_slots, cap_acc, cap_chunks, dispatch_setting,
       input ring_queue, format_queue, format_window, cap_queue, dispatch_queue, dispatch_window
   );
-  modport unit(input qcfg, window, quiesce, resume, queue_reset, instance_id);
+  modport unit(input qcfg, quiesce, resume, queue_reset, instance_id);
   modport fetch(
       input quiesce, enable, tail,
       input ring_base, ring_log, format_dim, format_fmt, format_valid,

@@ -698,16 +698,6 @@ module tb_regs;
           || cfg.qcfg[q].cap_chunks !== m_cap[q][3]) begin
         fail($sformatf("queue %0d configuration output differs from the model", q));
       end
-      for (int w = 0; w < WINDOWS; w++) begin
-        if (cfg.window[q][w].base !== m_window_base[q][w]
-            || cfg.window[q][w].rows !== m_window_rows[q][w]
-            || cfg.window[q][w].stride !== m_window_stride[q][w]
-            || cfg.window[q][w].dim !== m_window_dim[q][w]
-            || cfg.window[q][w].fmt !== elem_fmt_e'(m_window_fmt[q][w])
-            || cfg.window[q][w].valid !== m_window_valid[q][w]) begin
-          fail($sformatf("queue %0d window %0d output differs from the model", q, w));
-        end
-      end
       if (cfg.enable[q] !== m_enable[q] || cfg.tail[q] !== m_tail[q]) begin
         fail($sformatf("queue %0d fetch view differs from the model", q));
       end
