@@ -104,7 +104,8 @@ cycle of the select.
      - The whole window (``dispatch_setting``)
 
 ``cfg.qcfg`` still carries the configuration of every queue to the other
-units. No unit reads the window bank on ``cfg.window``.
+units. The table windows reach no other unit, because only the fetch reads
+them and it looks them up.
 
 Timing
 ^^^^^^
