@@ -190,3 +190,11 @@ export CORE_UTILIZATION =
 export CORE_AREA = 1 1 $(shell echo $(HGM_CORE_SIZE) | awk '{printf "%.3f %.3f", $$1 + 1, $$2 + 1}')
 export DIE_AREA = 0 0 $(shell echo $(HGM_CORE_SIZE) | awk '{printf "%.3f %.3f", $$1 + 2, $$2 + 2}')
 endif
+
+# Timing-driven global placement of the streamer's glue stopped on an internal
+# error of the resizer (RSZ-2007 on u_refill/rd_en, then a logger error) while it
+# buffered a pin of the refill part. The resizer step after global placement
+# buffers the same net without error, so this run places without timing.
+ifeq ($(HGM_UNIT),hgm_csr_stream_glue)
+export GPL_TIMING_DRIVEN = 0
+endif

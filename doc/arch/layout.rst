@@ -59,7 +59,10 @@ connect to their M6 power pins. The register-file macros keep the platform's
 connection from M4 to M5. A glue run places its macros with a 4 um halo instead
 of 2 um, because with 2 um the macro placer left a channel 1.4 um tall between
 two macros of the output writer's glue, and the power grid stopped on it
-(``PDN-0179``).
+(``PDN-0179``). The streamer's glue run is placed without timing-driven global
+placement, which stopped on an internal error of the resizer while it buffered
+a pin of the refill part. The resizer step after placement buffers the same net
+without error.
 
 Cutting the units
 ~~~~~~~~~~~~~~~~~
