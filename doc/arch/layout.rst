@@ -68,8 +68,9 @@ Cutting the units
 ~~~~~~~~~~~~~~~~~
 
 A run of about 20,000 cells finishes within four hours on a build machine that
-is running one other layout. A unit above that size is cut into runs of three
-kinds:
+is running one other layout (runs of 19,000 to 28,000 cells took 36 to 62
+minutes and 7.8 to 11.1 GB beside one other layout). A unit above that size is
+cut into runs of three kinds:
 
 * A part is a set of equal children of the unit, named in the plan by module
   (and by instance where one module has several sets, as ``hgm_csr_store`` has).
@@ -152,8 +153,8 @@ of 4 rows of 8, 24 um apart and 24 um from the core edge. Each of its 16
 register files holds the bits of two neighbouring lanes and is placed in the
 channel between them, against the right lane, with its pins facing left. The
 core is sized from the lane abstract in ``syn/config.mk``. At 40% of its cell
-area the core was 333,666 um2, the macro placer scattered the lanes, and global
-placement did not converge (overflow rose from 0.63 to 0.69 over 4,340
+area the core was 333,666 um2 with the lanes placed by the macro placer, and
+global placement did not converge (overflow rose from 0.63 to 0.69 over 4,340
 iterations). In the array it converges in about 700 iterations.
 
 Dies set by their ports
