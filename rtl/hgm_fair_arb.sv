@@ -47,6 +47,8 @@ module hgm_fair_arb
   localparam int ROOMS = 2;
   localparam int ROOM_GATHER = 0;
   localparam int ROOM_ACC = 1;
+  localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
+  localparam int SHARED_W = $clog2(SHARED_VECTORS + 1);
 
   initial begin
     if (NUM_QUEUES > MAX_QUEUES || (NUM_TAGS & (NUM_TAGS - 1)) != 0
@@ -117,14 +119,24 @@ module hgm_fair_arb
   logic [QUEUE_BITS-1:0] last_queue;
   logic [ROOM_W-1:0] last_use[ROOMS];
   logic [ROOM_W-1:0] last_room[ROOMS];
+  logic last_shared;
+  logic [ACC_CLASS_W-1:0] last_class;
+
+  // Shared vectors held by each queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker and the top-level tests
+  logic [SHARED_W-1:0] shared_held[NUM_QUEUES];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic beat_freed;
   logic [QUEUE_W-1:0] beat_freed_queue;
   logic slot_freed;
   logic [QUEUE_W-1:0] slot_freed_queue;
   logic acc_freed;
+  logic acc_freed_shared;
   logic [QUEUE_BITS-1:0] acc_freed_queue;
   logic [ACC_CLASS_W-1:0] acc_freed_class;
   logic acc_swept;
+  logic acc_swept_shared;
   logic [QUEUE_BITS-1:0] acc_swept_queue;
   logic [ACC_CLASS_W-1:0] acc_swept_class;
   logic tag_freed;
@@ -141,6 +153,7 @@ module hgm_fair_arb
   logic [ACC_CLASSES-1:0] cand_pending;
   logic [ACC_BITS-1:0] cand_base[ACC_CLASSES];
   logic freed_valid;
+  logic [ACC_BITS-1:0] freed_base;
   logic [QUEUE_BITS-1:0] freed_queue;
   logic [ACC_CLASS_W-1:0] freed_class;
   logic swept_valid;
@@ -616,8 +629,10 @@ module hgm_fair_arb
     slot_freed_queue <= free.slot_queue;
     acc_freed_queue  <= freed_queue;
     acc_freed_class  <= freed_class;
+    acc_freed_shared <= int'(freed_base) < SHARED_VECTORS;
     acc_swept_queue  <= swept_queue;
     acc_swept_class  <= swept_class;
+    acc_swept_shared <= int'(swept_base) < SHARED_VECTORS;
   end
 
   // Tag and slot rings
@@ -704,6 +719,8 @@ module hgm_fair_arb
       last_valid <= commit;
     end
     last_queue <= commit_queue;
+    last_shared <= commit_needs_block && int'(commit_block) < SHARED_VECTORS;
+    last_class <= commit_offer.acc_class;
     for (int r = 0; r < ROOMS; r++) begin
       last_use[r]  <= chosen_use[r];
       last_room[r] <= (chosen_room[r] > chosen_use[r]) ? chosen_room[r] - chosen_use[r] : '0;
@@ -714,6 +731,26 @@ module hgm_fair_arb
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int r = 0; r < ROOMS; r++) begin
         room_eff[q][r] = (last_valid && last_queue == QUEUE_BITS'(q)) ? last_room[r] : room[q][r];
+      end
+    end
+  end
+
+  // Count shared vectors per queue, up at the grant and down at the writer's free or the sweep
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        shared_held[q] <= '0;
+      end else begin
+        logic [SHARED_W-1:0] added;
+        logic [SHARED_W-1:0] freed;
+        added = (last_valid && last_shared && last_queue == QUEUE_BITS'(q))
+            ? SHARED_W'(1) << last_class : '0;
+        freed = (acc_freed && acc_freed_shared && acc_freed_queue == QUEUE_BITS'(q))
+            ? SHARED_W'(1) << acc_freed_class : '0;
+        if (acc_swept && acc_swept_shared && acc_swept_queue == QUEUE_BITS'(q)) begin
+          freed = freed + (SHARED_W'(1) << acc_swept_class);
+        end
+        shared_held[q] <= shared_held[q] + added - freed;
       end
     end
   end
@@ -742,6 +779,7 @@ module hgm_fair_arb
       .sweep_jobs  (sweep_jobs),
       .sweep_busy  (sweep_busy),
       .freed_valid (freed_valid),
+      .freed_base  (freed_base),
       .freed_queue (freed_queue),
       .freed_class (freed_class),
       .swept_valid (swept_valid),

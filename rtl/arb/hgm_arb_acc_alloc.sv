@@ -41,6 +41,7 @@ module hgm_arb_acc_alloc
 
     // Vectors handed back, for the per-queue counts
     output logic                   freed_valid,
+    output logic [   ACC_BITS-1:0] freed_base,
     output logic [ QUEUE_BITS-1:0] freed_queue,
     output logic [ACC_CLASS_W-1:0] freed_class,
     output logic                   swept_valid,
@@ -258,6 +259,7 @@ module hgm_arb_acc_alloc
   );
 
   assign freed_valid = writer_valid;
+  assign freed_base  = writer_base;
   assign freed_queue = writer_owner;
   assign freed_class = writer_class;
 
