@@ -1582,7 +1582,8 @@ space. Blocks of one or two vectors are taken from the top of the free space
 and blocks of four or eight from the bottom. When the first waiter changes, its
 claim is dropped and the new first waiter claims a region of its own. Nothing
 is taken back: a queue over its share keeps its blocks until their row slices
-finish.
+finish. The arbiter works out eligibility, the first waiter and the claim from
+registers, so each follows the change that causes it by one to three cycles.
 
 Weight zero
 ~~~~~~~~~~~

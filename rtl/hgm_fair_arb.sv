@@ -442,8 +442,8 @@ module hgm_fair_arb
         running = has_credit[q] || (!head_offer[q][s].first && row_shared[q][s]);
         shared_ok = share_gate[q] && cand_ok[acc_class];
         shared_wait = share_gate[q] && cand_pending[acc_class];
-        claim_take[q][s] = claim_valid && claim_empty && claim_queue == QUEUE_BITS'(q)
-            && first_waiter[q] && waiting[q] && waiting_stream[q] == STREAM_W'(s);
+        claim_take[q][s] = share_gate[q] && claim_valid && claim_empty && first_waiter[q]
+            && claim_queue == QUEUE_BITS'(q) && waiting_stream[q] == STREAM_W'(s);
         ready[q][s] = live && running && !barred[q][head_offer[q][s].job] && rooms_ok[q][s]
             && (!needs_block[q][s] || own_fit[q][acc_class] || shared_ok || claim_take[q][s]);
         fits[q][s] = (ids_plenty || gather_bursts[q][s] <= BURSTS_W'(tags_free))

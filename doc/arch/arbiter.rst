@@ -310,8 +310,9 @@ Shares of the shared space
 ``hgm_arb_share`` counts ``shared_held[q]``, the shared vectors of each queue.
 A grant of a shared block is counted one cycle after its commit, a sweep one
 cycle after it frees, and a writer return two cycles after ``free.acc_valid``.
-The weight sum ``W`` is the registered sum of ``WEIGHT`` over the queues with
-work whose credit is non-zero. One queue per cycle is read in rotation (its count,
+The weight sum ``W`` is the sum of ``WEIGHT`` over the queues with work whose
+credit is non-zero, added in two registered stages of four queues and then four
+partial sums, so it trails the work by two cycles. One queue per cycle is read in rotation (its count,
 its weight and ``W``), and in the next cycle one 8x12 multiplier and a constant
 product give ``H * W < S * WEIGHT``, which is written into the queue's under
 flag. The count read misses the grant of the cycle before, so a compare of a
@@ -336,9 +337,11 @@ A waiter is eligible while its waiting head fits the queue's rooms, the queue is
 enabled and has a credit, and the job slot is not barred. The first waiter is
 the oldest eligible waiter whose under flag is set, or the oldest eligible waiter
 when none is. It is registered, so it trails the eligibility by one cycle, and a
-waiter that leaves in a cycle takes no part in the next choice. While any
-eligible waiter is under its share, a queue whose flag is clear sees no shared
-candidate.
+waiter that leaves in a cycle takes no part in the next choice. While a waiter
+that was eligible in the cycle before is under its share, a queue whose flag is
+clear sees no shared candidate and no claim. The eligibility of the cycle before
+is used here so that the caps, the rooms and the ``ENABLE`` inputs stay off the
+grant path.
 
 ``hgm_arb_claim`` finds the first waiter's region in two stages. The first
 stage counts the used vectors of every aligned region of each class inside each

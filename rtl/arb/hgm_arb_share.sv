@@ -66,7 +66,9 @@ module hgm_arb_share
 );
 
   localparam int PRODUCT_W = SHARED_W + WEIGHT_SUM_W;
+  localparam int SUM_GROUPS = (NUM_QUEUES + 3) / 4;
 
+  logic [WEIGHT_SUM_W-1:0] partial_sum[SUM_GROUPS];
   logic [NUM_QUEUES-1:0] under_flag;
   logic [QUEUE_BITS-1:0] scan_queue;
   logic read_valid;
@@ -98,20 +100,30 @@ module hgm_arb_share
     end
   end
 
-  // Sum the weights of the queues with work that are not paused
+  // Sum the weights of the queues with work that are not paused, four queues at a time and
+  // then the four partial sums, so that the sum trails the work by two cycles
   always_ff @(posedge clk) begin
-    logic [WEIGHT_SUM_W-1:0] sum;
-    sum = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (work[q] && active[q]) begin
-        sum = sum + WEIGHT_SUM_W'(weight[q]);
+    for (int g = 0; g < SUM_GROUPS; g++) begin
+      logic [WEIGHT_SUM_W-1:0] pair[2];
+      for (int h = 0; h < 2; h++) begin
+        pair[h] = '0;
+        for (int k = 0; k < 2; k++) begin
+          if (4 * g + 2 * h + k < NUM_QUEUES && work[4*g+2*h+k] && active[4*g+2*h+k]) begin
+            pair[h] = pair[h] + WEIGHT_SUM_W'(weight[4*g+2*h+k]);
+          end
+        end
       end
+      partial_sum[g] <= rst_n ? pair[0] + pair[1] : '0;
     end
-    if (!rst_n) begin
-      weight_sum <= '0;
-    end else begin
-      weight_sum <= sum;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [WEIGHT_SUM_W-1:0] sum[2];
+    sum = '{default: '0};
+    for (int g = 0; g < SUM_GROUPS; g++) begin
+      sum[g%2] = sum[g%2] + partial_sum[g];
     end
+    weight_sum <= rst_n ? sum[0] + sum[1] : '0;
   end
 
   // Read one queue per cycle in rotation

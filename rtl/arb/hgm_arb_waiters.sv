@@ -41,6 +41,7 @@ module hgm_arb_waiters
   logic [NUM_QUEUES-1:0] older[NUM_QUEUES];
   logic [JSLOT_W-1:0] waiting_job[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] eligible;
+  logic [NUM_QUEUES-1:0] eligible_before;
   logic [NUM_QUEUES-1:0] leave;
   logic [NUM_QUEUES-1:0] joining;
   logic [NUM_QUEUES-1:0] candidates;
@@ -67,14 +68,21 @@ module hgm_arb_waiters
     end
   end
 
-  // Eligible while the request fits its caps, the queue runs and the job is not aborted
+  // Eligible while the request fits its caps, the queue runs and the job is not aborted. The
+  // gate on over-share queues takes the eligibility of the cycle before, to keep the caps and
+  // the register inputs off the grant path.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       eligible[q] = waiting[q] && enabled[q] && has_credit[q] && !barred[q][waiting_job[q]]
           && head_fits[q][waiting_stream[q]];
     end
-    under_waiting = eligible & under;
   end
+
+  always_ff @(posedge clk) begin
+    eligible_before <= rst_n ? eligible : '0;
+  end
+
+  assign under_waiting = eligible_before & waiting & under;
 
   // A waiter that leaves in this cycle takes no part in the next choice
   always_comb begin

@@ -237,7 +237,7 @@ module hgm_fair_arb_chk
   longint share_met[NUM_QUEUES];
   longint share_met_before[NUM_QUEUES];
   longint shared_taken_at[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] work_before;
+  logic [NUM_QUEUES-1:0] work_before[2];
   int weight_sum_expected;
   logic settled;
   logic share_settled;
@@ -364,7 +364,7 @@ module hgm_fair_arb_chk
     end
   end
 
-  // Weight sum over the queues with work in the cycle before
+  // Weight sum over the queues with work two cycles before
   always_comb begin
     settled = since_any > CREDIT_SETTLE && setting_changed == '0;
     share_settled = since_any > CREDIT_SETTLE + NUM_QUEUES + 2 && setting_changed == '0;
@@ -373,7 +373,7 @@ module hgm_fair_arb_chk
       logic [WEIGHT_W-1:0] weight_before;
       logic [QUANTUM_W-1:0] quantum_before;
       {weight_before, quantum_before} = setting_before[q];
-      if (work_before[q] && weight_before != '0 && quantum_before != '0) begin
+      if (work_before[1][q] && weight_before != '0 && quantum_before != '0) begin
         weight_sum_expected += int'(weight_before);
       end
     end
@@ -381,7 +381,7 @@ module hgm_fair_arb_chk
 
   // Cycles in which each queue met its share test, with the values the rotation reads
   always_ff @(posedge clk) begin
-    work_before <= work;
+    work_before <= '{work, work_before[0]};
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n) begin
         share_met[q] <= -(longint'(1) << 40);
@@ -705,7 +705,7 @@ module hgm_fair_arb_chk
   // No queue over its share takes shared space while an eligible under-share waiter waits
   a_over_share_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_shared && (sure_eligible & under) != '0 |-> under[commit_queue]);
+      commit_shared && (sure_before & waiting & under) != '0 |-> under[commit_queue]);
 
   // Nothing is placed inside the claim except the first waiter's own block
   a_claim_kept :

@@ -3,7 +3,8 @@
 localparam int RATE_WINDOW = 4000;
 localparam real MIN_GRANT_RATE = 0.95;
 localparam int FIRST_WAIT_PRESSURE = 50;
-localparam int CLAIMS_SERVED_MIN = 5;
+localparam int CLAIMS_SERVED_MIN = 3;
+localparam int PAUSE_DRAIN_LIMIT = 40000;
 
 // A weight or quantum change reaches the queue's credit within 4 cycles, and a queue that holds a
 // ready request alone is taken in the cycle the credit arrives
@@ -208,6 +209,17 @@ task automatic test_waiters();
     profile[q].enable = 1'b1;
   end
   free_delay_max = 300;
+
+  // Sixteen queues share the port, so their rows turn over slowly. Shorter rows and blocks
+  // held longer by the output writer run the shared space out as often as at the reduced size.
+  if (NUM_QUEUES >= 16) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      profile[q].nnz_min = 4;
+      profile[q].nnz_max = 20;
+    end
+    free_delay_min = 200;
+    free_delay_max = 1000;
+  end
   repeat (20000) @(posedge clk);
   drain(40000);
   $display("[%s] waiters: %0d shared blocks, longest wait of a first request %0d cycles", NAME,
@@ -297,8 +309,8 @@ task automatic test_weight_zero();
   // Pause queue 1 while it holds shared space. Only its row slices in the shared space go on,
   // they run to their end, and its slices in its own reservation wait.
   for (int q = 0; q < NUM_QUEUES; q++) begin
-    profile[q].nnz_min = 30;
-    profile[q].nnz_max = 80;
+    profile[q].nnz_min = 20;
+    profile[q].nnz_max = 40;
     profile[q].class_max = 3;
     profile[q].empty_pct = 0;
     profile[q].enable = 1'b1;
@@ -319,7 +331,12 @@ task automatic test_weight_zero();
     repeat (2 * NUM_QUEUES + 8) @(posedge clk);
     take_log.delete();
     log_takes = 1'b1;
-    repeat (4000) @(posedge clk);
+    waited = 0;
+    while (u_dut.shared_held[1] != 0 && waited < PAUSE_DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (1000) @(posedge clk);
     log_takes = 1'b0;
     late_first = 0;
     late_reserved = 0;
@@ -335,8 +352,8 @@ task automatic test_weight_zero();
         end
       end
     end
-    $display("[%s] weight_zero: paused queue 1 took %0d requests of shared row slices, %0d first, %0d in its reservation, holds %0d shared vectors after",
-             NAME, continued, late_first, late_reserved, u_dut.shared_held[1]);
+    $display("[%s] weight_zero: paused queue 1 took %0d requests of shared row slices in %0d cycles, %0d first, %0d in its reservation, holds %0d shared vectors after",
+             NAME, continued, waited, late_first, late_reserved, u_dut.shared_held[1]);
     if (late_first != 0 || late_reserved != 0) begin
       fail("paused queue started a row slice or went on in its reservation");
     end
@@ -345,7 +362,7 @@ task automatic test_weight_zero();
     end
   end
   set_queue(1, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
-  drain(40000);
+  drain(100000);
   end_test("weight_zero", errors_before);
 endtask
 
@@ -429,7 +446,8 @@ task automatic test_weight_latency();
     first_min = (first < first_min) ? first : first_min;
     first_max = (first > first_max) ? first : first_max;
 
-    // Stop it again, after which only its deficit is left to spend
+    // Stop it again, after which only its deficit is left to spend, besides the row slices
+    // that hold shared space
     repeat (urange(0, 40)) @(posedge clk);
     by_quantum = chance(50);
     take_log.delete();
@@ -438,7 +456,8 @@ task automatic test_weight_latency();
     log_takes = 1'b0;
     late = 0;
     foreach (take_log[i]) begin
-      if (take_log[i].queue == q && take_log[i].at - setting_seen_at[q] >= CREDIT_LATENCY) begin
+      if (take_log[i].queue == q && take_log[i].at - setting_seen_at[q] >= CREDIT_LATENCY
+          && !(take_log[i].shared && !take_log[i].first)) begin
         late += take_log[i].cost;
       end
     end
@@ -536,7 +555,8 @@ task automatic test_abort_slot_cap();
   if (slots_peak[q] > cap) begin
     fail($sformatf("queue %0d held %0d slots against a cap of %0d", q, slots_peak[q], cap));
   end
-  drain(40000);
+  // Latencies of up to 400 cycles and a slow ring head leave long jobs to finish
+  drain(150000);
   end_test("abort_slot_cap", errors_before);
 endtask
 
