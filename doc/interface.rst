@@ -1622,14 +1622,20 @@ with the terms below. Every division is rounded up.
    * - Term
      - Meaning
    * - ``M``
-     - Largest read latency of the memory on ``m_gather``, in cycles, from the
-       cycle ``m_gather_arvalid`` is raised for a burst to its first R beat
+     - Largest latency of the memory in cycles, for a read on ``m_gather``
+       from the cycle ``ARVALID`` is raised to the first R beat, and for a
+       write on ``m_mem`` from the cycle ``AWVALID`` is raised to the B
+       response
+   * - ``D``
+     - ``8 + (M + 32) / 32``, the most cycles per beat that the return buffer
+       takes to release its beats when the output writer is the limit (rows of
+       one nonzero with the widest outputs, 64 writes outstanding)
    * - ``Trt``
-     - ``M + 2 * RB_SLOTS + 96``, the longest time from the grant of a request
+     - ``M + 96 + RB_SLOTS * D``, the longest time from the grant of a request
        to the release of its last beat, and from the grant of the last request
        of a row slice to the free of its block
    * - ``K``
-     - ``2 + (M + 32) / NUM_TAGS``, the cycles per beat that the gather port
+     - ``D + (M + 32) / NUM_TAGS``, the cycles per beat that the gather port
        moves at least while requests wait
    * - ``Cp``
      - ``WEIGHT * QUANTUM`` of queue p, or 8 when either is 0
@@ -1655,10 +1661,17 @@ with the terms below. Every division is rounded up.
        of queue p, at least ``Lp``. A queue with ``Gp`` of ``RB_SLOTS`` or more
        adds 0. This is the time a queue's own caps can hold its row slices
 
-The bound assumes that the memory port takes output writes without holding
-``m_mem_awready`` or ``m_mem_wready`` low. A waiter that is not first is not
-covered. While it stays under its share, only older eligible waiters that are
-under their share go ahead of it.
+The bound assumes that the memory takes every AR, AW and W transfer in the
+cycle it is offered, as the target memory does. Because a claim is held only
+while its owner is the first waiter, no claim stays in force (``claim_valid``
+high with one ``claim_queue``) for more than ``T + 2`` cycles. A waiter that is
+not first is not covered. While it stays under its share, only older eligible
+waiters that are under their share go ahead of it.
+
+The bound is a worst case. It charges every round with the full credit and
+largest request of every queue with work, and every beat with the slowest
+release of the return buffer, so the waits you measure are usually far below
+it.
 
 As an example, take the reduced build with the four queues at ``WEIGHT`` 1 and
 ``QUANTUM`` 8, caps at their reset values and ``M`` of 384 cycles (800 ns).
@@ -1667,14 +1680,15 @@ Queues 1, 2 and 3 run BF16 rows of ``dim`` 32 with FP32 outputs, so ``Lp`` is 5
 15, 23 and 31 of the shared space for rows with 200 nonzeros left. Queue 0
 runs BF16 rows of ``dim`` 256, so ``L0`` is 33, and it waits for an
 eight-vector block. Every aligned eight-vector region holds one vector, and the
-claim holds one row slice of queue 1, so ``n1`` is 200. Then ``Trt`` is
-``384 + 128 + 96 = 608``, ``K`` is ``2 + 416 / 16 = 28``, ``Csum`` is 32,
-``Dsum`` is ``41 + 3 * 13 = 80``, ``R`` is ``(4 * 200 * 5 + 13) / 8 = 502``,
-``Rf`` is ``(165 + 8) / 8 = 22`` and ``P`` is 0, so
+claim holds one row slice of queue 1, so ``n1`` is 200. Then ``D`` is
+``8 + 416 / 32 = 21``, ``Trt`` is ``384 + 96 + 64 * 21 = 1,824``, ``K`` is
+``21 + 416 / 16 = 47``, ``Csum`` is 32, ``Dsum`` is ``41 + 3 * 13 = 80``,
+``R`` is ``(4 * 200 * 5 + 13) / 8 = 502``, ``Rf`` is ``(165 + 8) / 8 = 22``
+and ``P`` is 0, so
 
 .. code-block:: text
 
-   T = 28 * (524 * 32 + 160) + 524 + 0 + 1216 = 475,724 cycles
+   T = 47 * (524 * 32 + 160) + 524 + 0 + 3,648 = 799,788 cycles
 
 Testbenches can observe the sharing state in the arbiter instance
 ``u_fair_arb`` of ``hgm_top``:

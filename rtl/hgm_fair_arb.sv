@@ -444,8 +444,9 @@ module hgm_fair_arb
         shared_wait = share_gate[q] && cand_pending[acc_class];
         claim_take[q][s] = share_gate[q] && claim_valid && claim_empty && first_waiter[q]
             && claim_queue == QUEUE_BITS'(q) && waiting_stream[q] == STREAM_W'(s);
+        // Keep the own fit, the latest input, at the last gate
         ready[q][s] = live && running && !barred[q][head_offer[q][s].job] && rooms_ok[q][s]
-            && (!needs_block[q][s] || own_fit[q][acc_class] || shared_ok || claim_take[q][s]);
+            && (!needs_block[q][s] || shared_ok || claim_take[q][s] || own_fit[q][acc_class]);
         fits[q][s] = (ids_plenty || gather_bursts[q][s] <= BURSTS_W'(tags_free))
             && (slots_plenty || gather_beats[q][s] <= BEATS_W'(slots_free));
         if (live) begin

@@ -45,6 +45,7 @@ module hgm_arb_waiters
   logic [NUM_QUEUES-1:0] leave;
   logic [NUM_QUEUES-1:0] joining;
   logic [NUM_QUEUES-1:0] candidates;
+  logic [NUM_QUEUES-1:0] chosen;
   logic [QUEUE_BITS-1:0] position[NUM_QUEUES];
 
   // Leave at the grant of the waiting stream's block, or when the request is withdrawn
@@ -83,15 +84,15 @@ module hgm_arb_waiters
   end
 
   assign under_waiting = eligible_before & waiting & under;
+  assign first = chosen & waiting;
 
-  // A waiter that leaves in this cycle takes no part in the next choice
   always_comb begin
-    logic [NUM_QUEUES-1:0] staying;
-    staying = eligible & ~leave;
-    candidates = ((staying & under) != '0) ? staying & under : staying;
+    candidates = ((eligible & under) != '0) ? eligible & under : eligible;
   end
 
-  // First waiter, registered, so it trails the eligibility by one cycle
+  // First waiter, registered, so it trails the eligibility by one cycle. A choice that falls
+  // on a waiter leaving in that cycle reads as no first waiter, which keeps the grant off
+  // this path at the cost of one cycle without a claim.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_QUEUES; i++) begin
       logic passed;
@@ -102,9 +103,9 @@ module hgm_arb_waiters
         end
       end
       if (!rst_n) begin
-        first[i] <= 1'b0;
+        chosen[i] <= 1'b0;
       end else begin
-        first[i] <= candidates[i] && !passed;
+        chosen[i] <= candidates[i] && !passed;
       end
     end
   end

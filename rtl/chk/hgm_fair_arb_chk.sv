@@ -717,7 +717,8 @@ module hgm_fair_arb_chk
           && taken_index % STREAMS == int'(waiting_stream[claim_queue])
           && commit_block == claim_base && taken.acc_class == claim_class);
 
-  // The first waiter was a waiter, and every waiter it passed over was not surely eligible
+  // The first waiter was a waiter, and every waiter it passed over was not surely eligible.
+  // The cycle after a waiter leaves may have no first waiter.
   a_first_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(first_waiter) && (first_waiter & ~waiting_before) == '0);
@@ -725,7 +726,8 @@ module hgm_fair_arb_chk
   for (genvar w = 0; w < NUM_QUEUES; w++) begin : g_waiter
     a_passed_not_eligible :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sure_before[w] && waiting[w] |-> first_waiter != '0 && !outranked[w]);
+        sure_before[w] && waiting[w]
+        |-> (first_waiter != '0 || (waiting_before & ~waiting) != '0) && !outranked[w]);
   end
 
   // A paused queue starts no row slice

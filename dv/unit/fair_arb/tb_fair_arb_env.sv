@@ -609,6 +609,7 @@ module tb_fair_arb_env
   // the row slices inside it (remaining[q] below 0 for a queue with none there)
   function automatic longint wait_bound(input int remaining[NUM_QUEUES], input int first_queue);
     longint memory;
+    longint per_release;
     longint round_trip;
     longint per_beat;
     longint credit_sum;
@@ -617,8 +618,9 @@ module tb_fair_arb_env
     longint first_rounds;
     longint held;
     memory = latency_max + 16;
-    round_trip = memory + 2 * RB_SLOTS + 96;
-    per_beat = 2 + ceil_div(memory + 32, NUM_TAGS);
+    per_release = 8 + ceil_div(memory + 32, 32);
+    round_trip = memory + 96 + RB_SLOTS * per_release;
+    per_beat = per_release + ceil_div(memory + 32, NUM_TAGS);
     credit_sum = 0;
     limit_sum = 0;
     rounds = 0;
@@ -709,6 +711,10 @@ module tb_fair_arb_env
   task automatic follow_claim();
     begin
       if (claim_open && (!u_dut.claim_valid || int'(u_dut.claim_queue) != claim_queue)) begin
+        if (claim_rated && now - claim_start > claim_limit + 2) begin
+          fail($sformatf("claim of queue %0d held %0d cycles, bound %0d", claim_queue,
+                         now - claim_start, claim_limit));
+        end
         claim_open = 1'b0;
       end
       if (!claim_open && u_dut.claim_valid) begin

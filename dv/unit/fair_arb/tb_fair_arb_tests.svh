@@ -220,7 +220,9 @@ task automatic test_waiters();
     free_delay_min = 200;
     free_delay_max = 1000;
   end
-  repeat (20000) @(posedge clk);
+
+  // Four queues turn over their blocks faster, but claims there often last thousands of cycles
+  repeat ((NUM_QUEUES >= 16) ? 20000 : 40000) @(posedge clk);
   drain(40000);
   $display("[%s] waiters: %0d shared blocks, longest wait of a first request %0d cycles", NAME,
            shared_claims - shared_before, first_wait_max);
