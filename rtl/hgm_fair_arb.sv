@@ -181,6 +181,7 @@ module hgm_fair_arb
   logic [ACC_BITS-1:0] claim_base;
   logic [ACC_CLASS_W-1:0] claim_class;
   logic [SHARED_VECTORS-1:0] claim_mask;
+  logic claim_starting;
   logic claim_empty;
   logic [SHARED_VECTORS-1:0] shared_used;
   logic [STREAMS-1:0] claim_take[NUM_QUEUES];
@@ -756,9 +757,9 @@ module hgm_fair_arb
     end else begin
       last_valid <= commit;
     end
-    last_queue <= commit_queue;
+    last_queue  <= commit_queue;
     last_shared <= commit_needs_block && int'(commit_block) < SHARED_VECTORS;
-    last_class <= commit_offer.acc_class;
+    last_class  <= commit_offer.acc_class;
     for (int r = 0; r < ROOMS; r++) begin
       last_use[r]  <= chosen_use[r];
       last_room[r] <= (chosen_room[r] > chosen_use[r]) ? chosen_room[r] - chosen_use[r] : '0;
@@ -778,37 +779,35 @@ module hgm_fair_arb
       .NUM_QUEUES (NUM_QUEUES),
       .ACC_VECTORS(ACC_VECTORS)
   ) u_acc_alloc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .own_fit     (own_fit),
-      .own_base    (own_base),
-      .cand_ok     (cand_ok),
-      .cand_pending(cand_pending),
-      .cand_base   (cand_base),
-      .take_valid  (commit && commit_needs_block),
-      .take_base   (commit_block),
-      .take_class  (commit_offer.acc_class),
-      .take_queue  (commit_queue),
-      .take_job    (commit_offer.job),
-      .claim_valid (claim_valid),
-      .claim_base  (claim_base),
-      .claim_class (claim_class),
-      .claim_mask  (claim_mask),
-      .shared_used (shared_used),
-      .free_valid  (free.acc_valid),
-      .free_base   (ACC_BITS'(free.acc_base)),
-      .free_class  (free.acc_class),
-      .sweep_start (abort.release_q[NUM_QUEUES-1:0]),
-      .sweep_jobs  (sweep_jobs),
-      .sweep_busy  (sweep_busy),
-      .freed_valid (freed_valid),
-      .freed_base  (freed_base),
-      .freed_queue (freed_queue),
-      .freed_class (freed_class),
-      .swept_valid (swept_valid),
-      .swept_base  (swept_base),
-      .swept_queue (swept_queue),
-      .swept_class (swept_class)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .own_fit       (own_fit),
+      .own_base      (own_base),
+      .cand_ok       (cand_ok),
+      .cand_pending  (cand_pending),
+      .cand_base     (cand_base),
+      .take_valid    (commit && commit_needs_block),
+      .take_base     (commit_block),
+      .take_class    (commit_offer.acc_class),
+      .take_queue    (commit_queue),
+      .take_job      (commit_offer.job),
+      .claim_mask    (claim_mask),
+      .claim_starting(claim_starting),
+      .shared_used   (shared_used),
+      .free_valid    (free.acc_valid),
+      .free_base     (ACC_BITS'(free.acc_base)),
+      .free_class    (free.acc_class),
+      .sweep_start   (abort.release_q[NUM_QUEUES-1:0]),
+      .sweep_jobs    (sweep_jobs),
+      .sweep_busy    (sweep_busy),
+      .freed_valid   (freed_valid),
+      .freed_base    (freed_base),
+      .freed_queue   (freed_queue),
+      .freed_class   (freed_class),
+      .swept_valid   (swept_valid),
+      .swept_base    (swept_base),
+      .swept_queue   (swept_queue),
+      .swept_class   (swept_class)
   );
 
   // Shares of the shared space, waiters and the first waiter's claim
@@ -856,6 +855,7 @@ module hgm_fair_arb
       .claim_base    (claim_base),
       .claim_class   (claim_class),
       .claim_mask    (claim_mask),
+      .claim_starting(claim_starting),
       .claim_empty   (claim_empty)
   );
 

@@ -30,10 +30,8 @@ module hgm_arb_acc_alloc
     input logic [    JSLOT_W-1:0] take_job,
 
     // Region claimed by the first waiter, kept out of the candidates
-    input logic                      claim_valid,
-    input logic [      ACC_BITS-1:0] claim_base,
-    input logic [   ACC_CLASS_W-1:0] claim_class,
-    input logic [SHARED_VECTORS-1:0] claim_mask,
+    input  logic [SHARED_VECTORS-1:0] claim_mask,
+    input  logic                      claim_starting,
     output logic [SHARED_VECTORS-1:0] shared_used,
 
     // Block returned by the output writer
@@ -122,8 +120,7 @@ module hgm_arb_acc_alloc
   // Free map with the block granted in the cycle before taken out
   always_comb begin
     for (int v = 0; v < ACC_VECTORS; v++) begin
-      free_now[v] = free_map[v] &&
-          !(taken_valid && covers(ACC_BITS'(v), taken_base, taken_class));
+      free_now[v] = free_map[v] && !(taken_valid && covers(ACC_BITS'(v), taken_base, taken_class));
     end
   end
 
@@ -196,8 +193,8 @@ module hgm_arb_acc_alloc
     end else begin
       for (int c = 0; c < ACC_CLASSES; c++) begin
         logic hit;
-        hit = taken_valid &&
-            overlaps(search_base[c], ACC_CLASS_W'(c), taken_base, taken_class);
+        hit = (taken_valid && overlaps(search_base[c], ACC_CLASS_W'(c), taken_base, taken_class)) ||
+            claim_starting;
         cand_valid[c] <= search_found[c] && !hit;
         cand_discarded[c] <= search_found[c] && hit;
       end
@@ -206,19 +203,17 @@ module hgm_arb_acc_alloc
   end
 
   always_ff @(posedge clk) begin
-    cand_base <= search_base;
-    taken_base <= take_base;
+    cand_base   <= search_base;
+    taken_base  <= take_base;
     taken_class <= take_class;
     taken_queue <= take_queue;
-    taken_job <= take_job;
+    taken_job   <= take_job;
   end
 
-  // A candidate found before the claim was made can lie inside it
   always_comb begin
     for (int c = 0; c < ACC_CLASSES; c++) begin
       logic hit;
-      hit = (taken_valid && overlaps(cand_base[c], ACC_CLASS_W'(c), taken_base, taken_class))
-          || (claim_valid && overlaps(cand_base[c], ACC_CLASS_W'(c), claim_base, claim_class));
+      hit = taken_valid && overlaps(cand_base[c], ACC_CLASS_W'(c), taken_base, taken_class);
       cand_ok[c] = cand_valid[c] && !hit;
       cand_pending[c] = cand_discarded[c] || (cand_valid[c] && hit);
     end

@@ -22,6 +22,7 @@ module hgm_arb_claim
     output logic [      ACC_BITS-1:0] claim_base,
     output logic [   ACC_CLASS_W-1:0] claim_class,
     output logic [SHARED_VECTORS-1:0] claim_mask,
+    output logic                      claim_starting,
     output logic                      claim_empty
 );
 
@@ -39,6 +40,8 @@ module hgm_arb_claim
   logic [ACC_BITS-1:0] best_base;
   logic [QUEUE_BITS-1:0] owner_queue;
   logic held;
+  logic held_next;
+  logic held_before;
 
   // Stage 1: least used region of the class inside each group of eight vectors, the lowest
   // on a tie
@@ -101,17 +104,17 @@ module hgm_arb_claim
 
   // Hold the claim while the first waiter stays. A new first waiter drops it and takes
   // the search result that was started for it.
+  assign held_next = first == owner && first != '0 && (held || search_first == first);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owner <= '0;
       held <= 1'b0;
+      held_before <= 1'b0;
     end else begin
       owner <= first;
-      if (first != owner || first == '0) begin
-        held <= 1'b0;
-      end else if (!held && search_first == first) begin
-        held <= 1'b1;
-      end
+      held <= held_next;
+      held_before <= held;
     end
     if (!held) begin
       claim_queue <= owner_queue;
@@ -123,12 +126,16 @@ module hgm_arb_claim
   // A claim made as its owner left lapses at once
   assign claim_valid = held && first[claim_queue];
 
+  // Candidates found before the claim was held for two cycles may lie inside it
+  assign claim_starting = held_next && !(held && held_before);
+
   // Vectors of the claim, one group of eight selected
   always_comb begin
     logic [GROUP-1:0] local_mask;
     local_mask = GROUP'((1 << (1 << claim_class)) - 1) << claim_base[LOCAL_BITS-1:0];
     for (int g = 0; g < GROUPS; g++) begin
-      claim_mask[g*GROUP+:GROUP] = (claim_valid && claim_base[ACC_BITS-1:LOCAL_BITS] == (ACC_BITS - LOCAL_BITS)'(g)) ? local_mask : '0;
+      claim_mask[g*GROUP+:GROUP] = (claim_valid
+          && claim_base[ACC_BITS-1:LOCAL_BITS] == (ACC_BITS - LOCAL_BITS)'(g)) ? local_mask : '0;
     end
   end
 

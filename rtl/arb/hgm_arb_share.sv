@@ -14,7 +14,7 @@ module hgm_arb_share
     input logic clk,
     input logic rst_n,
 
-    input logic [ WEIGHT_W-1:0] weight [NUM_QUEUES],
+    input logic [  WEIGHT_W-1:0] weight [NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] active,
     input logic [NUM_QUEUES-1:0] work,
     input logic [NUM_QUEUES-1:0] enabled,
@@ -49,7 +49,7 @@ module hgm_arb_share
     // Shared vectors in use
     input logic [SHARED_VECTORS-1:0] used,
 
-    output logic [    SHARED_W-1:0] shared_held [NUM_QUEUES],
+    output logic [    SHARED_W-1:0] shared_held[NUM_QUEUES],
     output logic [WEIGHT_SUM_W-1:0] weight_sum,
     output logic [  NUM_QUEUES-1:0] under,
 
@@ -62,6 +62,7 @@ module hgm_arb_share
     output logic [      ACC_BITS-1:0] claim_base,
     output logic [   ACC_CLASS_W-1:0] claim_class,
     output logic [SHARED_VECTORS-1:0] claim_mask,
+    output logic                      claim_starting,
     output logic                      claim_empty
 );
 
@@ -212,17 +213,18 @@ module hgm_arb_share
       .NUM_QUEUES (NUM_QUEUES),
       .ACC_VECTORS(ACC_VECTORS)
   ) u_claim (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .used       (used),
-      .first      (first_waiter),
-      .first_class(first_class),
-      .claim_valid(claim_valid),
-      .claim_queue(claim_queue),
-      .claim_base (claim_base),
-      .claim_class(claim_class),
-      .claim_mask (claim_mask),
-      .claim_empty(claim_empty)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .used          (used),
+      .first         (first_waiter),
+      .first_class   (first_class),
+      .claim_valid   (claim_valid),
+      .claim_queue   (claim_queue),
+      .claim_base    (claim_base),
+      .claim_class   (claim_class),
+      .claim_mask    (claim_mask),
+      .claim_starting(claim_starting),
+      .claim_empty   (claim_empty)
   );
 
 endmodule

@@ -20,7 +20,7 @@ module hgm_arb_waiters
     input logic                  take_valid,
     input logic [QUEUE_BITS-1:0] take_queue,
     input logic [  STREAM_W-1:0] take_stream,
-    input logic [ JOB_SLOTS-1:0] abort_jobs  [NUM_QUEUES],
+    input logic [ JOB_SLOTS-1:0] abort_jobs [NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] abort_flush,
     input logic [NUM_QUEUES-1:0] enabled,
 

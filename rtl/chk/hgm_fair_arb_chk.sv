@@ -176,9 +176,7 @@ module hgm_fair_arb_chk
     int result;
     result = seen[0];
     for (int i = 1; i < 4; i++) begin
-      if (seen[i] < result) begin
-        result = seen[i];
-      end
+      result = (seen[i] < result) ? seen[i] : result;
     end
     return (result > floor_value) ? result : floor_value;
   endfunction
@@ -226,6 +224,9 @@ module hgm_fair_arb_chk
   logic [NUM_QUEUES-1:0] sure_eligible;
   logic [NUM_QUEUES-1:0] sure_before;
   logic [NUM_QUEUES-1:0] outranked;
+  logic into_claim;
+  logic owner_take;
+  logic first_known;
   logic [NUM_QUEUES-1:0] under_before;
   longint arrival_before[NUM_QUEUES];
   int since_release[NUM_QUEUES];
@@ -323,7 +324,7 @@ module hgm_fair_arb_chk
   // Vectors granted and handed back in this cycle per queue, in all and in the shared space
   always_comb begin
     logic [ACC_BITS-1:0] freed_index;
-    freed_index = free_acc_base[ACC_BITS-1:0];
+    freed_index   = free_acc_base[ACC_BITS-1:0];
     commit_shared = commit && commit_needs_block && int'(commit_block) < SHARED_VECTORS;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       acc_added[q] = (commit && commit_needs_block && int'(commit_queue) == q)
@@ -333,15 +334,13 @@ module hgm_fair_arb_chk
     end
     if (free_acc_valid && owned[freed_index]) begin
       returned[owner_queue[freed_index]] += 1 << owner_class[freed_index];
-      if (int'(freed_index) < SHARED_VECTORS) begin
-        shared_freed[owner_queue[freed_index]] = 1 << owner_class[freed_index];
-      end
+      shared_freed[owner_queue[freed_index]] = (int'(freed_index) < SHARED_VECTORS)
+          ? 1 << owner_class[freed_index] : 0;
     end
     if (swept_valid && owned[swept_base]) begin
       returned[owner_queue[swept_base]] += 1 << owner_class[swept_base];
-      if (int'(swept_base) < SHARED_VECTORS) begin
-        shared_swept[owner_queue[swept_base]] = 1 << owner_class[swept_base];
-      end
+      shared_swept[owner_queue[swept_base]] = (int'(swept_base) < SHARED_VECTORS)
+          ? 1 << owner_class[swept_base] : 0;
     end
   end
 
@@ -370,12 +369,11 @@ module hgm_fair_arb_chk
     share_settled = since_any > CREDIT_SETTLE + NUM_QUEUES + 2 && setting_changed == '0;
     weight_sum_expected = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic [WEIGHT_W-1:0] weight_before;
+      logic [ WEIGHT_W-1:0] weight_before;
       logic [QUANTUM_W-1:0] quantum_before;
       {weight_before, quantum_before} = setting_before[q];
-      if (work_before[1][q] && weight_before != '0 && quantum_before != '0) begin
-        weight_sum_expected += int'(weight_before);
-      end
+      weight_sum_expected += (work_before[1][q] && weight_before != '0 && quantum_before != '0)
+          ? int'(weight_before) : 0;
     end
   end
 
@@ -409,19 +407,34 @@ module hgm_fair_arb_chk
       logic [OFFER_BITS-1:0] index;
       int beats;
       int floor_beats;
+      logic beats_fit;
+      logic slots_fit;
+      logic vectors_fit;
       index = OFFER_BITS'(q * STREAMS + int'(waiting_stream[q]));
       beats = head[index].empty ? 0 : int'(head[index].beats);
       floor_beats = floor_of(job_beats[q]);
+      beats_fit = beats_out[q] + int'(beat_back[q]) + beats <=
+          cap_low(cap_beats_seen[q], floor_beats);
+      slots_fit = slots_held[q] + int'(slot_back[q]) + beats <=
+          cap_low(cap_slots_seen[q], floor_beats);
+      vectors_fit = acc_held[q] + returned_before[q][0] + returned_before[q][1]
+          + (1 << head[index].acc_class) <= cap_low(cap_acc_seen[q], floor_of(job_vectors[q]));
       paused_settled[q] = (qcfg[q].weight == '0 || qcfg[q].quantum == '0) && settled;
       sure_eligible[q] = waiting[q] && qcfg[q].enable && qcfg[q].weight != '0
           && qcfg[q].quantum != '0 && settled && shadow_count[index] > 0
           && abort_jobs[q] == '0 && jobs_seen[q] == '0 && !abort_flush[q] && !flush_seen[q]
-          && since_release[q] > ACC_VECTORS + 4
-          && beats_out[q] + int'(beat_back[q]) + beats <= cap_low(cap_beats_seen[q], floor_beats)
-          && slots_held[q] + int'(slot_back[q]) + beats <= cap_low(cap_slots_seen[q], floor_beats)
-          && acc_held[q] + returned_before[q][0] + returned_before[q][1] + (1 << head[index].acc_class)
-              <= cap_low(cap_acc_seen[q], floor_of(job_vectors[q]));
+          && since_release[q] > ACC_VECTORS + 4 && beats_fit && slots_fit && vectors_fit;
     end
+  end
+
+  // Blocks placed inside the claim, and the owner's own take of it
+  always_comb begin
+    into_claim = commit && commit_needs_block && claim_valid && blocks_overlap(
+        int'(commit_block), int'(taken.acc_class), int'(claim_base), int'(claim_class));
+    owner_take = commit_queue == claim_queue && first_waiter[claim_queue]
+        && taken_index % STREAMS == int'(waiting_stream[claim_queue])
+        && commit_block == claim_base && taken.acc_class == claim_class;
+    first_known = $onehot0(first_waiter) && (first_waiter & ~waiting_before) == '0;
   end
 
   // A waiter outranks the first one when it is under its share and the first is not, or
@@ -437,7 +450,7 @@ module hgm_fair_arb_chk
   end
 
   always_ff @(posedge clk) begin
-    sure_before  <= rst_n ? sure_eligible : '0;
+    sure_before <= rst_n ? sure_eligible : '0;
     under_before <= under;
     arrival_before <= arrival;
   end
@@ -578,12 +591,14 @@ module hgm_fair_arb_chk
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      cap_beats_seen[q] <= '{int'(qcfg[q].cap_beats), cap_beats_seen[q][0], cap_beats_seen[q][1],
-                             cap_beats_seen[q][2]};
-      cap_slots_seen[q] <= '{int'(qcfg[q].cap_slots), cap_slots_seen[q][0], cap_slots_seen[q][1],
-                             cap_slots_seen[q][2]};
-      cap_acc_seen[q] <= '{int'(qcfg[q].cap_acc), cap_acc_seen[q][0], cap_acc_seen[q][1],
-                           cap_acc_seen[q][2]};
+      cap_beats_seen[q][0] <= int'(qcfg[q].cap_beats);
+      cap_slots_seen[q][0] <= int'(qcfg[q].cap_slots);
+      cap_acc_seen[q][0]   <= int'(qcfg[q].cap_acc);
+      for (int i = 1; i < 4; i++) begin
+        cap_beats_seen[q][i] <= cap_beats_seen[q][i-1];
+        cap_slots_seen[q][i] <= cap_slots_seen[q][i-1];
+        cap_acc_seen[q][i]   <= cap_acc_seen[q][i-1];
+      end
     end
   end
 
@@ -709,19 +724,12 @@ module hgm_fair_arb_chk
 
   // Nothing is placed inside the claim except the first waiter's own block
   a_claim_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit && commit_needs_block && claim_valid
-          && blocks_overlap(int'(commit_block), int'(taken.acc_class), int'(claim_base),
-                            int'(claim_class))
-      |-> commit_queue == claim_queue && first_waiter[claim_queue]
-          && taken_index % STREAMS == int'(waiting_stream[claim_queue])
-          && commit_block == claim_base && taken.acc_class == claim_class);
+  assert property (@(posedge clk) disable iff (!rst_n) into_claim |-> owner_take);
 
   // The first waiter was a waiter, and every waiter it passed over was not surely eligible.
   // The cycle after a waiter leaves may have no first waiter.
   a_first_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(first_waiter) && (first_waiter & ~waiting_before) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) first_known);
 
   for (genvar w = 0; w < NUM_QUEUES; w++) begin : g_waiter
     a_passed_not_eligible :
