@@ -256,9 +256,10 @@ blocks and CSR chunks. The rules below keep every queue live.
   the bound that the Interface states from the remaining nonzeros of those row
   slices. Outside the claim allocation goes on, but no queue over its share
   takes shared space while an eligible waiter under its share waits.
-* A queue at weight or quantum 0 starts no row slice but finishes its row
-  slices in the shared space at a credit of 8 beats per round, so no register
-  setting leaves shared space held by rows that cannot move. Nothing is taken
+* A queue at weight or quantum 0 starts no row slice. Its row slices in the
+  shared space go on at a credit of 8 beats per round while a claim is in
+  force, so no register setting leaves shared space held by rows that cannot
+  move when another queue needs it. Nothing is taken
   back from a queue over its share.
 * A pre-found free block of any size class that overlaps a granted block is
   invalidated before the next grant can use it, and search results in flight

@@ -569,9 +569,9 @@ the plan.
      - The first waiter claims the aligned region of its size with the fewest
        vectors in use. No new block is placed in the claim, and allocation goes
        on outside it. A queue at ``WEIGHT`` or ``QUANTUM`` 0 starts no row
-       slice but finishes its row slices in the shared space at a credit of 8
-       beats. The Interface bounds the wait from the claim by the remaining
-       nonzeros of the row slices in it.
+       slice, and its row slices in the shared space go on at a credit of 8
+       beats while a claim is in force. The Interface bounds the wait from the
+       claim by the remaining nonzeros of the row slices in it.
      - Top-level ``reduced_acc_claim_bound``, unit ``fair_arb`` (``waiters``
        checks each wait from a claim against the bound, ``weight_zero`` pauses
        a queue that holds shared space), checker rule that nothing is placed

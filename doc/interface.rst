@@ -1381,8 +1381,8 @@ Arbitration and caps
    * - ``WEIGHT`` or ``QUANTUM`` written 0 while row slices of the queue hold
        accumulator blocks
      - The queue starts no new row slice from 20 cycles after the write. Row
-       slices that hold shared space run to their end at a credit of 8 beats
-       per round, and the others wait for a non-zero setting
+       slices that hold shared space go on at a credit of 8 beats per round
+       while a claim is in force, and the others wait for a non-zero setting
    * - ``WEIGHT`` or ``QUANTUM`` written while the queue waits for shared
        space
      - The waiter keeps its age. It is passed over while either is 0, and its
@@ -1590,18 +1590,21 @@ Weight zero
 
 A queue whose ``WEIGHT`` or ``QUANTUM`` is 0 is paused. It starts no new row
 slice, so it takes no new block, never becomes a waiter and adds nothing to
-``W``. The requests of its row slices whose block lies in the shared space are
-still granted, with a credit of 8 beats per round in place of ``WEIGHT *
-QUANTUM``, so that shared space is never held by rows that cannot move. The
-requests of row slices whose block lies in the queue's own reservation wait
-until you raise the setting, and so do empty row slices. A waiter that is
-paused stays a waiter but is not eligible. The descriptors of a paused queue
-are still fetched, and a fault, resume or queue reset still completes.
+``W``. While a claim is in force, that is while a first waiter waits for
+shared space, the requests of its row slices whose block lies in the shared
+space are still granted, with a credit of 8 beats per round in place of
+``WEIGHT * QUANTUM``. Shared space is therefore never held by rows that cannot
+move when another queue needs it, and a paused queue moves nothing while no
+queue does. The requests of row slices whose block lies in the queue's own
+reservation wait until you raise the setting, and so do empty row slices. A
+waiter that is paused stays a waiter but is not eligible. The descriptors of a
+paused queue are still fetched, and a fault, resume or queue reset still
+completes.
 
 A queue paused before any of its row slices has started therefore moves no
-gather beat. When you pause a running queue, it can still issue the remaining
-requests of its row slices that hold shared space, and nothing more than its
-deficit allows otherwise.
+gather beat. When you pause a running queue, it issues nothing more than its
+deficit allows, except the remaining requests of its row slices that hold
+shared space, in the cycles in which a claim is in force.
 
 Wait for shared space
 ~~~~~~~~~~~~~~~~~~~~~

@@ -424,7 +424,8 @@ module hgm_fair_arb
   end
 
   // Eligibility of every head against rooms and blocks that include the last grant. A paused
-  // queue goes on only with row slices that hold shared space.
+  // queue goes on only with row slices that hold shared space, and only while a claim is in
+  // force, so that a weight write still stops it at once when no queue needs the space.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       work[q] = backlog[q];
@@ -440,7 +441,7 @@ module hgm_fair_arb
         logic [ACC_CLASS_W-1:0] acc_class;
         acc_class = head_class[q][s];
         live = head_valid[q][s] && !head_dead[q][s];
-        running = has_credit[q] || (!head_offer[q][s].first && row_shared[q][s]);
+        running = has_credit[q] || (!head_offer[q][s].first && row_shared[q][s] && claim_valid);
         shared_ok = share_gate[q] && cand_ok[acc_class];
         shared_wait = share_gate[q] && cand_pending[acc_class];
         claim_take[q][s] = share_gate[q] && claim_valid && claim_empty && first_waiter[q]

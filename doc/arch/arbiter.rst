@@ -194,10 +194,13 @@ round of credit back. There is no catch-up allowance beyond this bound.
 
 A queue with weight 0 or quantum 0 is paused. Its credit is 8 beats, but only
 heads that continue a row slice whose block lies in the shared space are ready,
-so it never starts a row slice and its slices in its own reservation wait. A flag
-per stream, set when the slice's first request is granted, tells whether its
-block is shared. The paused queue therefore finishes the row slices that hold
-shared space and then wins no turn until you raise the setting.
+and only while a claim is in force, so it never starts a row slice and its
+slices in its own reservation wait. A flag per stream, set when the slice's
+first request is granted, tells whether its block is shared. The paused queue
+therefore finishes the row slices that hold shared space when another queue
+waits for that space, and otherwise wins no turn until you raise the setting.
+The claim condition keeps a weight write a prompt stop whenever no queue needs
+the space.
 
 One multiplier in ``hgm_arb_credit_scan`` computes the credit ``WEIGHT *
 QUANTUM`` and the limit of every queue. It reads one queue per cycle, and the
@@ -468,9 +471,9 @@ computed from the models, not from the design.
    * - ``weight_zero``
      - One queue at weight 0, then raised. Then the queue paused while it holds
        shared space
-     - No grant at weight 0, grants after. Once paused, no first request and
-       no request of a slice in its reservation is taken, and its shared space
-       comes back
+     - No grant at weight 0, grants after. Once paused, no first request, no
+       request of a slice in its reservation and none without a claim in force
+       is taken, and its shared space comes back
    * - ``weight_latency``
      - Both sizes, every queue holding requests of 1 to 4 beats at weight 0.
        One queue at a time is started and stopped 32 times by its weight or

@@ -56,7 +56,9 @@ module hgm_arb_waiters
     end
   end
 
-  assign joining = enter & enabled & ~waiting & ~leave;
+  // A join and a leave in one cycle leave the queue out. The leave is kept off the age
+  // matrix, which a later join rewrites anyway.
+  assign joining = enter & enabled & ~waiting;
 
   // Order simultaneous joins by their distance from enter_start
   always_comb begin

@@ -137,6 +137,7 @@ module tb_fair_arb_env
     int cost;
     bit first;
     bit shared;
+    bit claimed;
   } take_event_t;
 
   // Test controls
@@ -964,7 +965,8 @@ module tb_fair_arb_env
             if (log_takes) begin
               take_log.push_back('{queue: q, stream: s, at: now, cost: (cost == 0) ? 1 : cost,
                                    first: offer.first,
-                                   shared: row_base[q][s] >= 0 && row_base[q][s] < SHARED_VECTORS});
+                                   shared: row_base[q][s] >= 0 && row_base[q][s] < SHARED_VECTORS,
+                                   claimed: u_dut.claim_valid});
             end
             grants_total++;
             if (offer.first) begin

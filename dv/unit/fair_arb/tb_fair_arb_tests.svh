@@ -309,7 +309,8 @@ task automatic test_weight_zero();
   drain(40000);
 
   // Pause queue 1 while it holds shared space. Only its row slices in the shared space go on,
-  // they run to their end, and its slices in its own reservation wait.
+  // and only while a claim is in force. The other queues keep the shared space short, so
+  // claims come and those slices run to their end. Its slices in its own reservation wait.
   for (int q = 0; q < NUM_QUEUES; q++) begin
     profile[q].nnz_min = 20;
     profile[q].nnz_max = 40;
@@ -347,17 +348,17 @@ task automatic test_weight_zero();
       if (take_log[i].queue == 1) begin
         if (take_log[i].first) begin
           late_first++;
-        end else if (!take_log[i].shared) begin
+        end else if (!take_log[i].shared || !take_log[i].claimed) begin
           late_reserved++;
         end else begin
           continued++;
         end
       end
     end
-    $display("[%s] weight_zero: paused queue 1 took %0d requests of shared row slices in %0d cycles, %0d first, %0d in its reservation, holds %0d shared vectors after",
+    $display("[%s] weight_zero: paused queue 1 took %0d requests of shared row slices under a claim in %0d cycles, %0d first, %0d otherwise, holds %0d shared vectors after",
              NAME, continued, waited, late_first, late_reserved, u_dut.shared_held[1]);
     if (late_first != 0 || late_reserved != 0) begin
-      fail("paused queue started a row slice or went on in its reservation");
+      fail("paused queue started a row slice, or went on in its reservation or without a claim");
     end
     if (u_dut.shared_held[1] != 0) begin
       fail("paused queue still holds shared space");
