@@ -148,7 +148,6 @@ module hgm_fair_arb
   logic [ACC_CLASSES-1:0] cand_ok;
   logic [ACC_CLASSES-1:0] cand_pending;
   logic [ACC_BITS-1:0] cand_base[ACC_CLASSES];
-  logic [ACC_BITS-1:0] shared_base[ACC_CLASSES];
   logic freed_valid;
   logic [ACC_BITS-1:0] freed_base;
   logic [QUEUE_BITS-1:0] freed_queue;
@@ -518,14 +517,6 @@ module hgm_fair_arb
     end
   end
 
-  // Shared block of each class, the first waiter's claim when no candidate is free. It is
-  // chosen from registers ahead of the grant, so the grant selects only by own fit and class.
-  always_comb begin
-    for (int c = 0; c < ACC_CLASSES; c++) begin
-      shared_base[c] = cand_ok[c] ? cand_base[c] : claim_base;
-    end
-  end
-
   // Resources of the grant. An empty row slice takes no ID, slot or block.
   always_comb begin
     logic [ACC_CLASS_W-1:0] acc_class;
@@ -534,8 +525,13 @@ module hgm_fair_arb
     commit_beats = commit_offer.empty ? '0 : commit_offer.beats;
     commit_bursts = commit_offer.empty ? '0 : commit_offer.bursts;
     commit_slot = commit_offer.empty ? '0 : slot_head;
-    commit_block = own_fit[commit_queue][acc_class] ? own_base[commit_queue][acc_class]
-        : shared_base[acc_class];
+    if (own_fit[commit_queue][acc_class]) begin
+      commit_block = own_base[commit_queue][acc_class];
+    end else if (cand_ok[acc_class]) begin
+      commit_block = cand_base[acc_class];
+    end else begin
+      commit_block = claim_base;
+    end
     chosen_use[ROOM_GATHER] = ROOM_W'(commit_beats);
     chosen_use[ROOM_ACC] = commit_needs_block ? ROOM_W'(1) << acc_class : '0;
   end
