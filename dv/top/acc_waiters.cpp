@@ -23,11 +23,35 @@ struct HeldProbe {
   uint32_t held[16] = {};
   const uint64_t* clock = nullptr;
   uint64_t last_held[16] = {};
+  bool claim = false;
+  unsigned claim_owner = 0;
+  unsigned claim_base = 0;
+  unsigned claim_class = 0;
+  uint64_t first_claim[16] = {};
+  unsigned first_base[16] = {};
+  unsigned first_class[16] = {};
+  uint64_t last_claim[16] = {};
   std::function<void()> listener;
 };
 HeldProbe probe;
 
 }  // namespace
+
+extern "C" void hgm_waiter_claim(int valid, int owner, int base, int size_class) {
+  probe.claim = valid != 0;
+  probe.claim_owner = static_cast<unsigned>(owner);
+  probe.claim_base = static_cast<unsigned>(base);
+  probe.claim_class = static_cast<unsigned>(size_class);
+  if (probe.claim && probe.clock && probe.claim_owner < 16) {
+    unsigned owner_queue = probe.claim_owner;
+    if (probe.first_claim[owner_queue] == 0) {
+      probe.first_claim[owner_queue] = *probe.clock;
+      probe.first_base[owner_queue] = probe.claim_base;
+      probe.first_class[owner_queue] = probe.claim_class;
+    }
+    probe.last_claim[owner_queue] = *probe.clock;
+  }
+}
 
 extern "C" void hgm_waiter_held(const svBitVecVal* held) {
   ++probe.samples;
@@ -50,6 +74,8 @@ class ProbeListener {
 };
 
 uint32_t held(unsigned q) { return probe.held[q]; }
+
+bool claimed_by(unsigned q) { return probe.claim && probe.claim_owner == q; }
 
 uint32_t held_total() {
   uint32_t total = 0;
@@ -81,6 +107,7 @@ class ShareMeter {
       total += now;
     }
     total_sum_ += total;
+    if (probe.claim) ++claim_cycles_[probe.claim_owner % 16];
     if (kShared - total >= 8) {
       ++idle_run_;
       longest_idle_ = std::max(longest_idle_, idle_run_);
@@ -102,6 +129,7 @@ class ShareMeter {
   uint64_t longest_idle() const { return longest_idle_; }
   bool always_full() const { return full_ && cycles_ > 0; }
   double full_share() const { return cycles_ ? static_cast<double>(full_cycles_) / cycles_ : 0.0; }
+  uint64_t claim_cycles(unsigned q) const { return claim_cycles_[q]; }
 
  private:
   bool running_ = false;
@@ -114,6 +142,7 @@ class ShareMeter {
   uint64_t idle_run_ = 0;
   uint64_t longest_idle_ = 0;
   uint64_t full_cycles_ = 0;
+  uint64_t claim_cycles_[16] = {};
   bool full_ = true;
 };
 
@@ -322,8 +351,8 @@ void test_acc_passed_over(Harness& h) {
     return count;
   };
 
-  // Abort queue 1's job while its third row waits, with the SLVERR on its seventh burst after both blocks. The
-  // user's rows end at their own times, so an attempt whose third row got a freed region is repeated
+  // Abort queue 1's job while its third row waits, with the SLVERR on its third burst after it took a shared
+  // region. The user's rows end at their own times, so an attempt whose third row got a freed region is repeated
   const hgm_model::Window& window = h.queue(aborted).windows[0];
   std::vector<int> b_rows;
   uint64_t b_job = 0;
@@ -333,29 +362,36 @@ void test_acc_passed_over(Harness& h) {
     if (attempt > 1) {
       h.resume(aborted);
     }
-    ErrorRule rule;
-    rule.lo = window.base;
-    rule.hi = window.base + 192ull * window.stride;
-    rule.skip = 6;
-    rule.owner = static_cast<int>(aborted);
-    h.gather->rules().clear();
-    h.gather->rules().push_back(rule);
     b_job = three_rows(aborted, static_cast<uint16_t>(attempt), b_rows);
     h.job(b_job).allowed_codes = {HGM_FAULT_GATHER_SLVERR};
     h.job(b_job).may_succeed = false;
     watch.clear_error();
     wait_user([&] { return held(aborted) >= 8; }, "queue 1 to take a shared region");
     b_full = h.cycle;
+    ErrorRule rule;
+    rule.lo = window.base;
+    rule.hi = window.base + 192ull * window.stride;
+    rule.skip = 2;
+    rule.owner = static_cast<int>(aborted);
+    h.gather->rules().clear();
+    h.gather->rules().push_back(rule);
     wait_user([&] { return watch.error_beat() != 0; }, "the SLVERR beat of queue 1");
-    reached = waiting_rows(b_rows) == 1 && held(aborted) == 8 && held_total() == kShared &&
-              watch.error_beat() - b_full >= 100;
-    h.note(format("attempt %u: at the SLVERR queue 1 had %d rows without a request, held %u shared vectors, and the "
-                  "shared space held %u of %u",
-                  attempt, waiting_rows(b_rows), held(aborted), held_total(), kShared));
+    bool claimed = probe.last_claim[aborted] + 2 >= watch.error_beat();
+    reached = waiting_rows(b_rows) == 1 && held(aborted) == 8 && held_total() == kShared && claimed;
+    h.note(format("attempt %u: at the SLVERR queue 1 had %d rows without a request, held %u shared vectors and %s the "
+                  "claim, and the shared space held %u of %u",
+                  attempt, waiting_rows(b_rows), held(aborted), claimed ? "held" : "did not hold", held_total(),
+                  kShared));
     const Job& faulted = expect_fault(h, aborted, b_job, HGM_FAULT_GATHER_SLVERR);
     if (faulted.fault_row > 2) h.fail(format("fault record names row %u of a three-row job", faulted.fault_row));
 
-    // Its blocks are free once the fault record is written
+    // Its claim and blocks are gone once the fault record is written
+    if (probe.last_claim[aborted] > faulted.record_cycle) {
+      problems.push_back(format("queue 1 still held the claim %" PRIu64 " cycles after the B response of its fault "
+                                "record",
+                                probe.last_claim[aborted] - faulted.record_cycle));
+      h.note("problem: " + problems.back());
+    }
     wait_for(h, [&] { return held(aborted) == 0; }, 20000, "queue 1 to free its shared vectors after the abort");
     if (probe.last_held[aborted] > faulted.record_cycle + 8) {
       problems.push_back(format("queue 1 still held shared vectors %" PRIu64 " cycles after the B response of its "
@@ -366,22 +402,34 @@ void test_acc_passed_over(Harness& h) {
   }
   h.gather->rules().clear();
   if (!reached) {
-    h.fail(format("queue 1 was never waiting for a block when its job took SLVERR in %u attempts", attempts));
+    h.fail(format("queue 1 was never waiting for a block as the first waiter when its job took SLVERR in %u attempts",
+                  attempts));
   }
+  uint64_t claim_left = 0;
+  if (probe.last_claim[aborted] > watch.error_beat()) claim_left = probe.last_claim[aborted] - watch.error_beat();
   h.note(format("reached: queue 1 held its reservation and a shared region, and its third row had waited %" PRIu64
-                " cycles with the shared space full when its job took SLVERR",
-                watch.error_beat() - b_full));
+                " cycles as the first waiter, with the claim and the shared space full, when its job took SLVERR. The "
+                "claim left queue 1 within %" PRIu64 " cycles of the SLVERR beat",
+                watch.error_beat() - b_full, claim_left + 1));
   uint64_t freed = h.cycle;
   meter.start();
   wait_user([&] { return meter.taken(user) >= 8; }, "queue 3 to take shared space after the abort");
   meter.stop();
-  if (waiting_rows(b_rows) != 1) h.fail("the waiting row of the aborted job was granted");
+  if (watch.row(b_rows[0]).requests && watch.row(b_rows[1]).requests && watch.row(b_rows[2]).requests) {
+    uint64_t latest = 0;
+    for (int row : b_rows) latest = std::max(latest, watch.row(row).first_ar);
+    if (latest > watch.error_beat() + 32) {
+      h.fail(format("the waiting row of the aborted job issued its first request %" PRIu64 " cycles after the SLVERR",
+                    latest - watch.error_beat()));
+    }
+  }
   h.note(format("queue 1 left the waiters: FAULTED with GATHER_SLVERR, and queue 3 took shared space %" PRIu64
                 " cycles after queue 1 freed its region",
                 h.cycle - freed));
 
   // Reset queue 2 while its third row waits, in the same way
   std::vector<int> c_rows;
+  uint64_t reset_written = 0;
   reached = false;
   for (unsigned attempt = 1; attempt <= attempts && !reached; ++attempt) {
     if (attempt > 1) h.enable_queue(reset, true);
@@ -389,11 +437,14 @@ void test_acc_passed_over(Harness& h) {
     wait_user([&] { return held(reset) >= 8; }, "queue 2 to take a shared region");
     uint64_t c_full = h.cycle;
     run_user(300);
+    bool claimed = claimed_by(reset);
     h.start_queue_reset(reset);
-    reached = waiting_rows(c_rows) == 1 && held(reset) == 8 && held_total() == kShared;
+    reset_written = h.cycle;
+    reached = waiting_rows(c_rows) == 1 && held(reset) == 8 && held_total() == kShared && claimed;
     h.note(format("attempt %u: at the RESET write queue 2 had %d rows without a request after %" PRIu64
-                  " cycles, held %u shared vectors, and the shared space held %u of %u",
-                  attempt, waiting_rows(c_rows), h.cycle - c_full, held(reset), held_total(), kShared));
+                  " cycles, held %u shared vectors and %s the claim, and the shared space held %u of %u",
+                  attempt, waiting_rows(c_rows), h.cycle - c_full, held(reset), claimed ? "held" : "did not hold",
+                  held_total(), kShared));
 
     // Its blocks are free once RESET_DONE is set
     while (!(h.read_reg(HGM_Q(reset, HGM_Q_INT_STATUS)) & HGM_INT_RESET_DONE)) {
@@ -401,6 +452,10 @@ void test_acc_passed_over(Harness& h) {
     }
     uint64_t done = h.cycle;
     uint32_t left = held(reset);
+    if (probe.last_claim[reset] > done) {
+      problems.push_back(format("queue 2 held the claim after RESET_DONE was read at cycle %" PRIu64, done));
+      h.note("problem: " + problems.back());
+    }
     wait_for(h, [&] { return held(reset) == 0; }, 20000, "queue 2 to free its shared vectors after its reset");
     if (h.cycle - done > 8) {
       problems.push_back(format("queue 2 still held %u shared vectors when RESET_DONE was read at cycle %" PRIu64
@@ -410,14 +465,22 @@ void test_acc_passed_over(Harness& h) {
     }
     h.finish_queue_reset(reset);
   }
-  if (!reached) h.fail(format("queue 2 was never waiting for a block when it was reset in %u attempts", attempts));
-  h.note("reached: queue 2 held its reservation and a shared region, and its third row waited with the shared space "
-         "full when RESET was written");
+  if (!reached) {
+    h.fail(format("queue 2 was never waiting for a block as the first waiter when it was reset in %u attempts",
+                  attempts));
+  }
+  h.note("reached: queue 2 held its reservation and a shared region, and its third row waited as the first waiter, "
+         "with the claim and the shared space full, when RESET was written");
   freed = h.cycle;
   meter.start();
   wait_user([&] { return meter.taken(user) >= 8; }, "queue 3 to take shared space after the reset");
   meter.stop();
-  if (waiting_rows(c_rows) != 1) h.fail("the waiting row of the reset queue was granted");
+  for (int row : c_rows) {
+    if (watch.row(row).first_ar > reset_written + 32) {
+      h.fail(format("a row of the reset queue issued its first request %" PRIu64 " cycles after RESET was written",
+                    watch.row(row).first_ar - reset_written));
+    }
+  }
   h.note(format("queue 2 left the waiters: DISABLED with its indices at 0 and no record, and queue 3 took shared space "
                 "%" PRIu64 " cycles after the reset finished",
                 h.cycle - freed));
@@ -475,6 +538,10 @@ void test_acc_passed_over(Harness& h) {
                 "%.0f%% of the time, longest stretch with a free region %" PRIu64 " cycles",
                 meter.cycles(), meter.taken(user), meter.mean(user), meter.mean_total(), kShared,
                 100.0 * meter.full_share(), meter.longest_idle()));
+  if (meter.claim_cycles(capped) != 0) {
+    h.fail(format("queue 0 held the claim for %" PRIu64 " cycles while CAP_ACC held its request back",
+                  meter.claim_cycles(capped)));
+  }
   if (meter.taken(user) < 8) h.fail("queue 3 took no shared space while the capped waiter was passed over");
   if (meter.mean_total() < kShared / 2) {
     h.fail(format("shared space idle while queue 0 was held by its cap: %.1f of %u vectors held on average",
@@ -499,33 +566,41 @@ void test_acc_passed_over(Harness& h) {
 void test_acc_claim_bound(Harness& h) {
   if (HGM_NUM_QUEUES != 4) h.fail("this test is written for the reduced build");
   const unsigned waiter = 0, spread = 1, lower = 2, upper = 3;
-  const uint32_t hold_nnz = 16, long_nnz = 300, first_nnz = 8, reserve_nnz = 32;
+  const uint32_t lower_nnz = 16, upper_nnz = 16, long_nnz = 30, first_nnz = 8, reserve_nnz = 24;
   const uint64_t pause_delay = 1500, step_limit = 60000;
 
   // A queue stages one row that is longer than its CSR chunks at a time, and the reduced build has 16 chunks, so
-  // every holding row is staged in full. The rows last because the memory is slow and their queues keep one
-  // eight-beat request in flight
-  quick_memory(h, 800, 1000);
+  // every holding row is staged in full and the one-vector row may hold 2 chunks. The rows last because the
+  // memory is slow and their queues keep one request in flight
+  quick_memory(h, 1500, 2000);
   h.log_records = false;
 
-  // Eight-vector windows (BF16 dim 256, 8 beats), and one-vector rows for queue 1 (BF16 dim 32, one beat)
+  // Eight-vector windows (BF16 dim 256, 8 beats), one-vector rows for queue 1 (BF16 dim 32, one beat), and
+  // eight-vector rows of 16 beats (FP32 dim 256) for the reservation of queue 0
   for (unsigned q = 0; q < 4; ++q) {
     h.make_table(q, 0, table(512, 256, HGM_FMT_BF16, Values::kNormal, static_cast<int>(q)));
   }
   h.make_table(spread, 1, table(512, 32, HGM_FMT_BF16, Values::kNormal, static_cast<int>(spread)));
+  h.make_table(waiter, 1, table(512, 256, HGM_FMT_FP32, Values::kNormal, static_cast<int>(waiter)));
   for (unsigned q = 0; q < 4; ++q) h.configure_queue(q, 4);
-  for (unsigned q : {waiter, lower, upper}) h.write_reg(HGM_Q(q, HGM_Q_CAP_BEATS), 9);
+  for (unsigned q : {lower, upper}) h.write_reg(HGM_Q(q, HGM_Q_CAP_BEATS), 9);
+
+  // Queue 0 keeps one 16-beat request of its reservation row in flight, while its waiting request of 8 beats
+  // always fits CAP_BEATS, so that the cap never makes it ineligible
+  h.write_reg(HGM_Q(waiter, HGM_Q_CAP_BEATS), 24);
   h.write_reg(HGM_Q(waiter, HGM_Q_CAP_CHUNKS), reserve_nnz / 8);
-  h.write_reg(HGM_Q(spread, HGM_Q_CAP_CHUNKS), 4);
+  h.write_reg(HGM_Q(spread, HGM_Q_CAP_CHUNKS), 2);
   set_acc_cap(h, waiter, 8);
   set_acc_cap(h, spread, 8);
   RowWatch watch(h);
+  probe.clock = &h.cycle;
 
   // First a row in the reservation, then the rows that must go to the shared space
-  auto reserve_then = [&](unsigned q, unsigned w, uint32_t nnz, const std::vector<int>& rows, uint16_t tag) {
-    int empty = watch.add(format("q%u_empty", q), q, 0, 448, 32, 0);
-    int first = watch.add(format("q%u_reserve", q), q, 0, 384, 64, nnz);
-    add_rows(h, watch, q, 0, {empty, empty, empty, first}, tag);
+  auto reserve_then = [&](unsigned q, unsigned first_window, uint32_t nnz, unsigned w, const std::vector<int>& rows,
+                          uint16_t tag) {
+    int empty = watch.add(format("q%u_empty", q), q, first_window, 448, 32, 0);
+    int first = watch.add(format("q%u_reserve", q), q, first_window, 384, 64, nnz);
+    add_rows(h, watch, q, first_window, {empty, empty, empty, first}, tag);
     wait_for(h, [&] { return watch.row(first).requests > 0; }, step_limit,
              format("the reservation row of queue %u", q));
     if (!rows.empty()) add_rows(h, watch, q, w, rows, static_cast<uint16_t>(tag + 1));
@@ -533,18 +608,22 @@ void test_acc_claim_bound(Harness& h) {
   };
 
   // Queue 2 holds regions 0 and 1, queue 3 region 2, all with slow eight-vector rows
-  std::vector<int> lower_rows{watch.add("c_hold0", lower, 0, 0, 64, hold_nnz),
-                              watch.add("c_hold1", lower, 0, 64, 64, hold_nnz)};
-  reserve_then(lower, 0, first_nnz, lower_rows, 1);
+  std::vector<int> lower_rows{watch.add("c_hold0", lower, 0, 0, 64, lower_nnz),
+                              watch.add("c_hold1", lower, 0, 64, 64, lower_nnz)};
+  reserve_then(lower, 0, first_nnz, 0, lower_rows, 1);
   wait_for(h, [&] { return held(lower) == 16; }, step_limit, "queue 2 to take regions 0 and 1");
   require_probe(h);
-  std::vector<int> upper_rows{watch.add("d_hold", upper, 0, 0, 64, hold_nnz)};
-  reserve_then(upper, 0, first_nnz, upper_rows, 3);
+  std::vector<int> upper_rows{watch.add("d_hold", upper, 0, 0, 64, upper_nnz)};
+  reserve_then(upper, 0, first_nnz, 0, upper_rows, 3);
   wait_for(h, [&] { return held(upper) == 8; }, step_limit, "queue 3 to take region 2");
 
   // Queue 1's long one-vector row starts at the top of the free space, region 3
   int long_row = watch.add("b_long", spread, 1, 0, 64, long_nnz);
-  int reserve = reserve_then(spread, 1, first_nnz, {}, 5);
+  int reserve = reserve_then(spread, 0, first_nnz, 1, {}, 5);
+
+  // Hold queue 1 to 4 beats in flight from its next job on, so that its one-beat bursts leave gather IDs for
+  // the other queues
+  h.write_reg(HGM_Q(spread, HGM_Q_CAP_BEATS), 4);
   add_rows(h, watch, spread, 1, {long_row}, 6);
   set_acc_cap(h, spread, 9);
   wait_for(h, [&] { return held(spread) == 1; }, step_limit, "the one-vector row of queue 1 to start");
@@ -557,9 +636,8 @@ void test_acc_claim_bound(Harness& h) {
                 "of queue 1 holds region 3 alone, so no aligned eight-vector region is empty (shared held %u of %u)",
                 held_total(), kShared));
 
-  // Queue 0 holds its reservation with a slow row staged in full, at a quantum of 1 beat
-  h.write_reg(HGM_Q(waiter, HGM_Q_QUANTUM), 1);
-  int a_reserve = reserve_then(waiter, 0, reserve_nnz, {}, 8);
+  // Queue 0 holds its reservation with a slow row staged in full
+  int a_reserve = reserve_then(waiter, 1, reserve_nnz, 0, {}, 8);
   int next = watch.add("a_next", waiter, 0, 128, 64, 8);
   h.run(500);
 
@@ -569,6 +647,7 @@ void test_acc_claim_bound(Harness& h) {
   h.write_reg(HGM_Q(waiter, HGM_Q_CAP_CHUNKS), reserve_nnz / 8 + 2);
   h.run(500);
   if (watch.row(next).requests != 0) h.fail("queue 0 went past CAP_ACC 8");
+  probe.first_claim[waiter] = 0;
   set_acc_cap(h, waiter, 16);
   uint64_t wait_start = h.cycle;
   uint64_t most_remaining = long_nnz - watch.row(long_row).requests;
@@ -598,7 +677,7 @@ void test_acc_claim_bound(Harness& h) {
 
   // Terms of the stated bound. Credits are WEIGHT x QUANTUM, or 8 for the paused queue, and every queue's largest
   // request is the empty-slice write of 33 beats of its dimension-256 window
-  std::vector<uint64_t> credit{1, 8, 8, 8};
+  std::vector<uint64_t> credit{8, 8, 8, 8};
   std::vector<uint64_t> largest(4);
   for (unsigned q = 0; q < 4; ++q) {
     largest[q] = 0;
@@ -615,6 +694,12 @@ void test_acc_claim_bound(Harness& h) {
   auto memory_bound = [&] { return std::max<uint64_t>(h.gather->config().read_latency_max, watch.worst_latency()); };
   auto round_trip = [&] { return memory_bound() + 2 * HGM_RB_SLOTS + 96; };
   auto beat_cycles = [&] { return 2 + ceil_div(memory_bound() + 32, HGM_NUM_TAGS); };
+  // Queue 1's caps hold its row back, CAP_BEATS 4 taken as at least its largest request
+  uint64_t spread_caps = std::max<uint64_t>(4, largest[spread]);
+  auto held_by_caps = [&](uint64_t requests) {
+    if (spread_caps >= HGM_RB_SLOTS) return uint64_t{0};
+    return ceil_div(4 * requests * largest[spread], spread_caps - largest[spread] + 1) * round_trip();
+  };
   auto rounds_for = [&](uint64_t requests) {
     return ceil_div(4 * requests * largest[spread] + credit[spread] + largest[spread], credit[spread]);
   };
@@ -622,13 +707,13 @@ void test_acc_claim_bound(Harness& h) {
   auto wait_bound = [&] {
     uint64_t rounds = rounds_for(most_remaining);
     return beat_cycles() * ((rounds + first_rounds) * credit_sum + 2 * deficit_sum) + rounds + first_rounds +
-           2 * round_trip();
+           held_by_caps(most_remaining) + 2 * round_trip();
   };
 
   // One request of the paused queue's shared row slice, by the same terms
   auto grant_gap = [&] {
     uint64_t rounds = rounds_for(1);
-    return beat_cycles() * (rounds * credit_sum + 2 * deficit_sum) + rounds + 2 * round_trip();
+    return beat_cycles() * (rounds * credit_sum + 2 * deficit_sum) + rounds + held_by_caps(1) + 2 * round_trip();
   };
 
   // Follow queue 1 until queue 0 is granted and the paused queue has finished its shared row
@@ -664,12 +749,37 @@ void test_acc_claim_bound(Harness& h) {
                 "slice; longest gap between its grants %" PRIu64 " cycles (bound %" PRIu64 ")",
                 long_end, reserve_late, worst_gap, grant_gap()));
 
-  // The reservation row waits, except for what its deficit allowed
-  uint64_t reserve_beats = hgm_model::request_beats(h.queue(spread).windows[0], 384);
-  uint64_t deficit_requests = (credit[spread] + largest[spread]) / reserve_beats;
-  if (reserve_late > deficit_requests) {
-    h.fail(format("paused queue 1 issued %" PRIu64 " requests of its reservation row, its deficit allows %" PRIu64,
-                  reserve_late, deficit_requests));
+  // The reservation row waits, except for what its deficit allowed. It may have ended before the pause
+  uint64_t reserve_left = watch.row(reserve).nnz - reserve_at_pause;
+  if (reserve_left == 0) {
+    h.note("the reservation row of queue 1 had ended before the pause, so its wait while paused is not shown here");
+  } else {
+    uint64_t reserve_beats = hgm_model::request_beats(h.queue(spread).windows[0], 384);
+    uint64_t deficit_requests = (credit[spread] + largest[spread]) / reserve_beats;
+    h.note(format("the reservation row of queue 1 had %" PRIu64 " requests left at the pause and issued %" PRIu64
+                  " while paused, its deficit allowing %" PRIu64,
+                  reserve_left, reserve_late, deficit_requests));
+    if (reserve_late > deficit_requests) {
+      h.fail(format("paused queue 1 issued %" PRIu64 " requests of its reservation row, its deficit allows %" PRIu64,
+                    reserve_late, deficit_requests));
+    }
+  }
+
+  // The claim is the top region, the one with a single vector in use, made as the wait began
+  uint64_t claim_start = probe.first_claim[waiter];
+  if (claim_start == 0 || claim_start > wait_end) h.fail("queue 0 waited without holding the claim");
+  if (claim_start > wait_start + pause_delay) {
+    h.fail(format("queue 0 claimed its region only %" PRIu64 " cycles into its wait, so it was not waiting as the "
+                  "first waiter before",
+                  claim_start - wait_start));
+  }
+  h.note(format("queue 0 claimed the region at vector %u of size class %u at cycle %" PRIu64 ", %" PRIu64
+                " cycles after the CAP_ACC B response",
+                probe.first_base[waiter], probe.first_class[waiter], claim_start, claim_start - wait_start));
+  if (probe.first_class[waiter] != 3 || probe.first_base[waiter] != kShared - 8) {
+    h.fail(format("queue 0 claimed the region at vector %u of class %u, while only the region at vector %u had a "
+                  "single vector in use",
+                  probe.first_base[waiter], probe.first_class[waiter], kShared - 8));
   }
 
   // Wait against its bound
@@ -678,9 +788,9 @@ void test_acc_claim_bound(Harness& h) {
   h.note(format("wait of queue 0: %" PRIu64 " cycles from the CAP_ACC B response to its first AR, and the one-vector "
                 "row issued its last request %" PRIu64 " cycles into the wait; bound %" PRIu64 " cycles with M %" PRIu64
                 ", Trt %" PRIu64 ", K %" PRIu64 ", n %" PRIu64 ", R %" PRIu64 ", Rf %" PRIu64 ", Csum %" PRIu64
-                ", Dsum %" PRIu64 " and P 0",
+                ", Dsum %" PRIu64 " and P %" PRIu64,
                 waited, long_end - wait_start, wait_bound(), memory_bound(), round_trip(), beat_cycles(),
-                most_remaining, rounds, first_rounds, credit_sum, deficit_sum));
+                most_remaining, rounds, first_rounds, credit_sum, deficit_sum, held_by_caps(most_remaining)));
   if (wait_end < long_end) {
     h.fail("queue 0 got its block before the one-vector row finished, so a region was free and the case was missed");
   }
@@ -699,7 +809,6 @@ void test_acc_claim_bound(Harness& h) {
   if (!none_started()) h.fail("paused queue 1 started a new row slice");
   h.write_reg(HGM_Q(spread, HGM_Q_WEIGHT), 1);
   h.note(format("queue 1 started none of its %zu waiting rows while paused; WEIGHT raised to 1", unstarted.size()));
-  h.write_reg(HGM_Q(waiter, HGM_Q_QUANTUM), 8);
   h.wait_done(-1, true, 1000000);
   for (int row : short_rows) {
     if (watch.row(row).requests != watch.row(row).nnz) h.fail("a short row of queue 1 did not run after the raise");

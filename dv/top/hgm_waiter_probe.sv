@@ -8,6 +8,12 @@ module hgm_waiter_probe #(
 );
 
   import "DPI-C" function void hgm_waiter_held(input bit [16*NUM_QUEUES-1:0] held);
+  import "DPI-C" function void hgm_waiter_claim(
+    input int valid,
+    input int owner,
+    input int base,
+    input int size_class
+  );
 
   bit [16*NUM_QUEUES-1:0] held;
 
@@ -18,9 +24,13 @@ module hgm_waiter_probe #(
     end
   end
 
-  // Hand the harness one sample per cycle
+  // Hand the harness one sample per cycle, the claim before the counts
   always @(posedge clk) begin
-    if (rst_n) hgm_waiter_held(held);
+    if (rst_n) begin
+      hgm_waiter_claim(int'(u_fair_arb.claim_valid), int'(u_fair_arb.claim_queue), int'(u_fair_arb.claim_base),
+                       int'(u_fair_arb.claim_class));
+      hgm_waiter_held(held);
+    end
   end
 
 endmodule
