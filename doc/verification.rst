@@ -247,27 +247,31 @@ bursts and larger quanta that the tests use.
      - Eight-vector rows on all four queues, gather latency 10 to 60 cycles.
        Queue 3 keeps its reservation and three shared regions busy. Queue 1
        and then queue 2 take the last free region with a three-row job whose
-       third row must wait. Queue 1's job takes SLVERR on its seventh burst,
-       and queue 2 is reset 300 cycles after its region was granted. An
-       attempt in which the third row got a block first is repeated, up to six
-       times. Then queue 0 holds its reservation and one region with slow
-       rows at ``CAP_ACC`` 16, and its next row is submitted with the shared
-       space full
-     - The waiting row issues nothing, the fault record and the reset are
-       as specified, the queue holds no shared vector 8 cycles after its
-       fault record's B response or after ``RESET_DONE`` is read, and queue 3
-       takes shared space afterwards. While queue 0 is held by its cap for
-       3,000 cycles, queue 3 takes shared space and at least half of the
-       space is held on average. Every queue finishes
+       third row must wait. Queue 1's job takes SLVERR on its third burst
+       after it took the region, and queue 2 is reset 300 cycles after its
+       region was granted. An attempt in which the third row was not waiting
+       as the first waiter is repeated, up to six times. Then queue 0 holds
+       its reservation and one region with slow rows at ``CAP_ACC`` 16, and
+       its next row is submitted with the shared space full
+     - The waiting queue holds the claim when its job is aborted or it is
+       reset, and loses it by its fault record or ``RESET_DONE``. Its
+       waiting row is not granted, the fault record and the reset are as
+       specified, the queue holds no shared vector 8 cycles after its fault
+       record's B response or after ``RESET_DONE`` is read, and queue 3 takes
+       shared space afterwards. While queue 0 is held by its cap for 3,000
+       cycles it never holds the claim, queue 3 takes shared space, and at
+       least half of the space is held on average. Every queue finishes
    * - ``acc_claim_bound``
      - reduced
-     - Gather latency 800 to 1,000 cycles. Queues 2 and 3 hold shared regions
-       0 to 2 with slow eight-vector rows, and a one-vector row of 300
-       nonzeros of queue 1 holds region 3 alone. Queue 0, at ``QUANTUM`` 1
-       with its reservation held, then asks for an eight-vector block, and
-       ``WEIGHT`` of queue 1 is written 0 1,500 cycles into the wait
-     - The wait is within the bound of the Hingham-SpMM Interface, and the
-       block comes only after the one-vector row has ended. The paused queue
+     - Gather latency 1,500 to 2,000 cycles. Queues 2 and 3 hold shared
+       regions 0 to 2 with slow eight-vector rows, and a one-vector row of 30
+       nonzeros of queue 1, held to 4 beats in flight, holds region 3 alone.
+       Queue 0 holds its reservation with a slow row and then asks for an
+       eight-vector block, and ``WEIGHT`` of queue 1 is written 0 1,500 cycles
+       into the wait
+     - Queue 0 claims region 3 at once. Its wait is within the bound of the
+       Hingham-SpMM Interface, and the block comes only after the one-vector
+       row has ended and while regions 0 to 2 are still held. The paused queue
        is granted its shared row at least once in the bound for one request,
        issues no more of its reservation row than its deficit allows, and
        starts none of its waiting rows until ``WEIGHT`` is raised
@@ -300,7 +304,10 @@ run and the nonzeros left in the one-vector row when the wait starts.
 A queue stages a row that is longer than its CSR chunks before any later row
 of the queue, so the rows that must wait or hold space in these tests are
 staged in full, and they last because the memory is slow and their queues keep
-one request in flight.
+one request in flight. In ``acc_claim_bound`` queue 1 is held to 4 beats in
+flight, so that its one-beat bursts leave gather IDs for the other queues.
+The tests also read ``claim_valid``, ``claim_queue``, ``claim_base`` and
+``claim_class`` of ``u_fair_arb``.
 
 Testbench memory
 ----------------
