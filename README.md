@@ -5,8 +5,8 @@ for embedding bags. For every CSR row of a job it gathers the table rows named b
 the column indices, weights them by the values and reduces them into one output row
 (weighted sum, mean or max). Every output element is a chain of binary32 fused
 multiply-adds in CSR order, so its bits never depend on memory return order or on
-other queues. Gather bandwidth, return-buffer slots and accumulator space are
-shared by weight and capped per queue.
+other queues. Gather bandwidth and return-buffer slots are shared by weight,
+and every queue is capped in beats, slots, accumulator space and CSR chunks.
 
 ```
  s_axil ─► regs ─► desc_fetch ─► csr_stream ─► fair_arb ─► gather_issue ─► m_gather AR
@@ -27,8 +27,8 @@ written once and placed eight times, with a three-bit instance strap.
 - Descriptor fetch with ring wrap and field validation, and a CSR streamer with four
   row streams per queue and index and row-pointer checks before issue.
 - Deficit-weighted round robin in beats, one grant per cycle, with caps on beats,
-  slots, accumulator vectors and CSR chunks. Accumulator space is shared by weight
-  among the queues with work (see Hingham-SpMM Interface, Resource sharing).
+  slots, accumulator vectors and CSR chunks, and eight accumulator vectors
+  reserved per queue.
 - 512-bit gather port with bursts at any 4-byte start, split at 4 KB, and a
   512-beat return buffer that accepts IDs out of order and releases in CSR order.
 - FP32, BF16, FP16 and row-wise INT8 tables, 32 binary32 FMA lanes with
@@ -134,29 +134,28 @@ placement, before and after driver resizing, which changed only the slack of
 | ports | | | +1,215.1 ps |
 | whole design (180 register files) | 1,237,463 | 208,334 | +157.2 ps |
 
-### Layout runs that pass (syn/check_pnr.sh)
+### Layout (syn/check_pnr.sh)
 
-`make pnr` lays out the reduced build unit by unit, and `syn/check_pnr.sh` reads
-every routed run back into this table. A run passes with every net routed, no
-router DRC violation and no negative slack at either corner.
+`make pnr` lays out the reduced build unit by unit, in the runs that
+`syn/pnr_plan.txt` lists (see Hingham-SpMM Architecture, Layout). A run passes
+with every net routed, no router DRC violation and no negative slack at either
+corner. `make pnr-check PNR_DIRS="..."` reads routed run folders, records each
+clean run with its RTL revision in `syn/pnr_record.tsv`, and counts a recorded run
+only while the RTL its netlist comes from is unchanged. These are the runs that
+pass on this revision. Every other run of the plan is missing, so `make pnr`
+fails.
 
-| Run | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Result |
+| Run | RTL revision | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC |
 |---|---|---|---|---|---|---|---|---|
-| hgm_fma32 | 10,720 | 1,464.6 | +500.5 | +65.2 | +1,017.2 | +38.3 | 0 | pass |
-| hgm_dequant | 3,427 | 405.3 | +266.6 | +37.7 | +909.9 | +27.5 | 0 | pass |
-| hgm_out_fmul | 3,933 | 513.2 | +699.3 | +51.6 | +1,112.2 | +38.7 | 0 | pass |
-| hgm_regs | 24,645 | 3,290.3 | +444.9 | +41.3 | +675.3 | +30.1 | 0 | pass |
-| hgm_gather_issue | 21,621 | 3,339.3 | +487.9 | +17.5 | +725.6 | +14.1 | 0 | pass |
-| hgm_fault_mgr | 8,900 | 1,249.5 | +352.7 | +12.5 | +939.7 | +13.4 | 0 | pass |
-| hgm_csr_stream_csr_lane | 1,087 | 143.7 | +212.2 | +45.4 | +562.6 | +32.9 | 0 | pass |
-| hgm_csr_stream_csr_rowptr | 2,815 | 357.0 | +580.6 | +43.4 | +716.3 | +30.1 | 0 | pass |
-| hgm_csr_stream_csr_walker | 3,673 | 464.0 | +361.8 | +37.2 | +614.9 | +29.4 | 0 | pass |
-| hgm_csr_stream_csr_store | 1,327 | 395.5 | +287.3 | +33.5 | +588.5 | +6.0 | 0 | pass |
-| hgm_csr_stream_csr_refill | 8,725 | 2,042.1 | +124.8 | +36.4 | +513.4 | +1.1 | 0 | pass |
-
-The runs of `hgm_fma32`, `hgm_dequant`, `hgm_regs` and `hgm_gather_issue` predate
-the 10 ps hold repair margin. The segment store part (`hgm_csr_stream_csr_store`)
-was laid out by the flow with the settings of `make pnr`, started by hand.
+| hgm_dequant | 0e70be418d | 3,427 | 405.3 | +266.6 | +37.7 | +909.9 | +27.5 | 0 |
+| hgm_out_fmul | 0e70be418d | 3,933 | 513.2 | +699.3 | +51.6 | +1,112.2 | +38.7 | 0 |
+| hgm_mem_port | 7bcfd5489e | 18,968 | 2,616.4 | +37.5 | +31.8 | +417.4 | +19.7 | 0 |
+| hgm_regs | 9ea98a7e46 | 27,970 | 3,708.0 | +335.8 | +44.1 | +727.0 | +30.4 | 0 |
+| hgm_return_buf | 7bcfd5489e | 23,183 | 5,905.3 | +404.2 | +12.9 | +738.6 | +11.5 | 0 |
+| hgm_desc_fetch | 9ea98a7e46 | 21,150 | 2,968.3 | +273.7 | +6.0 | +594.3 | +12.7 | 0 |
+| hgm_align_conv_realign_0 | 0e70be418d | 6,588 | 795.3 | +58.4 | +51.4 | +478.4 | +33.3 | 0 |
+| hgm_align_conv_realign_1 | 0e70be418d | 6,512 | 791.1 | +148.0 | +54.1 | +524.2 | +34.7 | 0 |
+| hgm_out_writer_out_prep | 0e70be418d | 18,968 | 3,392.6 | +529.2 | +9.3 | +1,034.9 | +14.5 | 0 |
 
 ## Known issues
 
@@ -174,25 +173,31 @@ was laid out by the flow with the settings of `make pnr`, started by hand.
   and only in an array that Yosys infers as a memory.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
-- `make pnr` does not pass. `hgm_fair_arb` (4,428 pins) and `hgm_desc_fetch` (4,604
-  pins) have dies set by their pins and leave over 6,000 router violations after
-  the first pass of detailed routing. `hgm_reduce` does not converge in global
-  placement on the 333,666 um2 core that its 32 lane macros set. The streamer's
-  chunk pool part (12 register files) overflows global routing at 40% and at 30%
-  utilization alike, so its congestion does not come from cell density.
-  `hgm_mem_port` was routed before the SDC took port delays from a flop of the
-  unit, and `hgm_align_conv`, `hgm_out_writer`, `hgm_return_buf` and the streamer's
-  glue run have not been laid out.
+- `make pnr` does not pass, because only the nine runs of the layout table pass on
+  this revision and every other run of the plan is missing. The runs that were
+  clean on earlier revisions (the three lanes, `hgm_gather_issue`, `hgm_fault_mgr`
+  and five streamer parts) must run again because their folders are not kept.
+  `hgm_reduce` (34,232 cells) and the glue runs of `hgm_align_conv` (25,013) and
+  `hgm_out_writer` (21,854) have never been laid out at this size, and their
+  global placement converges but routability-driven placement never reached its
+  target, so routing congestion is possible. The glue of `hgm_out_writer` has
+  about 5,800 ports on a 282 um core, the tightest edge of the plan. The
+  `hgm_fair_arb` runs wait for the arbiter's present RTL.
 - The units are not assembled into one layout, so a path between two units is
   checked as two halves against the port budget. That holds only if the top-level
   clock tree clocks every unit's flops within 20 ps of each other.
 - In the shape of target 2 the streamer supplies 0.932 requests per cycle, where
   one-beat rows of dimension 32 would need 0.941. The limit is the chunk pool,
   which holds about 15 of its 64 chunks as reserves.
-- The wait of a first request for shared accumulator space has no proved bound.
-  The `waiters` case of `make unit-fair_arb` fails a wait over 20,000 cycles. Its
-  longest wait is 2,591 cycles in the reduced build, but another seed may cross
-  the limit.
+- Accumulator space beyond each queue's eight reserved vectors is given to
+  waiting queues in arrival order, not by weight as the requirements ask, so
+  only gather beats and buffer slots follow the weights. The wait of a first
+  request for shared space has no stated bound, and the `waiters` case of
+  `make unit-fair_arb` has measured a wait over its 20,000-cycle limit on some
+  seeds.
+- A queue runs one long row at a time. Its next row starts only when the running
+  row has about 120 nonzeros left, because the chunk pool gives the running row
+  the chunks, so the four streams of a queue are not all busy on long rows.
 - The bounded-grant proof covers `hgm_arb_drr` alone. Caps, the allocator and the
   offer registers are checked in simulation only, and the arbiter checker takes
   waiter membership from the design.
