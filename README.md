@@ -70,7 +70,8 @@ Failures listed in `dv/known_failures.txt` are reported but do not fail a target
 | `make unit-NAME`, `make top-NAME`, `make cross-check` | One unit testbench from `dv/unit/NAME`, one top-level test (`reduced_` prefix for the reduced build), or the model against softfloatpy, ml-dtypes and NumPy | As `make test` |
 | `make model`, `make model-liveness` | The Murphi protocol models, outside CI | rumur (installed by the target), a C compiler |
 | `make synth` | Full-size synthesis and timing at the slow corner, outside CI | OpenROAD flow in `$FLOW_HOME`, ASAP7 |
-| `make pnr` | Reduced-build layout, unit by unit, outside CI | OpenROAD flow, ASAP7, about 18 GB for a run of 60,000 cells |
+| `make pnr` | Reduced-build layout in the runs of `syn/pnr_plan.txt`, outside CI | OpenROAD flow, ASAP7, up to 11 GB for a run of 28,000 cells |
+| `make pnr-check PNR_DIRS="..."` | Reads routed run folders into `syn/pnr_record.tsv` and checks every run of the plan | OpenROAD |
 | `make gls` | Reset from X in Icarus and one top-level test in Verilator, on a synthesized netlist of the reduced build, outside CI | OpenROAD flow, ASAP7, Icarus Verilog, Verilator 5 |
 
 The full build is `NUM_QUEUES=16 RB_SLOTS=512 NUM_TAGS=128 ACC_VECTORS=256
