@@ -184,8 +184,8 @@ fails.
   `hgm_out_writer` (21,854) have never been laid out at this size, and their
   global placement converges but routability-driven placement never reached its
   target, so routing congestion is possible. The glue of `hgm_out_writer` has
-  about 5,800 ports on a 282 um core, the tightest edge of the plan. The
-  `hgm_fair_arb` runs wait for the arbiter's present RTL.
+  about 5,800 ports on a 282 um core, the tightest edge of the plan. The `hgm_fair_arb`
+  parts and glue have not been laid out.
 - The units are not assembled into one layout, so a path between two units is
   checked as two halves against the port budget. That holds only if the top-level
   clock tree clocks every unit's flops within 20 ps of each other.
