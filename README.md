@@ -152,9 +152,7 @@ fails.
 | hgm_out_fmul | 0e70be418d | 3,933 | 513.2 | +699.3 | +51.6 | +1,112.2 | +38.7 | 0 |
 | hgm_gather_issue | 9026bcbc79 | 21,885 | 3,337.4 | +471.7 | +27.0 | +725.3 | +20.0 | 0 |
 | hgm_mem_port | 7bcfd5489e | 18,968 | 2,616.4 | +37.5 | +31.8 | +417.4 | +19.7 | 0 |
-| hgm_regs | 9ea98a7e46 | 27,970 | 3,708.0 | +335.8 | +44.1 | +727.0 | +30.4 | 0 |
 | hgm_return_buf | 7bcfd5489e | 23,183 | 5,905.3 | +404.2 | +12.9 | +738.6 | +11.5 | 0 |
-| hgm_desc_fetch | 9ea98a7e46 | 21,150 | 2,968.3 | +273.7 | +6.0 | +594.3 | +12.7 | 0 |
 | hgm_align_conv_realign_0 | 0e70be418d | 6,588 | 795.3 | +58.4 | +51.4 | +478.4 | +33.3 | 0 |
 | hgm_align_conv_realign_1 | 0e70be418d | 6,512 | 791.1 | +148.0 | +54.1 | +524.2 | +34.7 | 0 |
 | hgm_align_conv_realign_2 | 0e70be418d | 6,515 | 790.4 | +139.9 | +53.3 | +520.8 | +33.4 | 0 |
@@ -176,16 +174,18 @@ fails.
   and only in an array that Yosys infers as a memory.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
-- `make pnr` does not pass, because only the eleven runs of the layout table pass on
+- `make pnr` does not pass, because only the nine runs of the layout table pass on
   this revision and every other run of the plan is missing. The runs that were
-  clean on earlier revisions (`hgm_fma32`, `hgm_fault_mgr` and five streamer
-  parts) must run again because their folders are not kept.
+  clean on earlier revisions (`hgm_fma32`, `hgm_regs`, `hgm_fault_mgr` and five
+  streamer parts) must run again because their folders are not kept.
   `hgm_reduce` (34,232 cells) and the glue runs of `hgm_align_conv` (25,013) and
   `hgm_out_writer` (21,854) have never been laid out at this size, and their
   global placement converges but routability-driven placement never reached its
   target, so routing congestion is possible. The glue of `hgm_out_writer` has
-  about 5,800 ports on a 282 um core, the tightest edge of the plan. The `hgm_fair_arb`
-  parts and glue have not been laid out.
+  about 5,800 ports on a 282 um core, the tightest edge of the plan.
+  `hgm_desc_fetch` has 4,612 ports, 3,072 of them the rings, caps and windows of
+  every queue, and its die is set by them. Its detailed routing stopped twice for
+  time and memory. The `hgm_fair_arb` parts and glue have not been laid out.
 - The units are not assembled into one layout, so a path between two units is
   checked as two halves against the port budget. That holds only if the top-level
   clock tree clocks every unit's flops within 20 ps of each other.
