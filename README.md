@@ -156,6 +156,7 @@ fails.
 | hgm_align_conv_realign_0 | 0e70be418d | 6,588 | 795.3 | +58.4 | +51.4 | +478.4 | +33.3 | 0 |
 | hgm_align_conv_realign_1 | 0e70be418d | 6,512 | 791.1 | +148.0 | +54.1 | +524.2 | +34.7 | 0 |
 | hgm_align_conv_realign_2 | 0e70be418d | 6,515 | 790.4 | +139.9 | +53.3 | +520.8 | +33.4 | 0 |
+| hgm_align_conv_realign_3 | 0e70be418d | 6,433 | 783.0 | +90.7 | +48.0 | +494.0 | +28.8 | 0 |
 | hgm_out_writer_out_prep | 0e70be418d | 18,968 | 3,392.6 | +529.2 | +9.3 | +1,034.9 | +14.5 | 0 |
 
 ## Known issues
@@ -174,7 +175,7 @@ fails.
   and only in an array that Yosys infers as a memory.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
-- `make pnr` does not pass, because only the nine runs of the layout table pass on
+- `make pnr` does not pass, because only the ten runs of the layout table pass on
   this revision and every other run of the plan is missing. The runs that were
   clean on earlier revisions (`hgm_fma32`, `hgm_regs`, `hgm_fault_mgr` and five
   streamer parts) must run again because their folders are not kept.
