@@ -56,7 +56,7 @@ and CI, and the Design review the cases found in the plan and their tests.
 The test command is `make lint test elab coverage formal mutants`. CI runs it as
 `.ci/run`, which installs ccache and the Python reference packages, runs the six
 targets and fails at the end if any failed. On an idle 8-core machine, `.ci/run`
-from a fresh copy with an empty HOME took 1,111 s, with `make test` at 942 s.
+from a fresh copy with an empty HOME took 1,213 s, with `make test` at 1,008 s.
 Failures listed in `dv/known_failures.txt` are reported but do not fail a target.
 
 | Target | What it runs | Needs |
