@@ -132,22 +132,27 @@ lay_out() {
 }
 
 # Find the abstract of a lane, part or slice. One laid out in another copy of the
-# tree (a pnr folder named in HGM_PNR_FROM) is taken only when it was made from
-# the same RTL revision as this pass and, for a part or slice, from the same
-# netlist, because a slice's port names come from the synthesis. The source
-# attributes name the copy's own path and are not compared.
+# tree (a pnr folder named in HGM_PNR_FROM) is taken when it was made from the
+# same RTL revision as this pass, or for a part or slice from the same netlist
+# and timing constraints, because a slice's port names come from the synthesis.
+# Such a part keeps the floorplan settings of its own run, which its record names. The source attributes name the copy's own path and are not
+# compared.
 take_abstract() {
-  local macro="$1" netlists="$2" source theirs
+  local macro="$1" netlists="$2" source theirs made same
   [ -f "$abstracts/$macro.lef" ] && return 0
   for source in ${HGM_PNR_FROM:-}; do
     theirs="$source/netlist/${netlists##*/}/$macro.v"
-    if [ -f "$netlists/$macro.v" ] && { [ ! -f "$theirs" ] ||
-      ! cmp -s <(grep -v '^ *(\*' "$netlists/$macro.v") <(grep -v '^ *(\*' "$theirs"); }; then
-      continue
+    [ -f "$source/abstract/$macro.lef" ] && [ -f "$source/$macro/revision" ] || continue
+    made="$(cat "$source/$macro/revision")"
+    same=0
+    if [ -f "$netlists/$macro.v" ]; then
+      [ -f "$theirs" ] && cmp -s <(grep -v '^ *(\*' "$netlists/$macro.v") <(grep -v '^ *(\*' "$theirs") ||
+        continue
+      [[ "$made" =~ ^[0-9a-f]{40}$ ]] &&
+        git -C "$root" diff --quiet "$made" HEAD -- syn/constraint.sdc 2>/dev/null && same=1
     fi
-    if [ -f "$source/abstract/$macro.lef" ] && [ -f "$source/$macro/revision" ] &&
-      cmp -s "$source/$macro/revision" "$pnr_dir/top/revision"; then
-      echo "pnr: taking the abstract of $macro from $source"
+    if [ "$same" = 1 ] || [ "$made" = "$(cat "$pnr_dir/top/revision")" ]; then
+      echo "pnr: taking the abstract of $macro from $source, made at ${made:0:10}"
       cp "$source/abstract/$macro"{.lef,_WC.lib,_BC.lib} "$abstracts/"
       return 0
     fi
