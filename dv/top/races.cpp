@@ -48,10 +48,11 @@ void test_race_doorbell_wrap(Harness& h) {
   for (int j = 0; j < 4; ++j) h.add_job(0, h.make_descriptor(0, csr(1, 1, 3, tag++)));
   h.ring_doorbell(0);
 
-  unsigned accepted = 0, dropped = 0, rewrites = 0;
+  unsigned accepted = 0, dropped = 0, rewrites = 0, head_behind = 0;
   uint32_t counted = 0;
+  uint16_t head_read = 0;
   for (unsigned round = 0; round < 96; ++round) {
-    // Poll CNT_JOBS while the next record lands
+    // Poll CNT_JOBS and HEAD while the next record lands
     uint16_t seen = soft.head;
     h.wait_until([&] {
       uint32_t jobs = h.read_reg(HGM_Q(0, HGM_Q_CNT_JOBS));
@@ -59,6 +60,12 @@ void test_race_doorbell_wrap(Harness& h) {
         h.fail(format("CNT_JOBS read %u after %u, with %" PRIu64 " records seen", jobs, counted, soft.jobs_done));
       }
       counted = jobs;
+      uint16_t head = static_cast<uint16_t>(h.read_reg(HGM_Q(0, HGM_Q_HEAD)));
+      if (static_cast<uint16_t>(head - head_read) > 4 || static_cast<uint16_t>(soft.head - head) > 4) {
+        h.fail(format("HEAD read %u after %u, with %u records seen", head, head_read, soft.head));
+      }
+      head_behind += head != soft.head;
+      head_read = head;
       return soft.head != seen;
     }, 20000, "a completion record");
     h.run(round % 16);
@@ -102,7 +109,9 @@ void test_race_doorbell_wrap(Harness& h) {
   }
   h.note(format("%u doorbells filling the ring: %u accepted, %u dropped against the old head, %u rewrites of the "
                 "same tail", accepted + dropped, accepted, dropped, rewrites));
+  h.note(format("%u HEAD reads returned the value before a record that had already landed", head_behind));
   if (accepted == 0 || dropped == 0) h.fail("the doorbells never met the head advance from both sides");
+  if (head_behind == 0) h.fail("no HEAD read met a record landing");
   h.wait_done(0);
   h.expect_reg(HGM_Q(0, HGM_Q_FETCH), soft.tail, 0xFFFF, "FETCH after the ring drained");
   h.check_counters(0);
@@ -118,6 +127,7 @@ void test_race_output_overlap(Harness& h) {
   }
   uint64_t shared_from[2] = {0, 0};
   uint64_t shared_elements = 0, differing = 0;
+  uint64_t closest = ~0ull;
   for (int round = 0; round < 8; ++round) {
     bool bf16 = round % 2 == 1;
     bool shared = round >= 4;
@@ -147,9 +157,51 @@ void test_race_output_overlap(Harness& h) {
         row.bytes.erase(row.bytes.begin(), row.bytes.begin() + (row_bytes - shift));
       }
     }
+    // Watch the shared elements, keeping the last cycle each job wrote one
+    struct Element {
+      uint64_t addr;
+      uint8_t last[4], mine[4], theirs[4];
+      uint64_t low_cycle = ~0ull, high_cycle = ~0ull;
+    };
+    std::vector<Element> elements;
+    if (shared) {
+      for (size_t r = 0; r < low_rows.size(); ++r) {
+        for (uint32_t offset = shift; offset < row_bytes; offset += osize) {
+          Element element;
+          element.addr = low_rows[r].addr + offset;
+          h.memory.read(element.addr, element.last, osize);
+          std::memcpy(element.mine, low_rows[r].bytes.data() + offset, osize);
+          std::memcpy(element.theirs, high_rows[r].bytes.data() + offset - shift, osize);
+          if (std::memcmp(element.mine, element.theirs, osize) != 0) elements.push_back(element);
+        }
+      }
+    }
+    auto watch = [&] {
+      for (Element& element : elements) {
+        uint8_t now[4];
+        h.memory.read(element.addr, now, osize);
+        if (std::memcmp(now, element.last, osize) == 0) continue;
+        std::memcpy(element.last, now, osize);
+        if (std::memcmp(now, element.mine, osize) == 0) element.low_cycle = h.cycle;
+        if (std::memcmp(now, element.theirs, osize) == 0) element.high_cycle = h.cycle;
+      }
+      return h.all_done();
+    };
+
     h.ring_doorbell(first);
     h.ring_doorbell(1 - first);
+    h.wait_until(watch, 300000, "both jobs");
     h.wait_done();
+    uint64_t round_gap = ~0ull;
+    for (const Element& element : elements) {
+      if (element.low_cycle == ~0ull || element.high_cycle == ~0ull) continue;
+      uint64_t gap = element.low_cycle > element.high_cycle ? element.low_cycle - element.high_cycle
+                                                            : element.high_cycle - element.low_cycle;
+      round_gap = std::min(round_gap, gap);
+    }
+    closest = std::min(closest, round_gap);
+    if (shared) h.note(format("round %d: closest writes of one shared element by the two jobs %" PRIu64 " cycles apart",
+                              round, round_gap));
     const Job& low_job = h.job(low_id);
     const Job& high_job = h.job(high_id);
     h.note(format("round %d: %s rows %s, records %" PRIu64 " cycles apart", round, bf16 ? "BF16" : "FP32",
@@ -181,6 +233,7 @@ void test_race_output_overlap(Harness& h) {
   h.note(format("%" PRIu64 " shared elements, %" PRIu64 " with different values: %" PRIu64 " hold queue 0's, %" PRIu64
                 " queue 1's", shared_elements, differing, shared_from[0], shared_from[1]));
   if (differing == 0) h.fail("the shared elements never differed between the jobs");
+  if (closest > 16) h.fail(format("the two jobs never wrote one element within 16 cycles (closest %" PRIu64 ")", closest));
   h.check_counters(0);
   h.check_counters(1);
 }

@@ -88,6 +88,19 @@ inline void fast_memory(Harness& h) {
   }
 }
 
+// Fixed latencies and no gaps on both ports, so a step repeated from the same state keeps its timing
+inline void fixed_memory(Harness& h, unsigned read_latency, unsigned write_latency) {
+  for (AxiSlave* port : {h.gather.get(), h.mem_port.get()}) {
+    PortConfig& c = port->config();
+    c.read_latency_min = c.read_latency_max = read_latency;
+    c.write_latency_min = c.write_latency_max = write_latency;
+    c.ar_ready = c.aw_ready = c.w_ready = 1.0;
+    c.r_gap = 0.0;
+    c.b_gap = 0.0;
+    c.interleave = 0.0;
+  }
+}
+
 inline TableSpec table(uint32_t rows, uint32_t dim, uint32_t fmt, Values values = Values::kNormal, int owner = -1) {
   TableSpec spec;
   spec.rows = rows;
@@ -156,6 +169,9 @@ void test_race_reset_ports(Harness& h);
 void test_race_register_pairs(Harness& h);
 void test_race_several_faults(Harness& h);
 void test_race_disable_fetch(Harness& h);
+void test_race_reset_end(Harness& h);
+void test_race_quiesce_fetch(Harness& h);
+void test_race_weight_acc(Harness& h);
 void test_stream_lag(Harness& h);
 void test_stream_lag_faults(Harness& h);
 void test_stream_lag_reset(Harness& h);

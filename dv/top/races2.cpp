@@ -1,0 +1,236 @@
+// Requests that meet a queue reset's end, a quiesce or a weight cut
+
+#include <algorithm>
+#include <cinttypes>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "test_common.h"
+
+namespace {
+
+using hgm_model::Descriptor;
+
+bool reset_done(Harness& h, unsigned q) {
+  return (h.read_reg(HGM_Q(q, HGM_Q_INT_STATUS)) & HGM_INT_RESET_DONE) != 0;
+}
+
+void wait_reset_done(Harness& h, unsigned q) {
+  uint64_t start = h.cycle;
+  while (!reset_done(h, q)) {
+    if (h.cycle - start > 50000) h.fail(format("queue %u reset did not finish", q));
+  }
+}
+
+}  // namespace
+
+// Doorbell and RW* writes swept across the end of a queue reset, and a doorbell next to the RESET write
+void test_race_reset_end(Harness& h) {
+  const uint64_t lead = 150;
+  fixed_memory(h, 240, 30);
+  h.mem_port->config().read_latency_min = h.mem_port->config().read_latency_max = 30;
+  h.set_register_random(false);
+  h.make_table(0, 0, table(64, 64, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  h.write_reg(HGM_Q(0, HGM_Q_INT_ENABLE), 0);
+  const uint32_t rows_reg = HGM_Q(0, HGM_Q_WINDOW(3, HGM_W_ROWS));
+  const Descriptor desc = h.make_descriptor(0, csr(6, 3, 3, 1));
+
+  // Reset the queue with the job's gather beats in flight
+  auto start_reset = [&] {
+    h.add_job(0, desc);
+    h.ring_doorbell(0);
+    h.run(lead);
+    h.queue(0).faulted = true;
+    h.write_reg(HGM_Q(0, HGM_Q_CTRL), HGM_Q_CTRL_RESET);
+  };
+
+  // Check the reset state, then run the job from index 0, rung by the doorbell that was taken or by a new one
+  auto finish = [&](bool doorbell_taken) {
+    wait_reset_done(h, 0);
+    h.expect_reg(HGM_Q(0, HGM_Q_STATE), HGM_QSTATE_DISABLED, HGM_Q_STATE_MASK, "state after the reset");
+    h.expect_reg(HGM_Q(0, HGM_Q_HEAD), 0, 0xFFFF, "HEAD after the reset");
+    h.expect_reg(HGM_Q(0, HGM_Q_FETCH), 0, 0xFFFF, "FETCH after the reset");
+    h.drop_jobs(0);
+    h.write_reg(HGM_Q(0, HGM_Q_INT_STATUS), 0xF);
+    h.add_job(0, desc);
+    if (!doorbell_taken) h.ring_doorbell(0);
+    h.enable_queue(0, true);
+    h.wait_done(0, true, 40000);
+  };
+
+  // Time one drain, from the RESET write's response to the first read that sees RESET_DONE
+  start_reset();
+  uint64_t written = h.cycle;
+  wait_reset_done(h, 0);
+  const uint64_t drain = h.cycle - written;
+  finish(false);
+  h.note(format("a reset with gather beats in flight reads RESET_DONE %" PRIu64 " cycles after its write", drain));
+  const uint64_t first = drain > 24 ? drain - 24 : 0;
+
+  // Sweep a doorbell across the end
+  unsigned lost = 0, taken = 0;
+  for (uint64_t delay = first; delay < drain + 6; ++delay) {
+    start_reset();
+    h.run(delay);
+    h.write_reg(HGM_Q(0, HGM_Q_DOORBELL), 1);
+    wait_reset_done(h, 0);
+    uint32_t doorbell = h.read_reg(HGM_Q(0, HGM_Q_DOORBELL)) & 0xFFFF;
+    uint32_t status = h.read_reg(HGM_Q(0, HGM_Q_INT_STATUS));
+    if (doorbell > 1) h.fail(format("DOORBELL reads %u after a doorbell of 1 at the reset's end", doorbell));
+    if (status & HGM_INT_DOORBELL) {
+      h.fail(format("doorbell %" PRIu64 " cycles after RESET set INT_STATUS.DOORBELL (DOORBELL reads %u)", delay,
+                    doorbell));
+    }
+    ++(doorbell == 1 ? taken : lost);
+    finish(doorbell == 1);
+  }
+  h.note(format("doorbell swept across the reset's end: %u lost, %u taken", lost, taken));
+
+  // Sweep an RW* write across the end
+  unsigned refused = 0, accepted = 0;
+  for (uint64_t delay = first; delay < drain + 6; ++delay) {
+    uint32_t before = h.read_reg(rows_reg);
+    uint32_t value = before + 1;
+    start_reset();
+    h.run(delay);
+    uint32_t resp = h.write_reg(rows_reg, value);
+    wait_reset_done(h, 0);
+    uint32_t now = h.read_reg(rows_reg);
+    bool consistent = (resp == kRespOkay && now == value) || (resp == kRespSlverr && now == before);
+    if (!consistent) {
+      h.fail(format("W_ROWS write %" PRIu64 " cycles after RESET answered %u and reads %u, before %u, written %u",
+                    delay, resp, now, before, value));
+    }
+    ++(resp == kRespOkay ? accepted : refused);
+    finish(false);
+  }
+  h.note(format("RW* write swept across the reset's end: %u refused, %u taken", refused, accepted));
+  if (lost == 0 || taken == 0 || refused == 0 || accepted == 0) h.fail("the sweeps did not cross the reset's end");
+
+  // Post a doorbell and RESET together, in both orders
+  for (unsigned step = 0; step < 8; ++step) {
+    uint64_t id = h.add_job(0, desc);
+    h.queue(0).faulted = true;
+    uint64_t records = h.records_seen();
+    std::vector<RegAccess> batch = {RegAccess{true, HGM_Q(0, HGM_Q_DOORBELL), h.queue(0).tail, 0xF, 0},
+                                    RegAccess{true, HGM_Q(0, HGM_Q_CTRL), HGM_Q_CTRL_RESET, 0xF, 0}};
+    if (step % 2 == 1) std::swap(batch[0], batch[1]);
+    h.run(step * 3);
+    h.register_batch(batch);
+    wait_reset_done(h, 0);
+    h.expect_reg(HGM_Q(0, HGM_Q_DOORBELL), 0, 0xFFFF, "DOORBELL after a doorbell posted with RESET");
+    if (h.records_seen() != records || h.job(id).done) h.fail("a job rung next to RESET wrote its record");
+    finish(false);
+  }
+  h.check_counters(0);
+}
+
+// QUIESCE set against descriptor reads in flight
+void test_race_quiesce_fetch(Harness& h) {
+  fast_memory(h);
+  h.make_table(0, 0, table(100, 32, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  QueueSoft& soft = h.queue(0);
+  uint16_t tag = 1;
+  std::map<uint32_t, unsigned> left;
+  for (unsigned delay = 0; delay < 80; delay += 2) {
+    for (int j = 0; j < 6; ++j) h.add_job(0, h.make_descriptor(0, csr(2, 1, 4, tag++)));
+    h.ring_doorbell(0);
+    h.run(delay);
+    h.write_reg(HGM_CTRL, HGM_CTRL_QUIESCE);
+    uint64_t start = h.cycle;
+    while (!(h.read_reg(HGM_STATUS) & HGM_STATUS_QUIESCED)) {
+      if (h.cycle - start > 20000) h.fail("QUIESCED never set");
+    }
+
+    // Every descriptor counted by FETCH has its record
+    uint32_t fetch = h.read_reg(HGM_Q(0, HGM_Q_FETCH)) & 0xFFFF;
+    uint32_t head = h.read_reg(HGM_Q(0, HGM_Q_HEAD)) & 0xFFFF;
+    h.run(8);
+    if (fetch != head || soft.head != head) {
+      h.fail(format("QUIESCE %u cycles after the doorbell: FETCH %u, HEAD %u, %u records seen once QUIESCED", delay,
+                    fetch, head, soft.head));
+    }
+
+    // Nothing is fetched until QUIESCE is cleared
+    uint64_t records = h.records_seen();
+    h.run(600);
+    if (h.records_seen() != records) h.fail("a record was written while QUIESCED");
+    h.expect_reg(HGM_Q(0, HGM_Q_FETCH), fetch, 0xFFFF, "FETCH while quiesced");
+    h.expect_reg(HGM_STATUS, HGM_STATUS_QUIESCED | HGM_STATUS_IDLE, 0x3, "STATUS while quiesced");
+    h.expect_reg(HGM_Q(0, HGM_Q_STATE), HGM_QSTATE_ACTIVE, HGM_Q_STATE_MASK, "state while quiesced");
+    ++left[static_cast<uint16_t>(soft.tail - fetch)];
+    h.write_reg(HGM_CTRL, 0);
+    h.wait_done(0);
+  }
+  std::string counts;
+  for (const auto& entry : left) counts += format(" %u left %u times;", entry.first, entry.second);
+  h.note("descriptors left unfetched once QUIESCED:" + counts);
+  if (left.size() < 3) h.fail("QUIESCE never met the fetch at different points");
+  h.check_counters(0);
+}
+
+// WEIGHT or QUANTUM cut to 0 while queues hold accumulator blocks of rows half granted
+void test_race_weight_acc(Harness& h) {
+  const unsigned stopped = queues() / 2;
+  const unsigned runners = std::min(4u, queues() - stopped);
+  target_memory(h);
+  for (unsigned q = 0; q < stopped + runners; ++q) {
+    h.make_table(q, 0, table(400, 256, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
+    h.configure_queue(q, 4);
+  }
+
+  // Count each stopped queue's bursts issued more than 20 cycles after its write
+  std::vector<uint64_t> stop_cycle(stopped, ~0ull);
+  std::vector<unsigned> late(stopped, 0);
+  h.on_gather_address = [&](uint32_t, uint64_t addr, uint64_t cycle) {
+    int owner = h.table_owner(addr);
+    if (owner >= 0 && static_cast<unsigned>(owner) < stopped && cycle > stop_cycle[owner] + 20) ++late[owner];
+  };
+
+  uint16_t tag = 1;
+  for (unsigned round = 0; round < 4; ++round) {
+    uint32_t reg = round % 2 == 0 ? HGM_Q_WEIGHT : HGM_Q_QUANTUM;
+    for (unsigned q = 0; q < stopped; ++q) {
+      for (int j = 0; j < 2; ++j) h.submit(q, csr(40, 4, 6, tag++));
+    }
+
+    // Cut the stopped queues while their rows are being granted
+    h.run(700 + 150 * round);
+    uint64_t outstanding = h.gather->beats_outstanding();
+    for (unsigned q = 0; q < stopped; ++q) {
+      h.write_reg(HGM_Q(q, reg), 0);
+      stop_cycle[q] = h.cycle;
+      late[q] = 0;
+    }
+    h.run(1000);
+
+    // The other queues finish beside the held blocks
+    uint64_t start = h.cycle;
+    for (unsigned q = stopped; q < stopped + runners; ++q) {
+      for (int j = 0; j < 2; ++j) h.submit(q, csr(8, 3, 5, tag++));
+    }
+    for (unsigned q = stopped; q < stopped + runners; ++q) h.wait_done(static_cast<int>(q), true, 200000);
+    unsigned open = 0;
+    for (unsigned q = 0; q < stopped; ++q) {
+      if (late[q] > 4) h.fail(format("queue %u issued %u bursts more than 20 cycles after its cut", q, late[q]));
+      open += !h.all_done(static_cast<int>(q));
+    }
+    h.note(format("round %u: %s 0 on %u queues with %" PRIu64 " beats outstanding, %u of them still hold jobs, the "
+                  "other %u queues finished in %" PRIu64 " cycles", round, reg == HGM_Q_WEIGHT ? "WEIGHT" : "QUANTUM",
+                  stopped, outstanding, open, runners, h.cycle - start));
+    if (open == 0) h.fail("no cut queue was left holding a job");
+
+    // Raise them again and let them finish
+    for (unsigned q = 0; q < stopped; ++q) {
+      stop_cycle[q] = ~0ull;
+      h.write_reg(HGM_Q(q, reg), reg == HGM_Q_WEIGHT ? 1 : 8);
+    }
+    h.wait_done(-1, true, 400000);
+  }
+  h.on_gather_address = nullptr;
+  for (unsigned q = 0; q < stopped + runners; ++q) h.check_counters(q);
+}
