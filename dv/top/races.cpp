@@ -51,15 +51,21 @@ void test_race_doorbell_wrap(Harness& h) {
   unsigned accepted = 0, dropped = 0, rewrites = 0, head_behind = 0;
   uint32_t counted = 0;
   uint16_t head_read = 0;
+  bool poll_head = false;
   for (unsigned round = 0; round < 96; ++round) {
-    // Poll CNT_JOBS and HEAD while the next record lands
+    // Poll CNT_JOBS and HEAD in turn while the next record lands. One read a poll keeps the doorbell close
+    // behind the record
     uint16_t seen = soft.head;
     h.wait_until([&] {
-      uint32_t jobs = h.read_reg(HGM_Q(0, HGM_Q_CNT_JOBS));
-      if (jobs < counted || jobs > soft.jobs_done) {
-        h.fail(format("CNT_JOBS read %u after %u, with %" PRIu64 " records seen", jobs, counted, soft.jobs_done));
+      poll_head = !poll_head;
+      if (!poll_head) {
+        uint32_t jobs = h.read_reg(HGM_Q(0, HGM_Q_CNT_JOBS));
+        if (jobs < counted || jobs > soft.jobs_done) {
+          h.fail(format("CNT_JOBS read %u after %u, with %" PRIu64 " records seen", jobs, counted, soft.jobs_done));
+        }
+        counted = jobs;
+        return soft.head != seen;
       }
-      counted = jobs;
       uint16_t head = static_cast<uint16_t>(h.read_reg(HGM_Q(0, HGM_Q_HEAD)));
       if (static_cast<uint16_t>(head - head_read) > 4 || static_cast<uint16_t>(soft.head - head) > 4) {
         h.fail(format("HEAD read %u after %u, with %u records seen", head, head_read, soft.head));
@@ -136,8 +142,14 @@ void test_race_output_overlap(Harness& h) {
     uint32_t row_bytes = 32 * osize;
     uint32_t shift = shared ? row_bytes / 2 : row_bytes;
 
+    // Run the last two rounds in step, with equal row lengths and one gather latency, so that each row of one
+    // job is written next to the same row of the other
+    bool in_step = round >= 6;
+    if (in_step) fixed_memory(h, 120, 20);
+
     // Keep every row inside one 4 KB page
     CsrSpec spec = csr(12, 4, 12, static_cast<uint16_t>(round * 2));
+    if (in_step) spec.row_nnz = {4};
     spec.out_bf16 = bf16;
     spec.out_pad = row_bytes;
     Descriptor low = h.make_descriptor(first, spec);

@@ -136,11 +136,22 @@ void test_race_quiesce_fetch(Harness& h) {
   QueueSoft& soft = h.queue(0);
   uint16_t tag = 1;
   std::map<uint32_t, unsigned> left;
-  for (unsigned delay = 0; delay < 80; delay += 2) {
+  for (unsigned step = 0; step < 64; ++step) {
     for (int j = 0; j < 6; ++j) h.add_job(0, h.make_descriptor(0, csr(2, 1, 4, tag++)));
-    h.ring_doorbell(0);
-    h.run(delay);
-    h.write_reg(HGM_CTRL, HGM_CTRL_QUIESCE);
+
+    // Post QUIESCE with the doorbell, or some way into the first jobs
+    unsigned delay = step < 4 ? 0 : 16 * (step - 4);
+    if (step < 4) {
+      std::vector<RegAccess> batch = {RegAccess{true, HGM_Q(0, HGM_Q_DOORBELL), soft.tail, 0xF, 0},
+                                      RegAccess{true, HGM_CTRL, HGM_CTRL_QUIESCE, 0xF, 0}};
+      h.run(step);
+      h.register_batch(batch);
+      for (auto& entry : soft.outstanding) h.job(entry.second).submitted = true;
+    } else {
+      h.ring_doorbell(0);
+      h.run(delay);
+      h.write_reg(HGM_CTRL, HGM_CTRL_QUIESCE);
+    }
     uint64_t start = h.cycle;
     while (!(h.read_reg(HGM_STATUS) & HGM_STATUS_QUIESCED)) {
       if (h.cycle - start > 20000) h.fail("QUIESCED never set");
@@ -173,17 +184,20 @@ void test_race_quiesce_fetch(Harness& h) {
   h.check_counters(0);
 }
 
-// WEIGHT or QUANTUM cut to 0 while queues hold accumulator blocks of rows half granted
-void test_race_weight_acc(Harness& h) {
-  const unsigned stopped = queues() / 2;
-  const unsigned runners = std::min(4u, queues() - stopped);
+namespace {
+
+// WEIGHT or QUANTUM cut to 0 on the first stopped queues while their rows are half granted, then jobs on the
+// next runners queues, which must finish before the cut queues are raised again. A chunk cap of 0 leaves
+// CAP_CHUNKS at its reset value
+void weight_cut(Harness& h, unsigned stopped, unsigned runners, uint32_t chunk_cap) {
   target_memory(h);
   for (unsigned q = 0; q < stopped + runners; ++q) {
     h.make_table(q, 0, table(400, 256, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
     h.configure_queue(q, 4);
+    if (q < stopped && chunk_cap != 0) h.write_reg(HGM_Q(q, HGM_Q_CAP_CHUNKS), chunk_cap);
   }
 
-  // Count each stopped queue's bursts issued more than 20 cycles after its write
+  // Count each cut queue's bursts issued more than 20 cycles after its write
   std::vector<uint64_t> stop_cycle(stopped, ~0ull);
   std::vector<unsigned> late(stopped, 0);
   h.on_gather_address = [&](uint32_t, uint64_t addr, uint64_t cycle) {
@@ -198,9 +212,11 @@ void test_race_weight_acc(Harness& h) {
       for (int j = 0; j < 2; ++j) h.submit(q, csr(40, 4, 6, tag++));
     }
 
-    // Cut the stopped queues while their rows are being granted
-    h.run(700 + 150 * round);
+    // Cut the queues while their rows are being granted
+    h.wait_until([&] { return h.gather->beats_outstanding() > 0; }, 20000, "gather traffic");
+    h.run(400 + 150 * round);
     uint64_t outstanding = h.gather->beats_outstanding();
+    if (outstanding == 0) h.fail("no gather beat outstanding at the cut");
     for (unsigned q = 0; q < stopped; ++q) {
       h.write_reg(HGM_Q(q, reg), 0);
       stop_cycle[q] = h.cycle;
@@ -208,7 +224,7 @@ void test_race_weight_acc(Harness& h) {
     }
     h.run(1000);
 
-    // The other queues finish beside the held blocks
+    // The other queues finish beside the cut ones
     uint64_t start = h.cycle;
     for (unsigned q = stopped; q < stopped + runners; ++q) {
       for (int j = 0; j < 2; ++j) h.submit(q, csr(8, 3, 5, tag++));
@@ -234,3 +250,14 @@ void test_race_weight_acc(Harness& h) {
   h.on_gather_address = nullptr;
   for (unsigned q = 0; q < stopped + runners; ++q) h.check_counters(q);
 }
+
+}  // namespace
+
+// A weight cut on a quarter of the queues, whose half-granted rows can hold the whole shared accumulator.
+// Their chunk cap keeps most of the staging pool for the other queues
+void test_race_weight_acc(Harness& h) {
+  weight_cut(h, queues() / 4, std::min(4u, queues() - queues() / 4), HGM_CSR_CHUNKS / queues());
+}
+
+// A weight cut on half of the queues at the reset chunk cap, so their staged nonzeros can fill the pool
+void test_race_weight_chunks(Harness& h) { weight_cut(h, queues() / 2, std::min(4u, queues() / 2), 0); }
