@@ -1292,7 +1292,8 @@ Global quiesce
 ~~~~~~~~~~~~~~
 
 Setting ``CTRL.QUIESCE`` stops descriptor fetch on every queue. Jobs already
-dispatched run to completion, and faults during quiesce are handled as usual.
+dispatched run to completion, and so does a job whose descriptor read is in
+flight. Faults during quiesce are handled as usual.
 ``STATUS.QUIESCED`` is set once every queue is idle. Doorbells are still
 accepted. Clearing ``QUIESCE`` resumes fetch and clears ``QUIESCED``. Queue
 states do not change.
@@ -1331,14 +1332,29 @@ Registers and doorbells
    * - Doorbell written with the current tail in any cycle, including one in
        which fetch or head passes the end of the ring
      - No effect
-   * - Doorbell written while the queue is RESETTING
-     - Lost. ``DOORBELL`` reads 0 once ``RESET_DONE`` is set, so you write
-       the doorbell after ``RESET_DONE``
+   * - Doorbell written while the queue is RESETTING, or accepted just
+       before the ``RESET`` write
+     - Lost. It is not checked against the ring, it does not set
+       ``INT_STATUS.DOORBELL``, and ``DOORBELL`` reads 0 when the reset
+       ends
+   * - Doorbell written in the cycle a queue reset ends
+     - Either lost or taken. The order is free, and ``DOORBELL`` reads 0 or
+       the tail you wrote to show which. You write the doorbell after you
+       have read ``RESET_DONE``
+   * - RW* write in the cycle the queue becomes DISABLED and idle, as at the
+       end of a queue reset
+     - Either taken and answered OKAY, or ignored and answered SLVERR. The
+       order is free, and the response always tells which
    * - ``ENABLE`` written 0 while a descriptor read is in flight
      - Every descriptor that ``FETCH`` has counted runs to its record,
        including one whose read was in flight, and fetch then stops. Once
        ``Q_STATE.IDLE`` is set, ``HEAD`` equals ``FETCH`` and both stay there
        until you enable the queue
+   * - ``CTRL.QUIESCE`` set while a descriptor read is in flight
+     - On every queue, each descriptor that ``FETCH`` has counted runs to
+       its record, including one whose read was in flight. Once
+       ``STATUS.QUIESCED`` is set, ``HEAD`` equals ``FETCH`` on every queue
+       and both stay there until you clear ``QUIESCE``
    * - ``RESET`` and other ``Q_CTRL`` bits in one write
      - The reset takes place and the queue ends DISABLED with ``ENABLE``
        clear
@@ -1349,10 +1365,11 @@ Registers and doorbells
    * - Any other register write in the cycle a fault record is posted
      - Takes effect as in any other cycle. The record, the fault registers
        and ``CNT_FAULTS`` do not depend on it
-   * - Read of ``CNT_JOBS`` or ``CNT_FAULTS`` in the cycle a record
-       increments it
-     - The read returns either the old or the new count. A count you have
-       read never goes back
+   * - Read of ``HEAD``, ``CNT_JOBS`` or ``CNT_FAULTS`` in the cycle a
+       record's B response advances it
+     - The read returns either the old or the new value. A value you have
+       read never goes back, and a ``HEAD`` you have read never counts a
+       record that is not yet in memory
 
 Arbitration and caps
 ~~~~~~~~~~~~~~~~~~~~
@@ -1381,6 +1398,13 @@ Arbitration and caps
        and that request (and at least 2 chunks). The full cut applies from
        the next dispatch, which fails with ``DESC_CAP`` if the job does not
        fit
+   * - ``WEIGHT`` or ``QUANTUM`` written 0 while rows of the queue are in
+       progress, on any number of queues
+     - The queue spends the credit it holds and is then granted nothing.
+       Its rows keep their accumulator blocks and CSR staging chunks until
+       you raise the weight or quantum again, and then finish. No other
+       queue waits for them, and every other queue runs its jobs to
+       completion
 
 Faults, resets and quiesce
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
