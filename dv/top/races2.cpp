@@ -261,3 +261,101 @@ void test_race_weight_acc(Harness& h) {
 
 // A weight cut on half of the queues at the reset chunk cap, so their staged nonzeros can fill the pool
 void test_race_weight_chunks(Harness& h) { weight_cut(h, queues() / 2, std::min(4u, queues() / 2), 0); }
+
+// Queue resets swept in single cycles across the fault of a bad descriptor, whose record B comes late
+void test_race_reset_fault(Harness& h) {
+  fixed_memory(h, 40, 200);
+  h.set_register_random(false);
+  h.make_table(0, 0, table(64, 32, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  h.write_reg(HGM_Q(0, HGM_Q_INT_ENABLE), 0);
+  uint16_t tag = 1;
+  unsigned with_record = 0, without_record = 0;
+
+  for (uint64_t delay = 0; delay < 90; ++delay) {
+    uint32_t before[4] = {h.read_reg(HGM_Q(0, HGM_Q_FAULT_CODE)), h.read_reg(HGM_Q(0, HGM_Q_FAULT_ROW)),
+                          h.read_reg(HGM_Q(0, HGM_Q_FAULT_NNZ)), h.read_reg(HGM_Q(0, HGM_Q_CNT_FAULTS))};
+    Descriptor desc = h.make_descriptor(0, csr(2, 1, 2, tag++));
+    desc.control |= HGM_DESC_MODE_MASK;
+    uint64_t id = h.add_job(0, desc);
+    h.ring_doorbell(0);
+    h.run(delay);
+    h.queue(0).faulted = true;
+    h.write_reg(HGM_Q(0, HGM_Q_CTRL), HGM_Q_CTRL_RESET);
+    wait_reset_done(h, 0);
+
+    // A record that was handed over is written before RESET_DONE, and only then loads the fault registers
+    const Job& job = h.job(id);
+    bool recorded = job.done;
+    if (recorded && (!job.faulted || job.code != HGM_FAULT_DESC_MODE)) h.fail("the record is not DESC_MODE");
+    uint32_t expected[4] = {before[0], before[1], before[2], before[3]};
+    if (recorded) {
+      expected[0] = job.code | (static_cast<uint32_t>(job.index) << 16);
+      expected[1] = job.fault_row;
+      expected[2] = job.fault_nnz;
+      expected[3] = before[3] + 1;
+    }
+    h.expect_reg(HGM_Q(0, HGM_Q_FAULT_CODE), expected[0], ~0u, "FAULT_CODE after the reset");
+    h.expect_reg(HGM_Q(0, HGM_Q_FAULT_ROW), expected[1], ~0u, "FAULT_ROW after the reset");
+    h.expect_reg(HGM_Q(0, HGM_Q_FAULT_NNZ), expected[2], ~0u, "FAULT_NNZ after the reset");
+    h.expect_reg(HGM_Q(0, HGM_Q_CNT_FAULTS), expected[3], ~0u, "CNT_FAULTS after the reset");
+    h.expect_reg(HGM_Q(0, HGM_Q_INT_STATUS), recorded ? HGM_INT_FAULT : 0, HGM_INT_FAULT,
+                 "INT_STATUS.FAULT after the reset");
+    ++(recorded ? with_record : without_record);
+
+    // Run a good job after the reset
+    h.finish_queue_reset(0);
+    h.write_reg(HGM_Q(0, HGM_Q_INT_STATUS), 0xF);
+    h.enable_queue(0, true);
+    h.submit(0, csr(2, 1, 2, tag++));
+    h.wait_done(0);
+  }
+  h.note(format("resets swept across a bad descriptor: %u with the fault record, %u without", with_record,
+                without_record));
+  if (with_record == 0 || without_record == 0) h.fail("the sweep did not cross the fault");
+  h.check_counters(0);
+}
+
+// Caps lowered in single cycles across the validation of a descriptor whose largest request needs them
+void test_race_cap_dispatch(Harness& h) {
+  fixed_memory(h, 40, 20);
+  h.set_register_random(false);
+  h.make_table(0, 0, table(64, 256, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 4);
+  h.write_reg(HGM_Q(0, HGM_Q_INT_ENABLE), 0);
+  struct Cut {
+    uint32_t reg;
+    uint32_t value;
+    const char* name;
+  } cuts[] = {{HGM_Q_CAP_BEATS, 8, "CAP_BEATS"}, {HGM_Q_CAP_SLOTS, 8, "CAP_SLOTS"}, {HGM_Q_CAP_ACC, 4, "CAP_ACC"},
+              {HGM_Q_CAP_CHUNKS, 1, "CAP_CHUNKS"}};
+  uint16_t tag = 1;
+  for (const Cut& cut : cuts) {
+    unsigned ran = 0, refused = 0;
+    for (uint64_t delay = 0; delay < 70; delay += 2) {
+      uint64_t id = h.add_job(0, h.make_descriptor(0, csr(2, 1, 2, tag++)));
+      h.job(id).allowed_codes = {HGM_FAULT_DESC_CAP};
+      h.job(id).may_succeed = true;
+      h.ring_doorbell(0);
+      h.run(delay);
+      h.write_reg(HGM_Q(0, cut.reg), cut.value);
+
+      // The job either runs under its own largest request or is refused with DESC_CAP
+      h.wait_until([&] { return h.job(id).done; }, 40000, "the job's record");
+      const Job& job = h.job(id);
+      if (job.faulted) {
+        expect_fault(h, 0, id, HGM_FAULT_DESC_CAP);
+        ++refused;
+      } else {
+        ++ran;
+      }
+      h.write_reg(HGM_Q(0, cut.reg), 0xFFFF);
+      if (job.faulted) h.resume(0);
+      h.wait_done(0);
+    }
+    h.note(format("%s cut across the descriptor's validation: %u jobs ran, %u refused with DESC_CAP", cut.name, ran,
+                  refused));
+    if (ran == 0 || refused == 0) h.fail(format("the %s sweep did not cross the validation", cut.name));
+  }
+  h.check_counters(0);
+}
