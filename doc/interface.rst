@@ -1285,8 +1285,8 @@ clears ``ENABLE``, aborts every job of the queue without a fault record and
 drains them as an abort does. When the drain ends, the doorbell, head and fetch
 indices are 0, the queue enters DISABLED and ``INT_STATUS.RESET_DONE`` is set.
 The queue's registers, windows, caps, weight, fault registers and counters keep
-their values. A reset that meets an abort is described under `Concurrent
-requests`_.
+their values. A reset that meets an abort, a fault record, a doorbell or an
+RW* write is described under `Concurrent requests`_.
 
 Global quiesce
 ~~~~~~~~~~~~~~
@@ -1398,6 +1398,11 @@ Arbitration and caps
        and that request (and at least 2 chunks). The full cut applies from
        the next dispatch, which fails with ``DESC_CAP`` if the job does not
        fit
+   * - Cap written in the cycle a descriptor of the queue is validated
+     - The check uses either the old or the new cap. The order is free. A
+       job checked against the old cap runs under the effective cap of the
+       row above, and one checked against the new cap fails with
+       ``DESC_CAP`` if it does not fit
    * - ``WEIGHT`` or ``QUANTUM`` written 0 while rows of the queue are in
        progress, on any number of queues
      - The queue spends the credit it holds and is then granted nothing.

@@ -189,18 +189,15 @@ bursts and larger quanta that the tests use.
    * - ``race_doorbell_wrap``, ``race_output_overlap``, ``race_cap_grant``,
        ``race_reset_record``, ``race_fault_write``, ``race_quiesce_abort``,
        ``race_reset_ports``, ``race_register_pairs``, ``race_several_faults``,
-       ``race_disable_fetch``
-     - full
-     - Requests that meet on one register, address or resource, each listed
-       in the concurrency tables of the Hingham-SpMM Interface: doorbells as
-       the head advances across the ring wrap, overlapping output windows,
-       caps lowered with bursts outstanding, queue resets and register writes
-       swept across the posting of a fault record, quiesce during long aborts,
-       chip resets in mid-burst on every port, a read and a write of one
-       register in one cycle, several faults in one job, and ``ENABLE``
-       cleared during a descriptor read
-     - The outcome that the concurrency table states for each case, outputs
-       against the model, counters
+       ``race_disable_fetch``, ``race_reset_end``, ``race_reset_fault``,
+       ``race_quiesce_fetch``, ``race_cap_dispatch``, ``race_weight_acc``,
+       ``race_weight_chunks``
+     - full, some both
+     - Requests that meet on one register, address or resource, each in the
+       same or an adjacent cycle where the ports allow it. The case of each
+       test is given under `Concurrent requests`_
+     - The outcome that the Hingham-SpMM Interface states for each case,
+       outputs against the model, counters
    * - ``stream_lag``, ``stream_lag_faults``, ``stream_lag_reset``,
        ``stream_short_churn``
      - both
@@ -364,6 +361,107 @@ register access and a memory response presented in the first cycle after
 ``rst_n`` rises. The memory model is reset with the block. The queue reset is
 tested alone on an idle queue, on a queue with both job slots running, in
 ABORTING and in FAULTED, while the other queues run.
+
+Concurrent requests
+-------------------
+
+Each rule of the Hingham-SpMM Interface, Concurrent requests, is shown by the
+tests below. A test that sweeps a request across an event with two allowed
+outcomes fails unless it sees both, so a sweep that misses the meeting cannot
+pass. Most sweeps run on a memory with fixed latencies and no gaps, so that
+every step repeats the same timing and steps of one cycle cross the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Rule
+     - Test and how it meets the case
+   * - Read and write of one register in one cycle
+     - ``race_register_pairs``: 300 pairs posted together on five registers.
+       Both old and new values must be read
+   * - W1C write in the cycle an event sets the bit, RESUME in the cycle the
+       queue enters FAULTED, another register write in the cycle a record is
+       posted
+     - ``race_fault_write``: each write swept in single cycles across a
+       fault record's B, which comes a fixed 300 cycles after its W
+   * - RW* write to a queue that is not DISABLED and idle
+     - ``registers``
+   * - Doorbell in the cycle head advances, past the end of the ring, and the
+       current tail written again
+     - ``race_doorbell_wrap``: a four-entry ring kept full, each doorbell 0 to
+       15 cycles after a record. Doorbells must be both accepted and dropped.
+       ``ring_wrap``. The tail passing 65,535 is shown by ``index_wrap``,
+       whose doorbells are not timed against the head
+   * - Doorbell while RESETTING, just before the RESET write, and in the
+       cycle the reset ends. RW* write as the queue becomes DISABLED and
+       idle
+     - ``race_reset_end``: the doorbell and a ``W_ROWS`` write swept in
+       single cycles across the end of a reset with gather beats in flight,
+       and a doorbell posted with the RESET write in both orders.
+       ``race_reset_record`` writes a doorbell during each drain
+   * - ``ENABLE`` cleared or ``QUIESCE`` set while a descriptor read is in
+       flight
+     - ``race_disable_fetch`` and ``race_quiesce_fetch``: the write swept
+       from the doorbell's cycle (posted with it for ``QUIESCE``) across the
+       fetch of six descriptors. Three or more different fetch counts must
+       be seen
+   * - ``RESET`` with other ``Q_CTRL`` bits
+     - ``race_reset_record``
+   * - Read of ``HEAD``, ``CNT_JOBS`` or ``CNT_FAULTS`` as a record lands
+     - ``race_doorbell_wrap`` (``HEAD`` and ``CNT_JOBS`` read in turn while
+       every record lands, and at least one ``HEAD`` read must return the
+       value before a landed record), ``fault_count`` (``CNT_FAULTS``)
+   * - Cap written while the queue holds grants
+     - ``race_cap_grant``: ``CAP_BEATS`` and ``CAP_SLOTS`` lowered with more
+       than 200 beats outstanding, every later burst checked against the new
+       cap
+   * - Weight or quantum written while jobs run
+     - ``trace_weight_latency``
+   * - Cap below the largest request of a dispatched job
+     - ``cap_writes``, ``race_cap_grant``
+   * - Cap written in the cycle a descriptor is validated
+     - ``race_cap_dispatch``: each of the four caps cut in single cycles
+       across the descriptor's return. Jobs must both run and fail with
+       ``DESC_CAP``
+   * - ``WEIGHT`` or ``QUANTUM`` written 0 with rows in progress
+     - ``race_weight_acc``: a quarter of the queues cut with beats
+       outstanding, so that their half-granted rows can hold the whole
+       shared accumulator, and chunk caps that leave most of the staging
+       pool free. ``race_weight_chunks``: half of the queues cut at the
+       reset chunk cap. In both, four other queues must finish their jobs
+       and the cut queues must issue at most 4 bursts later than 20 cycles
+       after the cut
+   * - Fault of the older job while the younger job is aborting
+     - ``older_fault``, ``older_gather_fault``
+   * - Several faults in one job
+     - ``race_several_faults``
+   * - Fault on one queue while others run
+     - ``write_fault_isolation``, ``repeat_faults``, ``target3_isolation``
+   * - Queue reset while ABORTING, while a fault record is written, and in
+       the cycle a fault is raised
+     - ``race_reset_record`` (resets in ABORTING, with the record's W sent
+       and its B outstanding, and after the B), ``race_reset_fault`` (resets
+       swept in single cycles across the fault of a bad descriptor, both
+       with and without a record), ``reset_abort``, ``fault_count``
+   * - ``QUIESCE`` set while a queue is ABORTING
+     - ``race_quiesce_abort``, ``quiesce_abort``
+   * - Abort as a gather beat lands or with bursts held at ``m_gather``
+       AR, and an ID issued again while beats of its previous burst wait
+     - ``held_ar_abort``, ``decerr_reuse``
+   * - Output rows that interleave, and output windows that share bytes
+     - ``race_output_overlap``: two queues, FP32 and BF16 rows. The test
+       watches every shared element and fails unless the two jobs wrote one
+       of them within 16 cycles of each other. Every shared element must
+       hold one job's value whole
+   * - Outputs of a faulted, aborted or reset job
+     - Every test with faults or resets, through the memory model's window
+       check
+   * - Chip reset during a gather burst, a memory read or write burst and a
+       register access
+     - ``race_reset_ports``: reset in the cycle after a beat of an unfinished
+       burst on each port, and with a register write's W held back, its B
+       held and a read's R held. ``reset_traffic``
 
 Cover points
 ------------
@@ -686,8 +784,8 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
      - ``trace_weight_latency`` (16 to 18 cycles at the gather port in the
        full build), ``unit-fair_arb`` (``weight_latency``)
    * - Per-queue caps on beats, slots, accumulator space and CSR chunks
-     - ``cap_writes``, ``cap_mix``, ``race_cap_grant``, ``repeat_faults``,
-       with the arbiter checker on
+     - ``cap_writes``, ``cap_mix``, ``race_cap_grant``,
+       ``race_cap_dispatch``, ``repeat_faults``, with the arbiter checker on
    * - 512-bit gather port with at most 512 beats and 128 bursts outstanding
      - The harness fails any test that exceeds either. Cover points
        ``ring_full`` and ``tags_full`` show that both limits are reached
@@ -726,7 +824,8 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        ``two_job_faults``, ``repeat_faults``, ``fault_count``
    * - Quiesce and queue reset under traffic
      - ``quiesce``, ``quiesce_abort``, ``queue_reset``, ``reset_storm``,
-       ``reset_abort``, ``race_quiesce_abort``
+       ``reset_abort``, ``race_quiesce_abort``, ``race_quiesce_fetch``,
+       ``race_reset_end``, ``race_reset_fault``
    * - Targets 1 to 4
      - ``target1_util`` to ``target4_latency``, full build only (see
        `Targets`_)

@@ -332,7 +332,7 @@ void test_race_cap_dispatch(Harness& h) {
   uint16_t tag = 1;
   for (const Cut& cut : cuts) {
     unsigned ran = 0, refused = 0;
-    for (uint64_t delay = 0; delay < 70; delay += 2) {
+    for (uint64_t delay = 30; delay < 72; ++delay) {
       uint64_t id = h.add_job(0, h.make_descriptor(0, csr(2, 1, 2, tag++)));
       h.job(id).allowed_codes = {HGM_FAULT_DESC_CAP};
       h.job(id).may_succeed = true;
