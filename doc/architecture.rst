@@ -124,7 +124,9 @@ has flat ports.
      - Contents
    * - ``hgm_cfg_if``
      - regs to every unit
-     - Queue configuration, windows, quiesce, resume and queue reset pulses
+     - Queue configuration, quiesce, resume and queue reset pulses. For
+       desc_fetch the enable and tail of every queue and lookups of one
+       queue's ring, caps and windows
    * - ``hgm_status_if``
      - units to regs
      - Head and fetch indices, busy flags, fault records, completion, beat and

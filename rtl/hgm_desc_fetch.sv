@@ -8,7 +8,7 @@ module hgm_desc_fetch
     input logic clk,
     input logic rst_n,
 
-    hgm_cfg_if.unit         cfg,
+    hgm_cfg_if.fetch        cfg,
     hgm_status_if.fetch_src status,
     hgm_mem_rd_if.client    mem_rd,
     hgm_job_if.src          job,
@@ -66,9 +66,9 @@ module hgm_desc_fetch
       eligible <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        eligible[q] <= abort.state[q] == QSTATE_ACTIVE && cfg.qcfg[q].enable
+        eligible[q] <= abort.state[q] == QSTATE_ACTIVE && cfg.enable[q]
             && abort.jobs[q] == '0 && !abort.flush[q] && !cfg.quiesce
-            && fetch_index[q] != cfg.qcfg[q].tail && !(&slot_used[q])
+            && fetch_index[q] != cfg.tail[q] && !(&slot_used[q])
             && !drop_sticky[q] && !fault_pending[q];
       end
     end
@@ -80,6 +80,8 @@ module hgm_desc_fetch
   logic [JSLOT_W-1:0] pick_slot;
   logic [DESC_IDX_W-1:0] pick_index;
   logic [ENTRY_W-1:0] pick_entry;
+  logic pick_settled;
+  logic prep_valid;
   qindex_t last_queue;
 
   logic pick_fire;
@@ -93,7 +95,7 @@ module hgm_desc_fetch
   // The registered eligibility is a cycle old, so a queue that was stopped by a
   // fault, an abort or software in the last cycle is masked again here
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_can_pick
-    assign can_pick[q] = eligible[q] && abort.state[q] == QSTATE_ACTIVE && cfg.qcfg[q].enable
+    assign can_pick[q] = eligible[q] && abort.state[q] == QSTATE_ACTIVE && cfg.enable[q]
         && abort.jobs[q] == '0 && !abort.flush[q] && !fault_pending[q] && !drop_sticky[q];
   end
 
@@ -142,12 +144,14 @@ module hgm_desc_fetch
     end
   end
 
-  // Picks are at least two cycles apart, so slots, ring indices and entries
-  // seen by the eligibility are never stale
-  assign pick_fire = !pick_valid && |can_pick && entry_free && !cfg.quiesce;
+  // The ring lookup answers in the second cycle of a pick, which then settles. A
+  // new pick may start while a settled one moves on, so picks are at least two
+  // cycles apart and slots, ring indices and entries seen by the eligibility are
+  // never stale
+  assign pick_fire = (!pick_valid || (pick_settled && !prep_valid)) && |can_pick && entry_free
+      && !cfg.quiesce;
 
-  // Select and mask the ring slot, then add the base
-  logic prep_valid;
+  // Look up the ring, mask the slot, then add the base
   logic [ADDR_W-1:DESC_ALIGN_BITS] prep_base;
   logic [DESC_IDX_W-1:0] prep_offset;
   qindex_t prep_queue;
@@ -157,17 +161,20 @@ module hgm_desc_fetch
   logic ar_load;
   logic [DESC_IDX_W-1:0] ring_mask;
 
-  assign ar_load   = prep_valid && (!mem_rd.ar_valid || mem_rd.ar_ready);
-  assign prep_load = pick_valid && (!prep_valid || ar_load);
-  assign ring_mask = DESC_IDX_W'((17'd1 << cfg.qcfg[pick_queue].ring_log) - 17'd1);
+  assign cfg.ring_queue = pick_queue;
+  assign ar_load = prep_valid && (!mem_rd.ar_valid || mem_rd.ar_ready);
+  assign prep_load = pick_valid && pick_settled && (!prep_valid || ar_load);
+  assign ring_mask = DESC_IDX_W'((17'd1 << cfg.ring_log) - 17'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
+      pick_settled <= 1'b0;
       prep_valid <= 1'b0;
       mem_rd.ar_valid <= 1'b0;
       last_queue <= '0;
     end else begin
+      pick_settled <= !pick_fire;
       if (pick_fire) begin
         pick_valid <= 1'b1;
         last_queue <= pick_choice;
@@ -195,7 +202,7 @@ module hgm_desc_fetch
       pick_entry <= free_entry;
     end
     if (prep_load) begin
-      prep_base   <= cfg.qcfg[pick_queue].ring_base[ADDR_W-1:DESC_ALIGN_BITS];
+      prep_base   <= cfg.ring_base;
       prep_offset <= pick_index & ring_mask;
       prep_queue  <= pick_queue;
       prep_slot   <= pick_slot;
@@ -350,7 +357,6 @@ module hgm_desc_fetch
   ) u_check (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg             (cfg),
       .start_valid     (start_valid),
       .start_entry     (start_entry),
       .entry_qid       (entry_qid),
@@ -362,6 +368,19 @@ module hgm_desc_fetch
       .entry_out       (entry_out),
       .entry_out_stride(entry_out_stride),
       .entry_reserved  (entry_reserved),
+      .format_queue    (cfg.format_queue),
+      .format_window   (cfg.format_window),
+      .format_dim      (cfg.format_dim),
+      .format_fmt      (cfg.format_fmt),
+      .format_valid    (cfg.format_valid),
+      .cap_queue       (cfg.cap_queue),
+      .cap_beats       (cfg.cap_beats),
+      .cap_slots       (cfg.cap_slots),
+      .cap_acc         (cfg.cap_acc),
+      .cap_chunks      (cfg.cap_chunks),
+      .dispatch_queue  (cfg.dispatch_queue),
+      .dispatch_window (cfg.dispatch_window),
+      .dispatch_setting(cfg.dispatch_setting),
       .check_valid     (final_valid),
       .check_entry     (final_entry),
       .check_code      (check_code),
@@ -378,7 +397,7 @@ module hgm_desc_fetch
   // So is one whose slot was fenced after its check started, which the return buffer
   // never does to a free slot. The younger descriptor then follows it through drop_sticky
   assign final_drop = final_valid && (abort.state[final_queue] != QSTATE_ACTIVE
-      || !cfg.qcfg[final_queue].enable || abort.jobs[final_queue] != '0
+      || !cfg.enable[final_queue] || abort.jobs[final_queue] != '0
       || abort.flush[final_queue] || fault_pending[final_queue] || drop_sticky[final_queue]
       || abort.fence[final_queue][final_slot]);
   assign final_dispatch = final_valid && !final_drop && final_code == FAULT_NONE;

@@ -506,14 +506,31 @@ module hgm_regs
   // Drive the configuration
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_cfg
     assign cfg.qcfg[q] = qcfg_reg[q];
-    for (genvar w = 0; w < WINDOWS; w++) begin : g_window
-      assign cfg.window[q][w] = window_reg[q][w];
-    end
     assign pending[q] = |(int_status[q] & int_enable[q]);
   end
   assign cfg.quiesce = quiesce_reg;
   assign cfg.resume = resume_pulse;
   assign cfg.queue_reset = reset_pulse;
+
+  // Drive the fetch view
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_fetch_view
+    assign cfg.enable[q] = qcfg_reg[q].enable;
+    assign cfg.tail[q]   = qcfg_reg[q].tail;
+  end
+
+  // Answer the fetch lookups a cycle after their selects
+  always_ff @(posedge clk) begin
+    cfg.ring_base <= qcfg_reg[cfg.ring_queue].ring_base[ADDR_W-1:RING_ALIGN_BITS];
+    cfg.ring_log <= qcfg_reg[cfg.ring_queue].ring_log;
+    cfg.format_dim <= window_reg[cfg.format_queue][cfg.format_window].dim;
+    cfg.format_fmt <= window_reg[cfg.format_queue][cfg.format_window].fmt;
+    cfg.format_valid <= window_reg[cfg.format_queue][cfg.format_window].valid;
+    cfg.cap_beats <= qcfg_reg[cfg.cap_queue].cap_beats;
+    cfg.cap_slots <= qcfg_reg[cfg.cap_queue].cap_slots;
+    cfg.cap_acc <= qcfg_reg[cfg.cap_queue].cap_acc;
+    cfg.cap_chunks <= qcfg_reg[cfg.cap_queue].cap_chunks;
+    cfg.dispatch_setting <= window_reg[cfg.dispatch_queue][cfg.dispatch_window];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -155,7 +155,7 @@ module hgm_top
   ) u_desc_fetch (
       .clk   (clk),
       .rst_n (rst_n),
-      .cfg   (cfg.unit),
+      .cfg   (cfg.fetch),
       .status(status.fetch_src),
       .mem_rd(desc_rd.client),
       .job   (job.src),

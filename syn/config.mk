@@ -130,12 +130,14 @@ ifeq ($(HGM_UNIT),hgm_mem_port)
 export CORE_UTILIZATION = 25
 endif
 
-# The arbiter (4,428 pins, 4,720 um2 of cells) and the descriptor fetcher (4,612
-# pins, 3,316 um2) also place their top and bottom pins on M7, which hgm_regs left
-# almost unused (0.2% of its global routes), because the extra pin tracks let the
-# die shrink and the router's memory grows with die area. Counted in M5 tracks,
-# each pin still gets 0.14 um of edge, more than the 0.12 um that hgm_regs routed
-# with. Neither has been routed at this size.
+# The arbiter (4,428 pins, 4,720 um2 of cells) also places its top and bottom pins
+# on M7, which hgm_regs left almost unused (0.2% of its global routes), because
+# the extra pin tracks let the die shrink and the router's memory grows with die
+# area. Counted in M5 tracks, each pin still gets 0.14 um of edge, more than the
+# 0.12 um that hgm_regs routed with. It has not been routed at this size. The
+# descriptor fetcher, down to 1,895 pins since it looks up the settings of one
+# queue at a time, keeps the same pin layers at the 25% that hgm_mem_port routed
+# its 1,853 pins at.
 ifeq ($(HGM_UNIT),hgm_fair_arb)
 export CORE_UTILIZATION = 35
 export IO_PLACER_V = M5 M7

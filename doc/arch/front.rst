@@ -72,15 +72,52 @@ state term is needed because the drain release frees the faulting job's slot
 before its fault record is written, and the interface counts that slot until
 the record.
 
+Fetch view
+^^^^^^^^^^
+
+The descriptor fetch sees ``ENABLE`` and the tail of every queue on
+``cfg.enable`` and ``cfg.tail``. It needs the other settings of only one queue
+at a time, so it looks them up instead of taking every queue's rings and
+windows in parallel, which would give it about 2,700 more ports in the reduced
+build. For each lookup the fetch drives a select, and the register block
+answers at the next edge from a register with the setting as it stood in the
+cycle of the select.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Lookup
+     - Select
+     - Answer
+   * - Ring
+     - ``ring_queue``
+     - Ring base bits 63:6 and ``RING_SIZE``
+   * - Format
+     - ``format_queue``, ``format_window``
+     - ``dim``, ``fmt`` and ``valid`` of the window
+   * - Caps
+     - ``cap_queue``
+     - ``CAP_BEATS``, ``CAP_SLOTS``, ``CAP_ACC`` and ``CAP_CHUNKS``
+   * - Dispatch
+     - ``dispatch_queue``, ``dispatch_window``
+     - The whole window (``dispatch_setting``)
+
+``cfg.qcfg`` still carries the configuration of every queue to the other
+units. The table windows reach no other unit, because only the fetch reads
+them and it looks them up.
+
 Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_regs rtl/front.f`` synthesizes the full-size register
-block (87,910 cells) and times it at the slow corner before placement, with 30%
-of the period as input and output delay on every port. The worst path runs from
-``status.beat_queue`` to a queue's beat counter with +595.0 ps of slack, and the
-worst register-to-register path, from the held write strobe to a queue
-configuration register, has +1,077.9 ps.
+block (109,587 cells) and times it at the slow corner before placement, with
+30% of the period as input and output delay on every port. The worst path runs
+from ``status.beat_queue`` to a queue's beat counter with +483.7 ps of slack,
+and the worst register-to-register path, from the held write strobe to a queue
+configuration register, has +997.3 ps. The lookups add a 64-to-1 window select
+and two 16-to-1 queue selects, and every path from a select to its answer
+register has at least +987.2 ps.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
@@ -101,10 +138,13 @@ a queue stopped in the last cycle is never picked. A round-robin pick then
 reserves a slot, a landing entry and the fetch index, which advances by one.
 The slot is the lowest free one whose fence (below) is low, or the lowest free
 one when every free slot is fenced.
-The next cycle selects the ring base and masks the index with the ring size.
-The cycle after forms ``ring_base + (fetch mod 2^ring_log) * 64`` into the AR
-register. A new pick can start once the previous one has moved on, so the
-fetch issues at most one descriptor read every two cycles.
+The picked queue selects the ring lookup of the register block (see `Fetch
+view`_), which answers in the second cycle of the pick. The prep stage then
+takes the ring base and masks the index with the ring size, and the cycle
+after forms ``ring_base + (fetch mod 2^ring_log) * 64`` into the AR register.
+The read is presented from the fourth clock edge after the pick. A new pick can
+start in the cycle in which the previous one moves on, so the fetch issues at
+most one descriptor read every two cycles.
 
 There are four landing entries. The ARID tag is the entry number. Reads return
 in any order and their beats may interleave, so each entry counts its own
@@ -122,6 +162,14 @@ every stage reads the fields it needs from there, so the pipeline carries only
 the entry number and the results so far. A read error is merged in by
 ``hgm_desc_fetch`` at the last stage. The output range end is formed from
 four 16x16 partial products and 32-bit adds, with one add per stage.
+
+The settings of the descriptor's queue come from three lookups, each selected
+by one stage and answered in the next. Stage 1 looks up the window format
+(``dim``, ``fmt`` and ``valid``), stage 4 the caps, which stage 5 compares, and
+stage 6 the whole window, which is sent with the job. The caps that decide
+``DESC_CAP`` are therefore those in force while the descriptor is in stage 4.
+Windows cannot change while the queue holds a slot, so both window lookups see
+the same window.
 
 .. list-table::
    :header-rows: 1
@@ -240,11 +288,54 @@ Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_desc_fetch rtl/front.f`` synthesizes the full-size
-fetch (45,253 cells, 36,738 of them in ``hgm_desc_check``) and times it at the
+fetch (24,571 cells, 17,751 of them in ``hgm_desc_check``) and times it at the
 slow corner before placement, with 30% of the period as input and output delay
-on every port. The worst path runs from ``abort.state`` to a queue's fetch
-index with +253.8 ps of slack. The worst register-to-register path lies in the
-check pipeline, from a staged entry to its third-stage product, with +473.4 ps.
+on every port. The worst path runs from ``abort.jobs`` through the drop
+decision to ``job.valid`` with +281.6 ps of slack. The worst
+register-to-register path lies in the check pipeline, from a staged entry to
+its third-stage product, with +508.3 ps.
+
+Ports
+^^^^^
+
+The layout takes the fetch from the reduced top netlist, where it has 1,895
+ports and 20,274 cells (9,978 of them in ``hgm_desc_check``).
+
+.. list-table:: Ports in the reduced build
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Interface
+     - Ports
+     - Largest signals
+   * - ``hgm_job_if``
+     - 508
+     - ``job.fields`` (501)
+   * - ``hgm_fault_if``
+     - 390
+     - ``fault.info`` of all five sources (385), of which the fetch drives one
+   * - ``hgm_cfg_if``
+     - 355
+     - ``dispatch_setting`` (134), ``tail`` (64), ``ring_base`` (58), caps (64)
+   * - ``hgm_mem_rd_if``
+     - 353
+     - ``r_data`` (256), ``ar_addr`` (64)
+   * - ``hgm_status_if``
+     - 133
+     - ``head`` and ``fetch`` (64 each)
+   * - ``hgm_record_if``
+     - 86
+     - ``fault_record`` (77), which the fetch does not read
+   * - ``hgm_abort_if``
+     - 68
+     - ``drained`` of all eight units (32), of which the fetch drives one
+   * - Clock and reset
+     - 2
+     - ``clk``, ``rst_n``
+
+``hgm_desc_check`` alone has 1,801 ports, 1,420 of them the fields of the four
+landing entries that its stages select from. Laid out as a part of its own, it
+would carry those fields as ports on both sides of the cut.
 
 Memory port
 ~~~~~~~~~~~
@@ -334,16 +425,17 @@ against each other. You run them with ``make unit-regs``,
        limit with head wrap and the largest ring, W1C and W1S, set against
        clear in one cycle, ``irq``, reset during a transfer and an access in
        the first cycle after reset, ``IDLE`` and ``QUIESCED`` in every queue
-       state, 6,000 random accesses with backpressure against a reference
-       model
-     - Passes, 12,296 checks
+       state, every fetch lookup of every queue and window, 6,000 random
+       accesses with backpressure against a reference model
+     - Passes, 14,468 checks
    * - ``desc_fetch``
      - Ring wrap, every fault code and the valid limits, each cap, two jobs
        per queue, fault of the younger job, abort of two dispatched jobs,
        abort and disable with a read in flight, queue reset, quiesce, round
-       robin, random traffic on four queues with out-of-order interleaved
-       reads, faults, resumes and resets, reset in mid-traffic
-     - Passes, 2,100 checks
+       robin, random traffic on four queues with their own caps,
+       out-of-order interleaved reads, faults, resumes and resets, reset in
+       mid-traffic
+     - Passes, 2,237 checks
    * - ``mem_port``
      - Routing of interleaved out-of-order R and B, round robin, stray R and
        B IDs, backpressure on every channel, reset in mid-traffic with

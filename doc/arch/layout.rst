@@ -115,11 +115,10 @@ of every one of them. The cut of each unit follows its narrow interfaces.
        and chunk pool (981 to 6,555), and the glue (19,496)
      - Each part is a per-queue or per-stream block behind a narrow interface
    * - ``hgm_desc_fetch``
-     - One run (25,409)
-     - It has 4,612 ports, 3,072 of them the configuration interface with the
-       rings, caps and windows of every queue. A cut into ``hgm_desc_check``
-       and the glue is kept ready in the plan, but the check stages read the
-       landing entries directly, so both runs would keep most of the ports
+     - One run (20,265)
+     - It has about 1,900 ports since it looks up the settings of one queue
+       at a time, down from 4,612, and routes as one run. A cut into
+       ``hgm_desc_check`` and the glue is kept ready in the plan
    * - ``hgm_fair_arb``
      - Parts for the offer registers, round robin, credit scan, allocator (with
        its block searches) and waiters, and the glue (8,433)
@@ -128,7 +127,8 @@ of every one of them. The cut of each unit follows its narrow interfaces.
        instantiates them
 
 The cell counts are those of the reduced top synthesized on the revision that
-introduced this plan,. Each other unit is one run of 8,000 to 28,000 cells.
+introduced this plan, and for ``hgm_desc_fetch`` on the revision that narrowed
+its ports. Each other unit is one run of 8,000 to 28,000 cells.
 ``hgm_reduce`` and the glue of ``hgm_align_conv`` are the largest runs of the
 plan and have not been laid out at this size.
 

@@ -3,7 +3,8 @@
 module hgm_regs_chk
   import hgm_pkg::*;
 #(
-    parameter int NUM_QUEUES = 16
+    parameter int NUM_QUEUES = 16,
+    localparam int QUEUE_INDEX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -25,7 +26,27 @@ module hgm_regs_chk
     input logic [  AXIL_DATA_W-1:0] s_axil_rdata,
     input logic [              1:0] s_axil_rresp,
     input logic [   NUM_QUEUES-1:0] resume,
-    input logic [   NUM_QUEUES-1:0] queue_reset
+    input logic [   NUM_QUEUES-1:0] queue_reset,
+
+    // Setting lookups of the fetch
+    input queue_cfg_t                     qcfg            [NUM_QUEUES],
+    input window_t [NUM_QUEUES-1:0][WINDOWS-1:0] window,
+    input logic       [QUEUE_INDEX_W-1:0] ring_queue,
+    input logic       [       ADDR_W-1:6] ring_base,
+    input logic       [   RING_LOG_W-1:0] ring_log,
+    input logic       [QUEUE_INDEX_W-1:0] format_queue,
+    input logic       [     WINDOW_W-1:0] format_window,
+    input logic       [        DIM_W-1:0] format_dim,
+    input elem_fmt_e                      format_fmt,
+    input logic                           format_valid,
+    input logic       [QUEUE_INDEX_W-1:0] cap_queue,
+    input logic       [        CAP_W-1:0] cap_beats,
+    input logic       [        CAP_W-1:0] cap_slots,
+    input logic       [        CAP_W-1:0] cap_acc,
+    input logic       [        CAP_W-1:0] cap_chunks,
+    input logic       [QUEUE_INDEX_W-1:0] dispatch_queue,
+    input logic       [     WINDOW_W-1:0] dispatch_window,
+    input window_t                        dispatch_setting
 );
 
   // Count accepted requests that still wait for their response
@@ -108,6 +129,50 @@ module hgm_regs_chk
       s_axil_araddr
   ));
 
+  // Settings at the current selects
+  logic [ADDR_W-1:6] ring_base_selected;
+  logic [RING_LOG_W-1:0] ring_log_selected;
+  logic [DIM_W+2:0] format_selected;
+  logic [4*CAP_W-1:0] caps_selected;
+  window_t dispatch_selected;
+
+  assign ring_base_selected = qcfg[ring_queue].ring_base[ADDR_W-1:6];
+  assign ring_log_selected = qcfg[ring_queue].ring_log;
+  assign format_selected = {
+    window[format_queue][format_window].dim,
+    window[format_queue][format_window].fmt,
+    window[format_queue][format_window].valid
+  };
+  assign caps_selected = {
+    qcfg[cap_queue].cap_beats,
+    qcfg[cap_queue].cap_slots,
+    qcfg[cap_queue].cap_acc,
+    qcfg[cap_queue].cap_chunks
+  };
+  assign dispatch_selected = window[dispatch_queue][dispatch_window];
+
+  // Each lookup answers with the setting it selected in the cycle before
+  a_ring_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_base == $past(
+      ring_base_selected
+  ) && ring_log == $past(
+      ring_log_selected
+  ));
+  a_format_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {format_dim, format_fmt, format_valid} == $past(
+      format_selected
+  ));
+  a_cap_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {cap_beats, cap_slots, cap_acc, cap_chunks} == $past(
+      caps_selected
+  ));
+  a_dispatch_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_setting == $past(
+      dispatch_selected
+  ));
+
   // Control pulses last one cycle
   a_resume_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) resume != '0 |=> resume == '0);
@@ -119,25 +184,43 @@ endmodule
 bind hgm_regs hgm_regs_chk #(
     .NUM_QUEUES(NUM_QUEUES)
 ) u_regs_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .resume        (resume_pulse),
-    .queue_reset   (reset_pulse)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_wdata    (s_axil_wdata),
+    .s_axil_wstrb    (s_axil_wstrb),
+    .s_axil_bvalid   (s_axil_bvalid),
+    .s_axil_bready   (s_axil_bready),
+    .s_axil_bresp    (s_axil_bresp),
+    .s_axil_arvalid  (s_axil_arvalid),
+    .s_axil_arready  (s_axil_arready),
+    .s_axil_araddr   (s_axil_araddr),
+    .s_axil_rvalid   (s_axil_rvalid),
+    .s_axil_rready   (s_axil_rready),
+    .s_axil_rdata    (s_axil_rdata),
+    .s_axil_rresp    (s_axil_rresp),
+    .resume          (resume_pulse),
+    .queue_reset     (reset_pulse),
+    .qcfg            (cfg.qcfg),
+    .window          (window_reg),
+    .ring_queue      (cfg.ring_queue),
+    .ring_base       (cfg.ring_base),
+    .ring_log        (cfg.ring_log),
+    .format_queue    (cfg.format_queue),
+    .format_window   (cfg.format_window),
+    .format_dim      (cfg.format_dim),
+    .format_fmt      (cfg.format_fmt),
+    .format_valid    (cfg.format_valid),
+    .cap_queue       (cfg.cap_queue),
+    .cap_beats       (cfg.cap_beats),
+    .cap_slots       (cfg.cap_slots),
+    .cap_acc         (cfg.cap_acc),
+    .cap_chunks      (cfg.cap_chunks),
+    .dispatch_queue  (cfg.dispatch_queue),
+    .dispatch_window (cfg.dispatch_window),
+    .dispatch_setting(cfg.dispatch_setting)
 );

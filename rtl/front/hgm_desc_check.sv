@@ -11,8 +11,6 @@ module hgm_desc_check
     input logic clk,
     input logic rst_n,
 
-    hgm_cfg_if.unit cfg,
-
     // Landed descriptors
     input logic                     start_valid,
     input logic [      ENTRY_W-1:0] start_entry,
@@ -25,6 +23,21 @@ module hgm_desc_check
     input logic [       ADDR_W-1:0] entry_out       [ENTRIES],
     input logic [             31:0] entry_out_stride[ENTRIES],
     input logic [      ENTRIES-1:0] entry_reserved,
+
+    // Setting lookups, answered a cycle after each select
+    output logic      [QUEUE_INDEX_W-1:0] format_queue,
+    output logic      [     WINDOW_W-1:0] format_window,
+    input  logic      [        DIM_W-1:0] format_dim,
+    input  elem_fmt_e                     format_fmt,
+    input  logic                          format_valid,
+    output logic      [QUEUE_INDEX_W-1:0] cap_queue,
+    input  logic      [        CAP_W-1:0] cap_beats,
+    input  logic      [        CAP_W-1:0] cap_slots,
+    input  logic      [        CAP_W-1:0] cap_acc,
+    input  logic      [        CAP_W-1:0] cap_chunks,
+    output logic      [QUEUE_INDEX_W-1:0] dispatch_queue,
+    output logic      [     WINDOW_W-1:0] dispatch_window,
+    input  window_t                       dispatch_setting,
 
     // Outcome at the last stage
     output logic                      check_valid,
@@ -56,8 +69,6 @@ module hgm_desc_check
   localparam int CTRL_RESERVED_LSB = 6;
   localparam int CTRL_RESERVED_W = 10;
 
-  typedef logic [QUEUE_INDEX_W-1:0] qindex_t;
-
   // Advance every cycle, never stall
   localparam int STAGES = 9;
   logic [ STAGES-1:1] stage_valid;
@@ -78,11 +89,9 @@ module hgm_desc_check
     end
   end
 
-  // Check fields, select the window, step the row count
+  // Check fields, look up the window format, step the row count
   logic [1:0] s1_mode;
   logic [CTRL_RESERVED_W-1:0] s1_reserved;
-  logic [WINDOW_W-1:0] s1_window_index;
-  qindex_t s1_queue;
   logic s2_mode_bad;
   logic s2_align_bad;
   logic [ROW_W-1:0] s2_rows_minus_one;
@@ -93,8 +102,11 @@ module hgm_desc_check
 
   assign s1_mode = entry_control[stage_entry[1]][CTRL_MODE_LSB+:2];
   assign s1_reserved = entry_control[stage_entry[1]][CTRL_RESERVED_LSB+:CTRL_RESERVED_W];
-  assign s1_window_index = entry_control[stage_entry[1]][CTRL_WINDOW_LSB+:WINDOW_W];
-  assign s1_queue = entry_qid[stage_entry[1]];
+  assign format_queue = entry_qid[stage_entry[1]];
+  assign format_window = entry_control[stage_entry[1]][CTRL_WINDOW_LSB+:WINDOW_W];
+  assign s2_dim = format_dim;
+  assign s2_fmt = format_fmt;
+  assign s2_window_valid = format_valid;
 
   always_ff @(posedge clk) begin
     s2_mode_bad <= s1_mode > 2'(MODE_MAX) || s1_reserved != '0 || entry_reserved[stage_entry[1]];
@@ -107,9 +119,6 @@ module hgm_desc_check
     };
     s2_rows_minus_one <= entry_rows[stage_entry[1]] - 1'b1;
     s2_rows_plus_one <= {1'b0, entry_rows[stage_entry[1]]} + 1'b1;
-    s2_dim <= cfg.window[s1_queue][s1_window_index].dim;
-    s2_fmt <= cfg.window[s1_queue][s1_window_index].fmt;
-    s2_window_valid <= cfg.window[s1_queue][s1_window_index].valid;
   end
 
   // Check window limits, start the products and the row-pointer sum
@@ -222,15 +231,13 @@ module hgm_desc_check
     s4_out_low <= {1'b0, s3_out_low} + 33'(s3_row_bytes);
   end
 
-  // Check caps and row-pointer wrap, add the product halves
+  // Check row-pointer wrap, add the product halves, look up the caps
   logic [63:32] s4_out_high;
   logic [BEATS_W-1:0] s4_max_beats;
-  qindex_t s4_queue;
   logic s5_window_bad;
   logic s5_mode_bad;
   logic s5_align_bad;
   logic s5_range_bad;
-  logic s5_cap_bad;
   logic [SLICE_W-1:0] s5_last_slice;
   logic [BEATS_W-1:0] s5_max_beats;
   logic [ACC_CLASS_W-1:0] s5_acc_class;
@@ -239,7 +246,7 @@ module hgm_desc_check
   logic [ADDR_W:0] s5_out_sum;
 
   assign s4_out_high = entry_out[stage_entry[4]][63:32];
-  assign s4_queue = entry_qid[stage_entry[4]];
+  assign cap_queue = entry_qid[stage_entry[4]];
   assign s4_max_beats = (s4_second_beats > s4_first_beats) ? s4_second_beats : s4_first_beats;
 
   always_ff @(posedge clk) begin
@@ -247,10 +254,6 @@ module hgm_desc_check
     s5_mode_bad <= s4_mode_bad;
     s5_align_bad <= s4_align_bad;
     s5_range_bad <= s4_stride_bad || (s4_rowptr_high[32] && {s4_rowptr_high[31:0], s4_rowptr_low} != '0);
-    s5_cap_bad <= CAP_W'(s4_max_beats) > cfg.qcfg[s4_queue].cap_beats
-        || CAP_W'(s4_max_beats) > cfg.qcfg[s4_queue].cap_slots
-        || (CAP_W'(1) << s4_acc_class) > cfg.qcfg[s4_queue].cap_acc
-        || cfg.qcfg[s4_queue].cap_chunks < CAP_W'(MIN_CHUNK_CAP);
     s5_last_slice <= s4_last_slice;
     s5_max_beats <= s4_max_beats;
     s5_acc_class <= s4_acc_class;
@@ -259,7 +262,7 @@ module hgm_desc_check
     s5_out_sum <= {({1'b0, s4_out_high} + 33'(s4_out_low[32])), s4_out_low[31:0]};
   end
 
-  // Finish the output range end
+  // Check the caps, finish the output range end, look up the window
   logic s6_window_bad;
   logic s6_mode_bad;
   logic s6_align_bad;
@@ -281,7 +284,6 @@ module hgm_desc_check
   logic [63:32] s7_product_high;
   logic [32:0] s7_end_low;
   logic [ADDR_W:32] s7_out_sum_high;
-  window_t s7_window;
   logic [ADDR_W+1:0] s7_end;
   logic s7_out_wrap;
   logic s8_window_bad;
@@ -299,7 +301,8 @@ module hgm_desc_check
     s6_mode_bad <= s5_mode_bad;
     s6_align_bad <= s5_align_bad;
     s6_range_bad <= s5_range_bad;
-    s6_cap_bad <= s5_cap_bad;
+    s6_cap_bad <= CAP_W'(s5_max_beats) > cap_beats || CAP_W'(s5_max_beats) > cap_slots
+        || (CAP_W'(1) << s5_acc_class) > cap_acc || cap_chunks < CAP_W'(MIN_CHUNK_CAP);
     s6_last_slice <= s5_last_slice;
     s6_max_beats <= s5_max_beats;
     s6_acc_class <= s5_acc_class;
@@ -317,9 +320,10 @@ module hgm_desc_check
     s7_product_high <= s6_product[63:32];
     s7_end_low <= {1'b0, s6_out_sum[31:0]} + {1'b0, s6_product[31:0]};
     s7_out_sum_high <= s6_out_sum[ADDR_W:32];
-    s7_window <= cfg.window[entry_qid[stage_entry[6]]]
-        [entry_control[stage_entry[6]][CTRL_WINDOW_LSB+:WINDOW_W]];
   end
+
+  assign dispatch_queue = entry_qid[stage_entry[6]];
+  assign dispatch_window = entry_control[stage_entry[6]][CTRL_WINDOW_LSB+:WINDOW_W];
 
   // Check the output range end against 2^64
   assign s7_end = {
@@ -337,7 +341,7 @@ module hgm_desc_check
     s8_last_slice <= s7_last_slice;
     s8_max_beats <= s7_max_beats;
     s8_acc_class <= s7_acc_class;
-    s8_window <= s7_window;
+    s8_window <= dispatch_setting;
   end
 
   // Pick the fault code at the last stage

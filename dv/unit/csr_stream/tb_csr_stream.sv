@@ -765,9 +765,6 @@ module tb_csr_stream #(
     cfg.resume = '0;
     cfg.queue_reset = '0;
     cfg.instance_id = '0;
-    for (int q = 0; q < NQ; q++) begin
-      for (int w = 0; w < WINDOWS; w++) cfg.window[q][w] = '0;
-    end
     forever begin
       @(posedge clk);
       #1;

@@ -41,7 +41,7 @@ module tb_desc_fetch;
   ) dut (
       .clk   (clk),
       .rst_n (rst_n),
-      .cfg   (cfg.unit),
+      .cfg   (cfg.fetch),
       .status(status.fetch_src),
       .mem_rd(mem_rd.client),
       .job   (job.src),
@@ -198,26 +198,26 @@ module tb_desc_fetch;
   // Drive configuration and fault-manager outputs
   function automatic void drive_cfg();
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      cfg.qcfg[q] = '{
-          enable: enable[q],
-          ring_base: ring_base[q],
-          ring_log: ring_log[q],
-          cpl_base: '0,
-          tail: tail[q],
-          weight: 8'd1,
-          quantum: 8'd8,
-          cap_beats: cap[q][0],
-          cap_slots: cap[q][1],
-          cap_acc: cap[q][2],
-          cap_chunks: cap[q][3]
-      };
-      for (int w = 0; w < WINDOWS; w++) cfg.window[q][w] = win[q][w];
+      cfg.enable[q] = enable[q];
+      cfg.tail[q] = tail[q];
       abort.state[q] = qstate_e'(qstate[q]);
     end
     cfg.quiesce = quiesce;
-    cfg.resume = '0;
-    cfg.queue_reset = '0;
   endfunction
+
+  // Answer the setting lookups from registers, as the register block does
+  always_ff @(posedge clk) begin
+    cfg.ring_base <= ring_base[cfg.ring_queue][ADDR_W-1:6];
+    cfg.ring_log <= ring_log[cfg.ring_queue];
+    cfg.format_dim <= win[cfg.format_queue][cfg.format_window].dim;
+    cfg.format_fmt <= win[cfg.format_queue][cfg.format_window].fmt;
+    cfg.format_valid <= win[cfg.format_queue][cfg.format_window].valid;
+    cfg.cap_beats <= cap[cfg.cap_queue][0];
+    cfg.cap_slots <= cap[cfg.cap_queue][1];
+    cfg.cap_acc <= cap[cfg.cap_queue][2];
+    cfg.cap_chunks <= cap[cfg.cap_queue][3];
+    cfg.dispatch_setting <= win[cfg.dispatch_queue][cfg.dispatch_window];
+  end
 
   // Largest request of a window as the interface defines it
   function automatic int spec_max_beats(int dim, int fmt);
@@ -1255,6 +1255,11 @@ module tb_desc_fetch;
       setup_queue(q, 64'h0000_0040_0000_0000 + 64'(q) * 64'h100000, $urandom_range(0, 4));
       post_budget[q] = 150;
     end
+
+    // Refuse the widest window on two queues only, so that neighbouring checks
+    // of different queues need different caps
+    cap[1][0] = 16'd16;
+    cap[3][2] = 16'd7;
     auto_post = 1'b1;
     auto_resume = 1'b1;
     bad_percent = 8;

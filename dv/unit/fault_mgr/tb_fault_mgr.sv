@@ -58,7 +58,6 @@ module tb_fault_mgr;
     for (int q = 0; q < NQ; q++) begin
       cfg.qcfg[q] = '0;
       cfg.qcfg[q].enable = enable[q];
-      for (int w = 0; w < WINDOWS; w++) cfg.window[q][w] = '0;
     end
     cfg.quiesce = 1'b0;
     cfg.resume = resume;

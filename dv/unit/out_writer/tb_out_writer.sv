@@ -228,9 +228,6 @@ module tb_out_writer;
       cfg.qcfg[q].enable = 1'b1;
       cfg.qcfg[q].cpl_base = cpl_base[q];
       cfg.qcfg[q].ring_log = RING_LOG_W'(ring_log[q]);
-      for (int w = 0; w < WINDOWS; w++) begin
-        cfg.window[q][w] = '0;
-      end
     end
     cfg.quiesce = 1'b0;
     cfg.resume = '0;

@@ -252,6 +252,20 @@ module tb_regs;
     end
   end
 
+  // Move the lookup selects at random every cycle, except while a sweep sets them
+  bit lookup_sweep;
+
+  always @(negedge clk) begin
+    if (!lookup_sweep) begin
+      cfg.ring_queue = 4'($urandom());
+      cfg.format_queue = 4'($urandom());
+      cfg.format_window = 2'($urandom());
+      cfg.cap_queue = 4'($urandom());
+      cfg.dispatch_queue = 4'($urandom());
+      cfg.dispatch_window = 2'($urandom());
+    end
+  end
+
   // Count control pulses
   always @(posedge clk) begin
     if (rst_n) begin
@@ -335,6 +349,12 @@ module tb_regs;
     small_status.mem_id_error = 1'b0;
     small_abort.flush = '0;
     small_abort.release_q = '0;
+    small_cfg.ring_queue = '0;
+    small_cfg.format_queue = '0;
+    small_cfg.format_window = '0;
+    small_cfg.cap_queue = '0;
+    small_cfg.dispatch_queue = '0;
+    small_cfg.dispatch_window = '0;
   endfunction
 
   function automatic void inputs_reset();
@@ -678,15 +698,8 @@ module tb_regs;
           || cfg.qcfg[q].cap_chunks !== m_cap[q][3]) begin
         fail($sformatf("queue %0d configuration output differs from the model", q));
       end
-      for (int w = 0; w < WINDOWS; w++) begin
-        if (cfg.window[q][w].base !== m_window_base[q][w]
-            || cfg.window[q][w].rows !== m_window_rows[q][w]
-            || cfg.window[q][w].stride !== m_window_stride[q][w]
-            || cfg.window[q][w].dim !== m_window_dim[q][w]
-            || cfg.window[q][w].fmt !== elem_fmt_e'(m_window_fmt[q][w])
-            || cfg.window[q][w].valid !== m_window_valid[q][w]) begin
-          fail($sformatf("queue %0d window %0d output differs from the model", q, w));
-        end
+      if (cfg.enable[q] !== m_enable[q] || cfg.tail[q] !== m_tail[q]) begin
+        fail($sformatf("queue %0d fetch view differs from the model", q));
       end
       if (seen_resume[q] != expected_resume[q] || seen_reset[q] != expected_reset[q]) begin
         fail($sformatf(
@@ -701,6 +714,45 @@ module tb_regs;
     end
     if (cfg.quiesce !== m_quiesce) fail("quiesce output differs from the model");
     checks++;
+    check_lookups();
+  endtask
+
+  // Select every queue and window in turn and check each lookup a cycle later
+  task automatic check_lookups();
+    lookup_sweep = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int w = 0; w < WINDOWS; w++) begin
+        cfg.ring_queue = 4'(q);
+        cfg.format_queue = 4'(q);
+        cfg.format_window = 2'(w);
+        cfg.cap_queue = 4'(q);
+        cfg.dispatch_queue = 4'(q);
+        cfg.dispatch_window = 2'(w);
+        @(negedge clk);
+        if (cfg.ring_base !== m_ring_base[q][63:6] || cfg.ring_log !== m_ring_log[q]) begin
+          fail($sformatf("queue %0d ring lookup differs from the model", q));
+        end
+        if (cfg.cap_beats !== m_cap[q][0] || cfg.cap_slots !== m_cap[q][1]
+            || cfg.cap_acc !== m_cap[q][2] || cfg.cap_chunks !== m_cap[q][3]) begin
+          fail($sformatf("queue %0d cap lookup differs from the model", q));
+        end
+        if (cfg.format_dim !== m_window_dim[q][w]
+            || cfg.format_fmt !== elem_fmt_e'(m_window_fmt[q][w])
+            || cfg.format_valid !== m_window_valid[q][w]) begin
+          fail($sformatf("queue %0d window %0d format lookup differs from the model", q, w));
+        end
+        if (cfg.dispatch_setting.base !== m_window_base[q][w]
+            || cfg.dispatch_setting.rows !== m_window_rows[q][w]
+            || cfg.dispatch_setting.stride !== m_window_stride[q][w]
+            || cfg.dispatch_setting.dim !== m_window_dim[q][w]
+            || cfg.dispatch_setting.fmt !== elem_fmt_e'(m_window_fmt[q][w])
+            || cfg.dispatch_setting.valid !== m_window_valid[q][w]) begin
+          fail($sformatf("queue %0d window %0d lookup differs from the model", q, w));
+        end
+        checks++;
+      end
+    end
+    lookup_sweep = 1'b0;
   endtask
 
   task automatic exec_check_irq();
@@ -1358,6 +1410,16 @@ module tb_regs;
     if (small_cfg.qcfg[3].weight !== 8'h7 || small_cfg.qcfg[0].weight !== 8'h1) begin
       fail("reduced build configuration output wrong");
     end
+
+    // Look up the caps of the last queue and the first
+    small_write(hgm_queue_reg(3, O_CAP_SLOTS), 32'h23);
+    small_cfg.cap_queue = 2'd3;
+    @(negedge clk);
+    if (small_cfg.cap_slots !== 16'h23) fail("reduced build cap lookup of queue 3 wrong");
+    small_cfg.cap_queue = 2'd0;
+    @(negedge clk);
+    if (small_cfg.cap_slots !== 16'hFFFF) fail("reduced build cap lookup of queue 0 wrong");
+    checks += 2;
   endtask
 
   // Random traffic against the model
