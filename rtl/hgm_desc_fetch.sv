@@ -80,7 +80,6 @@ module hgm_desc_fetch
   logic [JSLOT_W-1:0] pick_slot;
   logic [DESC_IDX_W-1:0] pick_index;
   logic [ENTRY_W-1:0] pick_entry;
-  logic pick_settled;
   logic prep_valid;
   qindex_t last_queue;
 
@@ -144,12 +143,9 @@ module hgm_desc_fetch
     end
   end
 
-  // The ring lookup answers in the second cycle of a pick, which then settles. A
-  // new pick may start while a settled one moves on, so picks are at least two
-  // cycles apart and slots, ring indices and entries seen by the eligibility are
-  // never stale
-  assign pick_fire = (!pick_valid || (pick_settled && !prep_valid)) && |can_pick && entry_free
-      && !cfg.quiesce;
+  // Picks are at least two cycles apart, so slots, ring indices and entries
+  // seen by the eligibility are never stale
+  assign pick_fire = !pick_valid && |can_pick && entry_free && !cfg.quiesce;
 
   // Look up the ring, mask the slot, then add the base
   logic [ADDR_W-1:DESC_ALIGN_BITS] prep_base;
@@ -163,18 +159,16 @@ module hgm_desc_fetch
 
   assign cfg.ring_queue = pick_queue;
   assign ar_load = prep_valid && (!mem_rd.ar_valid || mem_rd.ar_ready);
-  assign prep_load = pick_valid && pick_settled && (!prep_valid || ar_load);
+  assign prep_load = pick_valid && (!prep_valid || ar_load);
   assign ring_mask = DESC_IDX_W'((17'd1 << cfg.ring_log) - 17'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
-      pick_settled <= 1'b0;
       prep_valid <= 1'b0;
       mem_rd.ar_valid <= 1'b0;
       last_queue <= '0;
     end else begin
-      pick_settled <= !pick_fire;
       if (pick_fire) begin
         pick_valid <= 1'b1;
         last_queue <= pick_choice;

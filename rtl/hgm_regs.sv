@@ -518,10 +518,12 @@ module hgm_regs
     assign cfg.tail[q]   = qcfg_reg[q].tail;
   end
 
-  // Answer the fetch lookups a cycle after their selects
+  // Answer the ring lookup at once, because the fetch selects it from a register
+  // and takes the answer in the same cycle. The other lookups answer a cycle later.
+  assign cfg.ring_base = qcfg_reg[cfg.ring_queue].ring_base[ADDR_W-1:RING_ALIGN_BITS];
+  assign cfg.ring_log  = qcfg_reg[cfg.ring_queue].ring_log;
+
   always_ff @(posedge clk) begin
-    cfg.ring_base <= qcfg_reg[cfg.ring_queue].ring_base[ADDR_W-1:RING_ALIGN_BITS];
-    cfg.ring_log <= qcfg_reg[cfg.ring_queue].ring_log;
     cfg.format_dim <= window_reg[cfg.format_queue][cfg.format_window].dim;
     cfg.format_fmt <= window_reg[cfg.format_queue][cfg.format_window].fmt;
     cfg.format_valid <= window_reg[cfg.format_queue][cfg.format_window].valid;

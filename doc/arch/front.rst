@@ -79,9 +79,11 @@ The descriptor fetch sees ``ENABLE`` and the tail of every queue on
 ``cfg.enable`` and ``cfg.tail``. It needs the other settings of only one queue
 at a time, so it looks them up instead of taking every queue's rings and
 windows in parallel, which would give it about 2,700 more ports in the reduced
-build. For each lookup the fetch drives a select, and the register block
-answers at the next edge from a register with the setting as it stood in the
-cycle of the select.
+build. For each lookup the fetch drives a select. The register block answers
+the ring lookup in the same cycle, straight from the configuration registers,
+because the fetch selects it from a register and takes the answer at the next
+edge. It answers every other lookup at the next edge from a register, with the
+setting as it stood in the cycle of the select.
 
 .. list-table::
    :header-rows: 1
@@ -139,12 +141,12 @@ reserves a slot, a landing entry and the fetch index, which advances by one.
 The slot is the lowest free one whose fence (below) is low, or the lowest free
 one when every free slot is fenced.
 The picked queue selects the ring lookup of the register block (see `Fetch
-view`_), which answers in the second cycle of the pick. The prep stage then
-takes the ring base and masks the index with the ring size, and the cycle
-after forms ``ring_base + (fetch mod 2^ring_log) * 64`` into the AR register.
-The read is presented from the fourth clock edge after the pick. A new pick can
-start in the cycle in which the previous one moves on, so the fetch issues at
-most one descriptor read every two cycles.
+view`_). In the next cycle the prep stage takes the ring base and masks the
+index with the ring size, and the cycle after forms
+``ring_base + (fetch mod 2^ring_log) * 64`` into the AR register. The read is
+presented from the third clock edge after the pick. A new pick can start once
+the previous one has moved on, so the fetch issues at most one descriptor read
+every two cycles.
 
 There are four landing entries. The ARID tag is the entry number. Reads return
 in any order and their beats may interleave, so each entry counts its own

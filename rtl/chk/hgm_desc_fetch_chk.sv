@@ -3,38 +3,36 @@
 module hgm_desc_fetch_chk
   import hgm_pkg::*;
 #(
-    parameter int NUM_QUEUES = 16,
-    localparam int QUEUE_INDEX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1
+    parameter int NUM_QUEUES = 16
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      ar_valid,
-    input logic                      ar_ready,
-    input logic  [       ADDR_W-1:0] ar_addr,
-    input logic  [    MEM_TAG_W-1:0] ar_tag,
-    input logic  [      QUEUE_W-1:0] ar_queue,
-    input logic  [      JSLOT_W-1:0] ar_job,
-    input logic                      job_valid,
-    input logic                      bad_valid,
-    input logic  [      QUEUE_W-1:0] job_qid,
-    input logic  [      JSLOT_W-1:0] job_slot,
-    input logic  [    JOB_SLOTS-1:0] fence           [NUM_QUEUES],
-    input logic                      fault_valid,
-    input logic                      job_window_valid,
-    input logic  [        DIM_W-1:0] job_dim,
-    input mode_e                     job_mode,
-    input logic  [      SLICE_W-1:0] job_last_slice,
-    input logic                      pick_fire,
-    input logic                      pick_active,
-    input logic  [QUEUE_INDEX_W-1:0] pick_queue,
-    input logic  [QUEUE_INDEX_W-1:0] ring_queue,
-    input logic                      prep_load,
-    input logic                      quiesce,
-    input logic                      quiesced,
-    input logic  [   NUM_QUEUES-1:0] busy,
-    input logic  [              1:0] in_flight       [NUM_QUEUES],
-    input logic  [    JOB_SLOTS-1:0] slot_used       [NUM_QUEUES]
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ar_valid,
+    input logic                   ar_ready,
+    input logic  [    ADDR_W-1:0] ar_addr,
+    input logic  [ MEM_TAG_W-1:0] ar_tag,
+    input logic  [   QUEUE_W-1:0] ar_queue,
+    input logic  [   JSLOT_W-1:0] ar_job,
+    input logic                   job_valid,
+    input logic                   bad_valid,
+    input logic  [   QUEUE_W-1:0] job_qid,
+    input logic  [   JSLOT_W-1:0] job_slot,
+    input logic  [ JOB_SLOTS-1:0] fence           [NUM_QUEUES],
+    input logic                   fault_valid,
+    input logic                   job_window_valid,
+    input logic  [     DIM_W-1:0] job_dim,
+    input mode_e                  job_mode,
+    input logic  [   SLICE_W-1:0] job_last_slice,
+    input logic                   pick_fire,
+    input logic                   pick_active,
+    input logic                   quiesce,
+    input logic                   quiesced,
+    input logic  [NUM_QUEUES-1:0] busy,
+    input logic  [           1:0] in_flight       [NUM_QUEUES],
+    input logic  [ JOB_SLOTS-1:0] slot_used       [NUM_QUEUES]
 );
+
+  localparam int QUEUE_INDEX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
   // Read request holds until taken
   a_ar_held :
@@ -81,12 +79,6 @@ module hgm_desc_fetch_chk
   a_pick_active :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> pick_active && !quiesce);
 
-  // The ring base and size that the prep stage takes were looked up for its own pick
-  a_ring_lookup_current :
-  assert property (@(posedge clk) disable iff (!rst_n) prep_load |-> $past(
-      ring_queue
-  ) == pick_queue);
-
   // Quiesced means no job slot is held and nothing is fetched
   a_quiesced_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,9 +117,6 @@ bind hgm_desc_fetch hgm_desc_fetch_chk #(
     .job_last_slice  (job.fields.last_slice),
     .pick_fire       (pick_fire),
     .pick_active     (abort.state[pick_choice] == hgm_pkg::QSTATE_ACTIVE),
-    .pick_queue      (pick_queue),
-    .ring_queue      (cfg.ring_queue),
-    .prep_load       (prep_load),
     .quiesce         (cfg.quiesce),
     .quiesced        (status.quiesced),
     .busy            (status.busy),

@@ -151,13 +151,12 @@ module hgm_regs_chk
   };
   assign dispatch_selected = window[dispatch_queue][dispatch_window];
 
-  // Each lookup answers with the setting it selected in the cycle before
+  // The ring lookup answers in the cycle of its select
   a_ring_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_base == $past(
-      ring_base_selected
-  ) && ring_log == $past(
-      ring_log_selected
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_base == ring_base_selected && ring_log == ring_log_selected);
+
+  // Each other lookup answers with the setting it selected in the cycle before
   a_format_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
       {format_dim, format_fmt, format_valid} == $past(

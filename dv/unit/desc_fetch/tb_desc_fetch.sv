@@ -205,10 +205,12 @@ module tb_desc_fetch;
     cfg.quiesce = quiesce;
   endfunction
 
-  // Answer the setting lookups from registers, as the register block does
+  // Answer the ring lookup at once and the others from registers, as the
+  // register block does
+  assign cfg.ring_base = ring_base[cfg.ring_queue][ADDR_W-1:6];
+  assign cfg.ring_log  = ring_log[cfg.ring_queue];
+
   always_ff @(posedge clk) begin
-    cfg.ring_base <= ring_base[cfg.ring_queue][ADDR_W-1:6];
-    cfg.ring_log <= ring_log[cfg.ring_queue];
     cfg.format_dim <= win[cfg.format_queue][cfg.format_window].dim;
     cfg.format_fmt <= win[cfg.format_queue][cfg.format_window].fmt;
     cfg.format_valid <= win[cfg.format_queue][cfg.format_window].valid;
