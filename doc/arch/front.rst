@@ -113,13 +113,14 @@ Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_regs rtl/front.f`` synthesizes the full-size register
-block (109,587 cells) and times it at the slow corner before placement, with
+block (109,516 cells) and times it at the slow corner before placement, with
 30% of the period as input and output delay on every port. The worst path runs
-from ``status.beat_queue`` to a queue's beat counter with +483.7 ps of slack,
-and the worst register-to-register path, from the held write strobe to a queue
-configuration register, has +997.3 ps. The lookups add a 64-to-1 window select
-and two 16-to-1 queue selects, and every path from a select to its answer
-register has at least +987.2 ps.
+from ``status.beat_queue`` to a queue's beat counter with +517.3 ps of slack.
+The ring lookup is the only path from an input to an output, a 16-to-1 select
+from ``cfg.ring_queue`` to ``cfg.ring_base``, and has +528.3 ps within the 40%
+of the period that the two port delays leave it. The other lookups add a
+64-to-1 window select and two 16-to-1 queue selects that end at their answer
+registers.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
@@ -290,12 +291,13 @@ Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_desc_fetch rtl/front.f`` synthesizes the full-size
-fetch (24,571 cells, 17,751 of them in ``hgm_desc_check``) and times it at the
+fetch (24,665 cells, 14,583 of them in ``hgm_desc_check``) and times it at the
 slow corner before placement, with 30% of the period as input and output delay
 on every port. The worst path runs from ``abort.jobs`` through the drop
-decision to ``job.valid`` with +281.6 ps of slack. The worst
-register-to-register path lies in the check pipeline, from a staged entry to
-its third-stage product, with +508.3 ps.
+decision to ``job.valid`` with +283.5 ps of slack. The worst path of the check
+pipeline, from a staged entry to its third-stage product, has +588.5 ps. The
+ring lookup select is ``pick_queue``, a register, so it adds no path from an
+input to an output.
 
 Ports
 ^^^^^
@@ -437,7 +439,7 @@ against each other. You run them with ``make unit-regs``,
        robin, random traffic on four queues with their own caps,
        out-of-order interleaved reads, faults, resumes and resets, reset in
        mid-traffic
-     - Passes, 2,237 checks
+     - Passes, 2,165 checks
    * - ``mem_port``
      - Routing of interleaved out-of-order R and B, round robin, stray R and
        B IDs, backpressure on every channel, reset in mid-traffic with
