@@ -110,6 +110,27 @@ $(LOG_DIR)/unit-%.log: $(UNIT_DIR)/%/sim $$(if $$(wildcard dv/unit/$$*/gen.py),$
 	  echo "time: unit-$* $$(( $$(date +%s) - start )) s" >> $@.run; \
 	  mv $@.run $@; grep -E "^(PASS|FAIL): " $@
 
+# The fair arbiter's waiters case again at a second seed, on the unit's own binary,
+# so that make test checks the claim wait bound on two draws
+FAIR_ARB_WAITERS_SEED := 7
+$(LOG_DIR)/unit-fair_arb_waiters.log: $(UNIT_DIR)/fair_arb/sim
+	@mkdir -p $(@D) $(COV_DIR)
+	@start=$$(date +%s); \
+	  $(UNIT_DIR)/fair_arb/sim +verilator+rand+reset+2 +verilator+seed+$(FAIR_ARB_WAITERS_SEED) \
+	  +fair_arb_test=waiters +build_dir=$(UNIT_DIR)/fair_arb \
+	  +verilator+coverage+file+$(COV_DIR)/unit-fair_arb_waiters.dat > $@.run 2>&1; status=$$?; \
+	  sed -i "s/^\(PASS\|FAIL\): fair_arb/\1: fair_arb_waiters/" $@.run; \
+	  if [ $$status -ne 0 ] && ! grep -q "^FAIL: " $@.run; then echo "FAIL: fair_arb_waiters (exit status $$status)" >> $@.run; fi; \
+	  grep -q -E "^(PASS|FAIL): " $@.run || echo "FAIL: fair_arb_waiters (no result line)" >> $@.run; \
+	  echo "time: unit-fair_arb_waiters $$(( $$(date +%s) - start )) s" >> $@.run; \
+	  mv $@.run $@; grep -E "^(PASS|FAIL): " $@
+
+.PHONY: unit-fair_arb_waiters
+unit-fair_arb_waiters:
+	@rm -f $(LOG_DIR)/unit-fair_arb_waiters.log
+	@$(MAKE) --no-print-directory $(LOG_DIR)/unit-fair_arb_waiters.log
+	@grep -q "^PASS: " $(LOG_DIR)/unit-fair_arb_waiters.log && ! grep -q "^FAIL: " $(LOG_DIR)/unit-fair_arb_waiters.log
+
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	@rm -f $(LOG_DIR)/unit-$*.log
 	@$(MAKE) --no-print-directory $(LOG_DIR)/unit-$*.log
@@ -125,7 +146,7 @@ unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 # Every self-checking test, the long top-level builds and runs first. A test
 # that leaves no log (a failed build) is counted as a failure under its own name
 TEST_LOGS := $(TOP_LOGS) $(if $(wildcard dv/ref/ref.mk),$(LOG_DIR)/cross-check.log) \
-  $(addprefix $(LOG_DIR)/unit-,$(addsuffix .log,$(UNIT_TESTS)))
+  $(addprefix $(LOG_DIR)/unit-,$(addsuffix .log,$(UNIT_TESTS))) $(LOG_DIR)/unit-fair_arb_waiters.log
 
 $(LOG_DIR)/cross-check.log: $(wildcard dv/ref/* dv/model/* dv/tests/cases/*)
 	@mkdir -p $(@D)

@@ -238,11 +238,29 @@ blocks and CSR chunks. The rules below keep every queue live.
   slice that already owns one. The arbiter sees every stream's oldest request,
   so when no block can be had the first request waits in its offer register
   while the queue's streams whose slices own a block are served.
-* Queues that wait for a block are served in arrival order through a waiter
-  FIFO. No later waiter takes freed space while the oldest waiter's block does
-  not fit.
 * Each queue has 8 accumulator vectors reserved, so it can always hold one
-  block of the largest size. The rest is shared.
+  block of the largest size once its own rows free it. The rest is shared.
+* The shared space is divided by weight among the queues with work. A queue is
+  under its share while its shared vectors times the weight sum stay below the
+  shared size times its weight. The flag is refreshed for one queue per cycle
+  and cleared at each shared grant, so a queue takes at most one shared block
+  per refresh.
+* Queues whose first request finds no block wait by age. The first waiter is
+  the oldest eligible waiter under its share, or the oldest eligible waiter when
+  none is under it. A waiter held by its own caps, disabled, paused or with its
+  job aborting is passed over, so it never holds up other queues, and a
+  withdrawn request leaves the waiters.
+* The first waiter claims the aligned region of its block size with the fewest
+  vectors in use. No new block is placed there, and every block in it belongs
+  to a row slice that drains without new blocks, so the region empties within
+  the bound that the Interface states from the remaining nonzeros of those row
+  slices. Outside the claim allocation goes on, but no queue over its share
+  takes shared space while an eligible waiter under its share waits.
+* A queue at weight or quantum 0 starts no row slice. Its row slices in the
+  shared space go on at a credit of 8 beats per round while a claim is in
+  force, so no register setting leaves shared space held by rows that cannot
+  move when another queue needs it. Nothing is taken
+  back from a queue over its share.
 * A pre-found free block of any size class that overlaps a granted block is
   invalidated before the next grant can use it, and search results in flight
   that overlap it are discarded.

@@ -516,6 +516,79 @@ Streamer progress and area
        ``csr_stream_full`` and ``csr_stream_min``, top-level ``stream_lag``
        tests (rows whose low 8 bits alias across jobs)
 
+Review of weighted accumulator sharing
+--------------------------------------
+
+The first build shared the accumulator space beyond each queue's reservation in
+arrival order, which is not sharing by weight, and its waits had no stated
+bound. The design was changed so that the shared space is divided by weight
+among the queues with work, with waiters under and over their share. One
+reader who had no part in the change reviewed it against the requirements and
+the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Reduced build. Queue A (weight 1, ``CAP_ACC`` 8) holds its reserved block
+       and its next row needs 8 shared vectors, so A becomes the first waiter.
+       Its cap fails every cycle, no other queue may take shared space, and the
+       shared space empties and stays idle. An abort, queue reset or disable of
+       A's waiting job leaves the lockout for good.
+     - Starvation, hang of the shared space
+     - The first waiter is the oldest eligible waiter, that is within its caps,
+       enabled, with non-zero ``WEIGHT`` and ``QUANTUM`` and its job not being
+       aborted. A waiter that is not eligible is passed over and keeps its
+       age. A waiter leaves when its request is granted or withdrawn by an
+       abort, a queue reset or ``ENABLE`` written 0.
+     - Top-level ``reduced_acc_passed_over``, unit ``fair_arb``
+       (``waiter_order``, a waiter held by its own cap), checker rule that a
+       waiter passed over is not eligible
+   * - A2
+     - The plan sized a row's block as ``ceil(dim/32)`` vectors rounded up, so a
+       dimension-1,024 row would take a 32-vector block, the whole shared space
+       of the reduced build.
+     - Plan text wrong
+     - None in the design, which already slices. A row over 256 elements is
+       reduced in slices, each its own pass with a block of at most 8 vectors,
+       and no slice takes a second block. The plan now says so.
+     - Top-level ``acc_weighted_shares`` (its dimension-1,024 queue),
+       ``three_slices``, ``formats`` and ``target2_fair``
+   * - A3
+     - Queue B's four one-vector rows of 10,000 nonzeros sit at vectors 31,
+       23, 15 and 7, and queue A waits for an aligned 8-vector block. No
+       aligned region empties for about 360,000 cycles while 28 vectors are
+       idle, and ``WEIGHT`` 0 on B makes the wait endless.
+     - Starvation
+     - The first waiter claims the aligned region of its size with the fewest
+       vectors in use. No new block is placed in the claim, and allocation goes
+       on outside it. A queue at ``WEIGHT`` or ``QUANTUM`` 0 starts no row
+       slice, and its row slices in the shared space go on at a credit of 8
+       beats while a claim is in force. The Interface bounds the wait from the
+       claim by the remaining nonzeros of the row slices in it.
+     - Top-level ``reduced_acc_claim_bound``, unit ``fair_arb`` (``waiters``
+       checks each wait from a claim against the bound, ``weight_zero`` pauses
+       a queue that holds shared space), checker rule that nothing is placed
+       inside a claim
+   * - A4
+     - Sixteen queues at equal weight, a share of 8 vectors each. Queue Q's
+       under flag is stale at 7 vectors, and Q takes a freed block in every
+       cycle until the rotation reaches it, ending near 14.
+     - Shares off weight
+     - A queue's under flag is cleared at each grant of a shared block, and a
+       compare that overlaps such a grant is dropped, so a queue takes at most
+       one shared block per compare.
+     - Top-level ``acc_equal_shares``, checker rules that an under flag comes
+       from a share test after the queue's last shared grant and that no queue
+       over its share takes shared space while an eligible waiter under its
+       share waits
+
 Other changes to the plan
 -------------------------
 

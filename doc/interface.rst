@@ -648,12 +648,14 @@ within the page. Pages of queues at or above ``NUM_QUEUES`` are unmapped.
      - ``WEIGHT``
      - RW
      - 1
-     - 7:0 arbitration weight
+     - 7:0 weight of the queue's share of gather beats and of the shared
+       accumulator space. 0 pauses the queue (see `Weight zero`_)
    * - 0x2C
      - ``QUANTUM``
      - RW
      - 8
-     - 7:0 beats of credit per unit of weight in each round
+     - 7:0 beats of credit per unit of weight in each round. 0 pauses the
+       queue (see `Weight zero`_)
    * - 0x30
      - ``CAP_BEATS``
      - RW
@@ -1376,6 +1378,29 @@ Arbitration and caps
        within 16 cycles of a weight or quantum change of another queue can
        take up to 15 cycles longer, because the arbiter works out one queue's
        credit per cycle
+   * - ``WEIGHT`` or ``QUANTUM`` written 0 while row slices of the queue hold
+       accumulator blocks
+     - The queue starts no new row slice from 20 cycles after the write. Row
+       slices that hold shared space go on at a credit of 8 beats per round
+       while a claim is in force, and the others wait for a non-zero setting
+   * - ``WEIGHT`` or ``QUANTUM`` written while the queue waits for shared
+       space
+     - The waiter keeps its age. It is passed over while either is 0, and its
+       share and that of every other queue follow the new ``W``, which can
+       move the first waiter and its claim
+   * - Cap of a waiting queue written below its waiting request's needs
+     - The waiter keeps its age and is passed over until its request fits
+       again. The next eligible waiter becomes first and claims a region
+   * - Abort of a waiting request's job, queue reset, or ``ENABLE`` written
+       0 while the queue waits for shared space
+     - The waiter leaves. When it was first, the next eligible waiter becomes
+       first and claims a region. A job that still runs after ``ENABLE`` is
+       cleared takes blocks from its reservation or from free shared space
+       without waiting in order
+   * - Block freed in the cycle a waiter joins, or two waiters join in one
+       cycle
+     - The order of waiters that join in one cycle is free, and a block freed
+       in that cycle can go to either of them or to the first waiter
    * - Cap lowered below the largest request of a dispatched job
      - The effective cap of the running jobs is the larger of the register
        and that request (and at least 2 chunks). The full cut applies from
@@ -1481,22 +1506,23 @@ reset and parameters`_).
 Resource sharing
 ----------------
 
+Gather bandwidth
+~~~~~~~~~~~~~~~~
+
 Gather bandwidth is shared by deficit round robin in beats. Every queue has a
 deficit counter. In each round a queue with work gains ``WEIGHT * QUANTUM``
 beats of credit. A request is granted when the queue's credit covers it, and
 its gather beats are then subtracted. An empty row slice moves no gather beats
 and is charged its ``write_beats`` instead, so a job of empty rows is shared
 fairly too. A queue keeps its credit while it has work and loses it when it has
-none. Its deficit never exceeds ``WEIGHT * QUANTUM`` plus its largest request,
+none. Its deficit never exceeds its credit per round plus its largest request,
 which is the larger of ``max_beats`` and the largest ``write_beats`` of an empty
 slice, ``(min(dim, 256) * osize + 62) / 32`` rounded down, over its dispatched
 jobs. A queue that cannot use its turn, because of its caps, its accumulator
 space or requests not yet prepared, therefore gets back at most one round of
 credit. Over time, queues with backlogged work receive gather beats in
 proportion to their weights. Within a queue, the four CSR streams are served
-in rotation, and which ready stream is granted first is free. A queue with weight 0 or quantum 0 gains no credit
-and is not granted anything until you raise it. Its descriptors are still
-fetched, and a fault, resume or queue reset still completes.
+in rotation, and which ready stream is granted first is free.
 
 You should give every queue the same quantum and set it no higher than 32
 beats. The default of 8 beats per unit of weight keeps the shares within the
@@ -1507,12 +1533,183 @@ grant the queue's outstanding beats, held slots and held accumulator vectors
 stay within ``CAP_BEATS``, ``CAP_SLOTS`` and ``CAP_ACC``. ``CAP_CHUNKS`` limits
 the queue's CSR staging chunks and is at least 2 in effect. A job is dispatched
 only if its largest request fits the caps (otherwise ``DESC_CAP``), and while
-it runs its caps never act below that request. Eight accumulator vectors are
-reserved for each queue, so every queue can always hold one block of the
-largest size. The rest of the accumulator is shared.
+it runs its caps never act below that request.
 
 Descriptor and CSR reads on the memory port are not weighted. The two read
 clients share the port in round robin.
+
+Accumulator space
+~~~~~~~~~~~~~~~~~
+
+Each row slice holds one accumulator block from its first request until the
+output writer has taken its last vector. A block is ``2^acc_class`` aligned
+vectors (see `Row slices and gather requests`_). The top ``8 * NUM_QUEUES``
+vectors are reserved, eight for each queue, so every queue can always hold one
+block of the largest size. The other ``S = ACC_VECTORS - 8 * NUM_QUEUES``
+vectors (128 at full size, 32 in the reduced build) are shared. A first
+request takes its block from its own queue's reservation when one fits there,
+and from the shared space otherwise.
+
+The shared space is divided by weight among the queues with work, the same
+queues that take part in the round robin. ``H[q]`` is the number of shared
+vectors that queue q holds, and ``W`` is the sum of ``WEIGHT`` over the queues
+with work whose ``WEIGHT`` and ``QUANTUM`` are both non-zero. Queue q is under
+its share while ``H[q] * W < S * WEIGHT[q]``, and over it otherwise. The
+arbiter refreshes the flag of one queue per cycle in rotation and clears it
+whenever it grants the queue a shared block, so a queue takes at most one
+shared block per refresh. With every queue backlogged and the shared space the
+limit, each queue's average ``H[q]`` is within one block of
+``S * WEIGHT[q] / W``.
+
+A queue becomes a waiter when one of its first requests cannot get a block,
+either because no block of its size is free in its reservation or in the part
+of the shared space it may use. Waiters are kept in order of age. A waiter is
+eligible while its waiting request fits the queue's caps, ``Q_CTRL.ENABLE`` is
+set, ``WEIGHT`` and ``QUANTUM`` are non-zero and the request's job is not being
+aborted. The first waiter is the oldest eligible waiter that is under its
+share, or the oldest eligible waiter when none is under its share. A waiter
+that is not eligible is passed over and keeps its age. A waiter leaves when its
+waiting request is granted its block, or when the request is withdrawn by an
+abort of its job, a queue reset or ``ENABLE`` written 0. A block granted to
+another row slice of the same queue does not end the wait.
+
+The first waiter claims the aligned region of its block size, in the shared
+space, that has the fewest vectors in use. No new block is placed inside the
+claim, and the first waiter takes the region once it has emptied. Outside the
+claim shared space is allocated as usual, except that while an eligible waiter
+that is under its share waits, a queue that is over its share takes no shared
+space. Blocks of one or two vectors are taken from the top of the free space
+and blocks of four or eight from the bottom. When the first waiter changes, its
+claim is dropped and the new first waiter claims a region of its own. Nothing
+is taken back: a queue over its share keeps its blocks until their row slices
+finish. The arbiter works out eligibility, the first waiter and the claim from
+registers, so each follows the change that causes it by one to three cycles.
+
+Weight zero
+~~~~~~~~~~~
+
+A queue whose ``WEIGHT`` or ``QUANTUM`` is 0 is paused. It starts no new row
+slice, so it takes no new block, never becomes a waiter and adds nothing to
+``W``. While a claim is in force, that is while a first waiter waits for
+shared space, the requests of its row slices whose block lies in the shared
+space are still granted, with a credit of 8 beats per round in place of
+``WEIGHT * QUANTUM``. Shared space is therefore never held by rows that cannot
+move when another queue needs it, and a paused queue moves nothing while no
+queue does. The requests of row slices whose block lies in the queue's own
+reservation wait until you raise the setting, and so do empty row slices. A
+waiter that is paused stays a waiter but is not eligible. The descriptors of a
+paused queue are still fetched, and a fault, resume or queue reset still
+completes.
+
+A queue paused before any of its row slices has started therefore moves no
+gather beat. When you pause a running queue, it issues nothing more than its
+deficit allows, except the remaining requests of its row slices that hold
+shared space, in the cycles in which a claim is in force.
+
+Wait for shared space
+~~~~~~~~~~~~~~~~~~~~~
+
+The wait of the first waiter is counted from the cycle its claim is made to
+the cycle its block is granted, while it stays the first waiter. It is at most
+
+.. code-block:: text
+
+   T = K * ((R + Rf) * Csum + 2 * Dsum) + R + Rf + P + 2 * Trt
+
+with the terms below. Every division is rounded up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Term
+     - Meaning
+   * - ``M``
+     - Largest latency of the memory in cycles, for a read on ``m_gather``
+       from the cycle ``ARVALID`` is raised to the first R beat, and for a
+       write on ``m_mem`` from the cycle ``AWVALID`` is raised to the B
+       response
+   * - ``D``
+     - ``8 + (M + 32) / 32``, the most cycles per beat that the return buffer
+       takes to release its beats when the output writer is the limit (rows of
+       one nonzero with the widest outputs, 64 writes outstanding)
+   * - ``Trt``
+     - ``M + 96 + RB_SLOTS * D``, the longest time from the grant of a request
+       to the release of its last beat, and from the grant of the last request
+       of a row slice to the free of its block
+   * - ``K``
+     - ``D + (M + 32) / NUM_TAGS``, the cycles per beat that the gather port
+       moves at least while requests wait
+   * - ``Cp``
+     - ``WEIGHT * QUANTUM`` of queue p, or 8 when either is 0
+   * - ``Lp``
+     - Largest request of queue p in beats, as in the deficit limit above
+   * - ``Csum``, ``Dsum``
+     - Sums of ``Cp`` and of ``Cp + Lp`` over the queues with work during the
+       wait
+   * - ``np``
+     - For each queue p with a row slice in the claim when it is made, the
+       largest number of requests still to be granted (remaining nonzeros of
+       the slice) of any such row slice
+   * - ``R``
+     - Largest over those queues of ``(4 * np * Lp + Cp + Lp) / Cp``, the
+       rounds in which every row slice in the claim is granted its last
+       request with the queue's four streams served in rotation
+   * - ``Rf``
+     - ``(5 * Lf + Cf) / Cf`` for the first waiter's queue f, the rounds in
+       which it is granted once the claim has emptied
+   * - ``P``
+     - Sum over the queues p in the claim of ``(4 * np * Lp / (Gp - Lp + 1))
+       * Trt``, where ``Gp`` is the smaller of ``CAP_BEATS`` and ``CAP_SLOTS``
+       of queue p, at least ``Lp``. A queue with ``Gp`` of ``RB_SLOTS`` or more
+       adds 0. This is the time a queue's own caps can hold its row slices
+
+The bound assumes that the memory takes every AR, AW and W transfer in the
+cycle it is offered, as the target memory does. Because a claim is held only
+while its owner is the first waiter, no claim stays in force (``claim_valid``
+high with one ``claim_queue``) for more than ``T + 2`` cycles. A waiter that is
+not first is not covered. While it stays under its share, only older eligible
+waiters that are under their share go ahead of it.
+
+The bound is a worst case. It charges every round with the full credit and
+largest request of every queue with work, and every beat with the slowest
+release of the return buffer, so the waits you measure are usually far below
+it.
+
+As an example, take the reduced build with the four queues at ``WEIGHT`` 1 and
+``QUANTUM`` 8, caps at their reset values and ``M`` of 384 cycles (800 ns).
+Queues 1, 2 and 3 run BF16 rows of ``dim`` 32 with FP32 outputs, so ``Lp`` is 5
+(2 gather beats, 5 write beats). Queue 1 holds one-vector blocks at vectors 7,
+15, 23 and 31 of the shared space for rows with 200 nonzeros left. Queue 0
+runs BF16 rows of ``dim`` 256, so ``L0`` is 33, and it waits for an
+eight-vector block. Every aligned eight-vector region holds one vector, and the
+claim holds one row slice of queue 1, so ``n1`` is 200. Then ``D`` is
+``8 + 416 / 32 = 21``, ``Trt`` is ``384 + 96 + 64 * 21 = 1,824``, ``K`` is
+``21 + 416 / 16 = 47``, ``Csum`` is 32, ``Dsum`` is ``41 + 3 * 13 = 80``,
+``R`` is ``(4 * 200 * 5 + 13) / 8 = 502``, ``Rf`` is ``(165 + 8) / 8 = 22``
+and ``P`` is 0, so
+
+.. code-block:: text
+
+   T = 47 * (524 * 32 + 160) + 524 + 0 + 3,648 = 799,788 cycles
+
+Testbenches can observe the sharing state in the arbiter instance
+``u_fair_arb`` of ``hgm_top``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``shared_held[q]``
+     - ``H[q]`` in vectors, including grants up to the previous cycle
+   * - ``claim_valid``
+     - A claim is in force
+   * - ``claim_queue``
+     - Queue of the first waiter that holds the claim
+   * - ``claim_base``, ``claim_class``
+     - First vector and size class of the claimed region
 
 Performance targets
 -------------------

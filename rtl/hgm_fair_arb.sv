@@ -47,6 +47,8 @@ module hgm_fair_arb
   localparam int ROOMS = 2;
   localparam int ROOM_GATHER = 0;
   localparam int ROOM_ACC = 1;
+  localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
+  localparam int SHARED_W = $clog2(SHARED_VECTORS + 1);
 
   initial begin
     if (NUM_QUEUES > MAX_QUEUES || (NUM_TAGS & (NUM_TAGS - 1)) != 0
@@ -101,9 +103,11 @@ module hgm_fair_arb
   logic [STREAMS-1:0] ready[NUM_QUEUES];
   logic [STREAMS-1:0] fits[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] work;
+  logic [STREAMS-1:0] rooms_ok[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] blocked;
   logic [JSLOT_W-1:0] blocked_job[NUM_QUEUES];
   logic [STREAM_W-1:0] blocked_stream[NUM_QUEUES];
+  logic [ACC_CLASS_W-1:0] blocked_class[NUM_QUEUES];
 
   // Resource counts and rooms
   logic [HELD_W-1:0] count[NUM_QUEUES][RESOURCES];
@@ -117,14 +121,18 @@ module hgm_fair_arb
   logic [QUEUE_BITS-1:0] last_queue;
   logic [ROOM_W-1:0] last_use[ROOMS];
   logic [ROOM_W-1:0] last_room[ROOMS];
+  logic last_shared;
+  logic [ACC_CLASS_W-1:0] last_class;
   logic beat_freed;
   logic [QUEUE_W-1:0] beat_freed_queue;
   logic slot_freed;
   logic [QUEUE_W-1:0] slot_freed_queue;
   logic acc_freed;
+  logic acc_freed_shared;
   logic [QUEUE_BITS-1:0] acc_freed_queue;
   logic [ACC_CLASS_W-1:0] acc_freed_class;
   logic acc_swept;
+  logic acc_swept_shared;
   logic [QUEUE_BITS-1:0] acc_swept_queue;
   logic [ACC_CLASS_W-1:0] acc_swept_class;
   logic tag_freed;
@@ -141,6 +149,7 @@ module hgm_fair_arb
   logic [ACC_CLASSES-1:0] cand_pending;
   logic [ACC_BITS-1:0] cand_base[ACC_CLASSES];
   logic freed_valid;
+  logic [ACC_BITS-1:0] freed_base;
   logic [QUEUE_BITS-1:0] freed_queue;
   logic [ACC_CLASS_W-1:0] freed_class;
   logic swept_valid;
@@ -151,17 +160,31 @@ module hgm_fair_arb
   logic [QUEUE_BITS-1:0] swept_queue;
   logic [ACC_CLASS_W-1:0] swept_class;
 
-  // Waiters
-  logic [NUM_QUEUES-1:0] waiting;
+  // Shares of the shared space. The count, the sum and the claim are also read by the
+  // bound checker and the top-level tests.
+  logic [SHARED_W-1:0] shared_held[NUM_QUEUES];
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read only by the bound checker
-  logic [NUM_QUEUES-1:0] waiter_head;
+  logic [WEIGHT_W+QUEUE_BITS:0] weight_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_QUEUES-1:0] shared_allowed;
-  logic [NUM_QUEUES-1:0] waiter_enter;
-  logic [NUM_QUEUES-1:0] waiter_leave;
-  logic [JSLOT_W-1:0] waiting_job[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] enabled;
+  logic [NUM_QUEUES-1:0] under;
+  logic [NUM_QUEUES-1:0] share_gate;
+  logic [STREAMS-1:0] row_shared[NUM_QUEUES];
+
+  // Waiters and the claim
+  logic [NUM_QUEUES-1:0] waiting;
   logic [STREAM_W-1:0] waiting_stream[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] under_waiting;
+  logic [NUM_QUEUES-1:0] first_waiter;
+  logic claim_valid;
+  logic [QUEUE_BITS-1:0] claim_queue;
+  logic [ACC_BITS-1:0] claim_base;
+  logic [ACC_CLASS_W-1:0] claim_class;
+  logic [SHARED_VECTORS-1:0] claim_mask;
+  logic claim_starting;
+  logic claim_empty;
+  logic [SHARED_VECTORS-1:0] shared_used;
+  logic [STREAMS-1:0] claim_take[NUM_QUEUES];
 
   // Scheduler
   logic [STREAMS-1:0] chosen[NUM_QUEUES];
@@ -382,39 +405,62 @@ module hgm_fair_arb
   assign ids_plenty   = tags_free > TAG_COUNT_W'((1 << BURSTS_W) - 1);
   assign slots_plenty = slots_free > SLOT_COUNT_W'((1 << BEATS_W) - 1);
 
-  // Eligibility of every head against rooms and blocks that include the last grant
+  // Rooms of every head
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        rooms_ok[q][s] = usage[q][s][ROOM_GATHER] <= room_eff[q][ROOM_GATHER]
+            && usage[q][s][ROOM_ACC] <= room_eff[q][ROOM_ACC];
+      end
+    end
+  end
+
+  // Over-share queues take no shared space while an eligible under-share waiter waits
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      share_gate[q] = under_waiting == '0 || under[q];
+      enabled[q] = cfg.qcfg[q].enable;
+    end
+  end
+
+  // Eligibility of every head against rooms and blocks that include the last grant. A paused
+  // queue goes on only with row slices that hold shared space, and only while a claim is in
+  // force, so that a weight write still stops it at once when no queue needs the space.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       work[q] = backlog[q];
       blocked[q] = 1'b0;
       blocked_job[q] = '0;
       blocked_stream[q] = '0;
+      blocked_class[q] = '0;
       for (int s = 0; s < STREAMS; s++) begin
         logic live;
-        logic rooms_ok;
+        logic running;
         logic shared_ok;
         logic shared_wait;
         logic [ACC_CLASS_W-1:0] acc_class;
         acc_class = head_class[q][s];
         live = head_valid[q][s] && !head_dead[q][s];
-        rooms_ok = usage[q][s][ROOM_GATHER] <= room_eff[q][ROOM_GATHER]
-            && usage[q][s][ROOM_ACC] <= room_eff[q][ROOM_ACC];
-        shared_ok = shared_allowed[q] && cand_ok[acc_class]
-            && (!waiting[q] || waiting_stream[q] == STREAM_W'(s));
-        shared_wait = shared_allowed[q] && cand_pending[acc_class]
-            && (!waiting[q] || waiting_stream[q] == STREAM_W'(s));
-        ready[q][s] = live && !barred[q][head_offer[q][s].job] && rooms_ok
-            && (!needs_block[q][s] || own_fit[q][acc_class] || shared_ok);
+        running = has_credit[q] || (!head_offer[q][s].first && row_shared[q][s] && claim_valid);
+        shared_ok = share_gate[q] && cand_ok[acc_class];
+        shared_wait = share_gate[q] && cand_pending[acc_class];
+        claim_take[q][s] = share_gate[q] && claim_valid && claim_empty && first_waiter[q]
+            && claim_queue == QUEUE_BITS'(q) && waiting_stream[q] == STREAM_W'(s);
+        // Keep the own fit, the latest input, at the last gate
+        ready[q][s] = live && running && !barred[q][head_offer[q][s].job] && rooms_ok[q][s]
+            && (!needs_block[q][s] || shared_ok || claim_take[q][s] || own_fit[q][acc_class]);
         fits[q][s] = (ids_plenty || gather_bursts[q][s] <= BURSTS_W'(tags_free))
             && (slots_plenty || gather_beats[q][s] <= BEATS_W'(slots_free));
         if (live) begin
           work[q] = 1'b1;
         end
-        if (live && !barred[q][head_offer[q][s].job] && needs_block[q][s] && rooms_ok
-            && !own_fit[q][acc_class] && !shared_ok && !shared_wait && !blocked[q]) begin
+        if (live && has_credit[q] && !barred[q][head_offer[q][s].job] && needs_block[q][s]
+            && rooms_ok[q][s] && !own_fit[q][acc_class] && !shared_ok && !shared_wait
+            && !claim_take[q][s] && !blocked[q]) begin
           blocked[q] = 1'b1;
           blocked_job[q] = head_offer[q][s].job;
           blocked_stream[q] = STREAM_W'(s);
+          blocked_class[q] = acc_class;
         end
       end
     end
@@ -479,8 +525,13 @@ module hgm_fair_arb
     commit_beats = commit_offer.empty ? '0 : commit_offer.beats;
     commit_bursts = commit_offer.empty ? '0 : commit_offer.bursts;
     commit_slot = commit_offer.empty ? '0 : slot_head;
-    commit_block = own_fit[commit_queue][acc_class] ? own_base[commit_queue][acc_class]
-        : cand_base[acc_class];
+    if (own_fit[commit_queue][acc_class]) begin
+      commit_block = own_base[commit_queue][acc_class];
+    end else if (cand_ok[acc_class]) begin
+      commit_block = cand_base[acc_class];
+    end else begin
+      commit_block = claim_base;
+    end
     chosen_use[ROOM_GATHER] = ROOM_W'(commit_beats);
     chosen_use[ROOM_ACC] = commit_needs_block ? ROOM_W'(1) << acc_class : '0;
   end
@@ -583,14 +634,16 @@ module hgm_fair_arb
   // Keep the grant port quiet while rst_n is low, the queue clears only at the first reset edge
   assign grant.valid  = (join_valid || queue_valid) && rst_n;
 
-  // Block bases of the open row slices
+  // Open row slices, and whether their block lies in the shared space
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int s = 0; s < STREAMS; s++) begin
         if (!rst_n || flush_release[q]) begin
           row_base_valid[q][s] <= 1'b0;
+          row_shared[q][s] <= 1'b0;
         end else if (granted[q][s] && needs_block[q][s]) begin
           row_base_valid[q][s] <= 1'b1;
+          row_shared[q][s] <= !own_fit[q][head_class[q][s]];
         end
       end
     end
@@ -616,8 +669,10 @@ module hgm_fair_arb
     slot_freed_queue <= free.slot_queue;
     acc_freed_queue  <= freed_queue;
     acc_freed_class  <= freed_class;
+    acc_freed_shared <= int'(freed_base) < SHARED_VECTORS;
     acc_swept_queue  <= swept_queue;
     acc_swept_class  <= swept_class;
+    acc_swept_shared <= int'(swept_base) < SHARED_VECTORS;
   end
 
   // Tag and slot rings
@@ -703,7 +758,9 @@ module hgm_fair_arb
     end else begin
       last_valid <= commit;
     end
-    last_queue <= commit_queue;
+    last_queue  <= commit_queue;
+    last_shared <= commit_needs_block && int'(commit_block) < SHARED_VECTORS;
+    last_class  <= commit_offer.acc_class;
     for (int r = 0; r < ROOMS; r++) begin
       last_use[r]  <= chosen_use[r];
       last_room[r] <= (chosen_room[r] > chosen_use[r]) ? chosen_room[r] - chosen_use[r] : '0;
@@ -723,69 +780,84 @@ module hgm_fair_arb
       .NUM_QUEUES (NUM_QUEUES),
       .ACC_VECTORS(ACC_VECTORS)
   ) u_acc_alloc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .own_fit     (own_fit),
-      .own_base    (own_base),
-      .cand_ok     (cand_ok),
-      .cand_pending(cand_pending),
-      .cand_base   (cand_base),
-      .claim_valid (commit && commit_needs_block),
-      .claim_base  (commit_block),
-      .claim_class (commit_offer.acc_class),
-      .claim_queue (commit_queue),
-      .claim_job   (commit_offer.job),
-      .free_valid  (free.acc_valid),
-      .free_base   (ACC_BITS'(free.acc_base)),
-      .free_class  (free.acc_class),
-      .sweep_start (abort.release_q[NUM_QUEUES-1:0]),
-      .sweep_jobs  (sweep_jobs),
-      .sweep_busy  (sweep_busy),
-      .freed_valid (freed_valid),
-      .freed_queue (freed_queue),
-      .freed_class (freed_class),
-      .swept_valid (swept_valid),
-      .swept_base  (swept_base),
-      .swept_queue (swept_queue),
-      .swept_class (swept_class)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .own_fit       (own_fit),
+      .own_base      (own_base),
+      .cand_ok       (cand_ok),
+      .cand_pending  (cand_pending),
+      .cand_base     (cand_base),
+      .take_valid    (commit && commit_needs_block),
+      .take_base     (commit_block),
+      .take_class    (commit_offer.acc_class),
+      .take_queue    (commit_queue),
+      .take_job      (commit_offer.job),
+      .claim_mask    (claim_mask),
+      .claim_starting(claim_starting),
+      .shared_used   (shared_used),
+      .free_valid    (free.acc_valid),
+      .free_base     (ACC_BITS'(free.acc_base)),
+      .free_class    (free.acc_class),
+      .sweep_start   (abort.release_q[NUM_QUEUES-1:0]),
+      .sweep_jobs    (sweep_jobs),
+      .sweep_busy    (sweep_busy),
+      .freed_valid   (freed_valid),
+      .freed_base    (freed_base),
+      .freed_queue   (freed_queue),
+      .freed_class   (freed_class),
+      .swept_valid   (swept_valid),
+      .swept_base    (swept_base),
+      .swept_queue   (swept_queue),
+      .swept_class   (swept_class)
   );
 
-  // Waiters for shared space. While a queue waits, only the stream it waits for may take
-  // shared space, and the queue leaves only when that stream gets its block. Otherwise the
-  // queue's other streams fragment the shared space with small blocks, or send the queue
-  // to the back of the order with blocks of their own, and a large block can starve.
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      waiter_enter[q] = blocked[q] && has_credit[q];
-      waiter_leave[q] = (commit && commit_needs_block && commit_queue == QUEUE_BITS'(q)
-          && commit_stream == waiting_stream[q])
-          || abort.jobs[q][waiting_job[q]] || abort.flush[q];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (!rst_n) begin
-        waiting_job[q] <= '0;
-        waiting_stream[q] <= '0;
-      end else if (waiter_enter[q] && !waiting[q]) begin
-        waiting_job[q] <= blocked_job[q];
-        waiting_stream[q] <= blocked_stream[q];
-      end
-    end
-  end
-
-  hgm_arb_waiters #(
-      .NUM_QUEUES(NUM_QUEUES)
-  ) u_waiters (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .enter      (waiter_enter),
-      .enter_start(pointer),
-      .leave      (waiter_leave),
-      .waiting    (waiting),
-      .head       (waiter_head),
-      .allowed    (shared_allowed)
+  // Shares of the shared space, waiters and the first waiter's claim
+  hgm_arb_share #(
+      .NUM_QUEUES (NUM_QUEUES),
+      .ACC_VECTORS(ACC_VECTORS)
+  ) u_share (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .weight        (weight),
+      .active        (has_credit),
+      .work          (work),
+      .enabled       (enabled),
+      .taken_valid   (last_valid && last_shared),
+      .taken_queue   (last_queue),
+      .taken_class   (last_class),
+      .freed_valid   (acc_freed && acc_freed_shared),
+      .freed_queue   (acc_freed_queue),
+      .freed_class   (acc_freed_class),
+      .swept_valid   (acc_swept && acc_swept_shared),
+      .swept_queue   (acc_swept_queue),
+      .swept_class   (acc_swept_class),
+      .enter         (blocked),
+      .enter_job     (blocked_job),
+      .enter_stream  (blocked_stream),
+      .enter_class   (blocked_class),
+      .enter_start   (pointer),
+      .take_valid    (commit && commit_needs_block),
+      .take_queue    (commit_queue),
+      .take_stream   (commit_stream),
+      .abort_jobs    (abort.jobs[0:NUM_QUEUES-1]),
+      .abort_flush   (abort.flush[NUM_QUEUES-1:0]),
+      .head_fits     (rooms_ok),
+      .barred        (barred),
+      .used          (shared_used),
+      .shared_held   (shared_held),
+      .weight_sum    (weight_sum),
+      .under         (under),
+      .waiting       (waiting),
+      .waiting_stream(waiting_stream),
+      .under_waiting (under_waiting),
+      .first_waiter  (first_waiter),
+      .claim_valid   (claim_valid),
+      .claim_queue   (claim_queue),
+      .claim_base    (claim_base),
+      .claim_class   (claim_class),
+      .claim_mask    (claim_mask),
+      .claim_starting(claim_starting),
+      .claim_empty   (claim_empty)
   );
 
   // Abort: jobs seen under abort are swept at release

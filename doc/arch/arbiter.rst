@@ -6,7 +6,7 @@ it the resources it needs: a run of return-buffer slots, one gather ID per
 burst and, for the first request of a row slice, an accumulator block. The
 arbiter only counts the gather IDs. The gather issuer takes the IDs themselves
 from its own pool. The arbiter grants at most one request per cycle and can
-grant in every cycle. It is built from six sub-modules:
+grant in every cycle. It is built from eight sub-modules:
 
 .. list-table::
    :header-rows: 1
@@ -22,8 +22,13 @@ grant in every cycle. It is built from six sub-modules:
      - Free bitmap, per-class candidates, owner RAMs and abort sweep
    * - ``hgm_arb_block_search``
      - Two-stage search for one size class of the shared space
+   * - ``hgm_arb_share``
+     - Shared vectors held per queue, the weight sum and the under-share flags
    * - ``hgm_arb_waiters``
-     - Arrival order of queues waiting for shared accumulator space
+     - Waiters for shared accumulator space by age, their eligibility and the
+       first waiter
+   * - ``hgm_arb_claim``
+     - Search and hold of the first waiter's claim
    * - ``hgm_arb_credit_scan``
      - Credit and deficit limit of every queue, with marks for changed
        weights and quanta
@@ -187,9 +192,15 @@ exceeds ``WEIGHT * QUANTUM`` plus the largest request, and a queue that could
 not use its turn (caps, blocks, offers still being prepared) gets at most one
 round of credit back. There is no catch-up allowance beyond this bound.
 
-A queue with weight 0 or quantum 0 gains no credit and never wins a turn, even
-with deficit left over. Its requests stay in their registers until you raise
-the weight.
+A queue with weight 0 or quantum 0 is paused. Its credit is 8 beats, but only
+heads that continue a row slice whose block lies in the shared space are ready,
+and only while a claim is in force, so it never starts a row slice and its
+slices in its own reservation wait. A flag per stream, set when the slice's
+first request is granted, tells whether its block is shared. The paused queue
+therefore finishes the row slices that hold shared space when another queue
+waits for that space, and otherwise wins no turn until you raise the setting.
+The claim condition keeps a weight write a prompt stop whenever no queue needs
+the space.
 
 One multiplier in ``hgm_arb_credit_scan`` computes the credit ``WEIGHT *
 QUANTUM`` and the limit of every queue. It reads one queue per cycle, and the
@@ -296,23 +307,57 @@ cycle, so only a return of that block in between is excluded. Requests of a job
 slot under sweep are not granted, so blocks of a new job in that slot are never
 swept.
 
-Waiter order
-^^^^^^^^^^^^
+Shares of the shared space
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``hgm_arb_share`` counts ``shared_held[q]``, the shared vectors of each queue.
+A grant of a shared block is counted one cycle after its commit, a sweep one
+cycle after it frees, and a writer return two cycles after ``free.acc_valid``.
+The weight sum ``W`` is the sum of ``WEIGHT`` over the queues with work whose
+credit is non-zero, added in two registered stages of four queues and then four
+partial sums, so it trails the work by two cycles. One queue per cycle is read in rotation (its count,
+its weight and ``W``), and in the next cycle one 8x12 multiplier and a constant
+product give ``H * W < S * WEIGHT``, which is written into the queue's under
+flag. The count read misses the grant of the cycle before, so a compare of a
+queue granted a shared block in that cycle is dropped. A shared grant clears the
+flag one cycle after its commit, and the flag reads clear from that cycle on, so
+a queue takes at most one shared block per compare.
+
+Waiters and the claim
+^^^^^^^^^^^^^^^^^^^^^
 
 A queue joins the waiters when one of its ready-but-for-space heads needs a
-block that neither its own reservation nor an allowed shared candidate can
-give, no candidate of that class is pending, and the queue has a credit. The
-waiters are kept in arrival order by an age matrix. Queues that join in the
-same cycle are ordered by their distance from the round-robin pointer. While
-any queue waits, only the oldest waiter may take a block from the shared
-space, and only for the stream it waits for. Every queue can still use its own
-reservation. A waiter leaves when the stream it waits for is granted its block,
-or when the job it waits for is aborted or the queue is reset. A block granted
-to another stream of the same queue does not end the wait. Without these two
-rules the queue's other streams could fragment the shared space with small
-blocks, or send the queue to the back of the order with each block they take,
-and a large block could wait without bound. The oldest waiter always gets a block in the end, because its own
-reservation empties once its own rows finish.
+block that neither its own reservation, nor a shared candidate it may use, nor
+its claim can give, no candidate of that class is pending, the queue has a
+credit and ``ENABLE`` is set. The waiter keeps the stream, job slot and class of
+that head, and an age matrix orders the waiters. Queues that join in the same
+cycle are ordered by their distance from the round-robin pointer. A waiter
+leaves when the stream it waits for is granted a block, or when its job is
+aborted, the queue is reset or ``ENABLE`` is cleared. A block granted to another
+stream of the same queue does not end the wait.
+
+A waiter is eligible while its waiting head fits the queue's rooms, the queue is
+enabled and has a credit, and the job slot is not barred. The first waiter is
+the oldest eligible waiter whose under flag is set, or the oldest eligible waiter
+when none is. It is registered, so it trails the eligibility by one cycle, and a
+waiter that leaves in a cycle takes no part in the next choice. While a waiter
+that was eligible in the cycle before is under its share, a queue whose flag is
+clear sees no shared candidate and no claim. The eligibility of the cycle before
+is used here so that the caps, the rooms and the ``ENABLE`` inputs stay off the
+grant path.
+
+``hgm_arb_claim`` finds the first waiter's region in two stages. The first
+stage counts the used vectors of every aligned region of each class inside each
+group of eight shared vectors and keeps the least used region of the waiter's
+class per group. The second picks the least used group, the lowest on a tie.
+The claim is held from two cycles after the first waiter changes until it
+changes again, and it lapses at once when its owner stops being the first
+waiter. The search of the shared candidates sees the claimed vectors as used,
+and a registered candidate that lies inside the claim reads as pending, because
+it may have been found before the claim was made. A registered flag tells when
+the claim has emptied, and then the head that the owner waits with is ready
+with the claim as its block. The owner takes a free candidate outside the claim
+instead when there is one.
 
 Requests of row slices that already own a block never look at the allocator or
 the waiters. The block base of each (queue, stream) row slice is written from
@@ -356,12 +401,23 @@ register and of the payload RAM from the ports and asserts:
 * every pushed request costs at most the largest request of its job;
 * no queue exceeds a cap except by the floor, at every grant and across
   repeated aborts, slots are granted in ring order and never over-allocated,
-  the reserved gather IDs stay between 0 and ``NUM_TAGS``, no two live blocks
-  overlap, and shared space goes to the oldest waiter;
+  the reserved gather IDs stay between 0 and ``NUM_TAGS``, and no two live blocks
+  overlap;
+* ``shared_held`` equals the shared vectors granted less those freed, counted
+  from the grants, the writer returns and the sweep;
+* an under flag comes from a share test (with the checker's own weight sum) no
+  older than one rotation and after the queue's last shared grant;
+* no queue whose flag is clear takes shared space while a waiter that is surely
+  eligible (from the checker's own caps, counts, settings and abort view) has
+  its flag set;
+* no block is placed inside a claim except the owner's own block in the claim;
+* a waiter passed over by the first waiter was not surely eligible, or ranked
+  below it by class and age;
+* a queue paused for 20 cycles takes no first request;
 * every deficit stays within the largest credit plus the largest request the
-  queue has had since reset;
-* every credit equals its queue's ``WEIGHT * QUANTUM`` within the first two
-  bounds of the credit table in Deficit rule;
+  queue has had since reset, with 8 beats as the credit of a paused queue;
+* every credit equals its queue's ``WEIGHT * QUANTUM`` (8 when that is 0)
+  within the first two bounds of the credit table in Deficit rule;
 * a queue that keeps a ready head and a credit is granted before other queues
   get ``(L + 2) * (1 + sum over the other queues of (credit + L'))`` grants,
   with ``L`` its largest request and ``L'`` theirs.
@@ -402,8 +458,10 @@ computed from the models, not from the design.
        eight-vector block asked for together, in both orders
      - One grant, no overlap, the other served after a free
    * - ``waiters``
-     - Long rows of large blocks
-     - Shared space runs out, no first request waits over 20,000 cycles
+     - Both sizes, long rows of large blocks
+     - Shared space runs out, and the wait of every claim that ends in its
+       owner's grant is within the bound of the Interface, computed from the
+       row slices in the claim when it was made. At least five such claims
    * - ``caps``
      - Caps rewritten every 2,000 cycles, 30% of them to zero
      - No cap exceeded beyond the floor, grants in every round
@@ -411,8 +469,11 @@ computed from the models, not from the design.
      - Every cap zero from the start
      - Traffic completes on the floors alone
    * - ``weight_zero``
-     - One queue at weight 0, then raised
-     - No grant at weight 0, grants after
+     - One queue at weight 0, then raised. Then the queue paused while it holds
+       shared space
+     - No grant at weight 0, grants after. Once paused, no first request, no
+       request of a slice in its reservation and none without a claim in force
+       is taken, and its shared space comes back
    * - ``weight_latency``
      - Both sizes, every queue holding requests of 1 to 4 beats at weight 0.
        One queue at a time is started and stopped 32 times by its weight or
@@ -444,9 +505,13 @@ computed from the models, not from the design.
      - Beat share within 5% of weight share
    * - ``waiter_order``
      - Both sizes, every reservation and the shared space full, an older
-       waiter for 8 vectors and a younger one for 1 vector, space freed in
-       halves
-     - The younger waiter takes no shared space before the older one
+       waiter for 8 vectors and a younger one for 1 vector, both under their
+       share, and queue 0 over its share asking for 1 vector. The older waiter
+       held by its own vector cap for a while. Four vectors freed outside the
+       claim, then the claim's block
+     - The claim moves to the younger waiter while the older is over its cap
+       and back after. The younger waiter takes space outside the claim, queue
+       0 none before the older waiter, which gets exactly the claimed region
 
 .. list-table:: Unit results (``make unit-fair_arb``)
    :header-rows: 1

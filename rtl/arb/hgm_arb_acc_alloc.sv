@@ -23,11 +23,16 @@ module hgm_arb_acc_alloc
     output logic [   ACC_BITS-1:0] cand_base   [ACC_CLASSES],
 
     // Block taken by a grant
-    input logic                   claim_valid,
-    input logic [   ACC_BITS-1:0] claim_base,
-    input logic [ACC_CLASS_W-1:0] claim_class,
-    input logic [ QUEUE_BITS-1:0] claim_queue,
-    input logic [    JSLOT_W-1:0] claim_job,
+    input logic                   take_valid,
+    input logic [   ACC_BITS-1:0] take_base,
+    input logic [ACC_CLASS_W-1:0] take_class,
+    input logic [ QUEUE_BITS-1:0] take_queue,
+    input logic [    JSLOT_W-1:0] take_job,
+
+    // Region claimed by the first waiter, kept out of the candidates
+    input  logic [SHARED_VECTORS-1:0] claim_mask,
+    input  logic                      claim_starting,
+    output logic [SHARED_VECTORS-1:0] shared_used,
 
     // Block returned by the output writer
     input logic                   free_valid,
@@ -41,6 +46,7 @@ module hgm_arb_acc_alloc
 
     // Vectors handed back, for the per-queue counts
     output logic                   freed_valid,
+    output logic [   ACC_BITS-1:0] freed_base,
     output logic [ QUEUE_BITS-1:0] freed_queue,
     output logic [ACC_CLASS_W-1:0] freed_class,
     output logic                   swept_valid,
@@ -62,11 +68,11 @@ module hgm_arb_acc_alloc
   logic [QUEUE_BITS-1:0] writer_owner;
   logic [OWNER_W-1:0] sweep_owner;
 
-  logic claim_last_valid;
-  logic [ACC_BITS-1:0] claim_last_base;
-  logic [ACC_CLASS_W-1:0] claim_last_class;
-  logic [QUEUE_BITS-1:0] claim_last_queue;
-  logic [JSLOT_W-1:0] claim_last_job;
+  logic taken_valid;
+  logic [ACC_BITS-1:0] taken_base;
+  logic [ACC_CLASS_W-1:0] taken_class;
+  logic [QUEUE_BITS-1:0] taken_queue;
+  logic [JSLOT_W-1:0] taken_job;
 
   logic writer_valid;
   logic [ACC_BITS-1:0] writer_base;
@@ -114,8 +120,7 @@ module hgm_arb_acc_alloc
   // Free map with the block granted in the cycle before taken out
   always_comb begin
     for (int v = 0; v < ACC_VECTORS; v++) begin
-      free_now[v] = free_map[v] &&
-          !(claim_last_valid && covers(ACC_BITS'(v), claim_last_base, claim_last_class));
+      free_now[v] = free_map[v] && !(taken_valid && covers(ACC_BITS'(v), taken_base, taken_class));
     end
   end
 
@@ -161,7 +166,7 @@ module hgm_arb_acc_alloc
 
     always_comb begin
       for (int b = 0; b < Blocks; b++) begin
-        block_free[b] = &free_now[b*(1<<c)+:(1<<c)];
+        block_free[b] = &(free_now[b*(1<<c)+:(1<<c)] & ~claim_mask[b*(1<<c)+:(1<<c)]);
       end
     end
 
@@ -184,36 +189,37 @@ module hgm_arb_acc_alloc
     if (!rst_n) begin
       cand_valid <= '0;
       cand_discarded <= '0;
-      claim_last_valid <= 1'b0;
+      taken_valid <= 1'b0;
     end else begin
       for (int c = 0; c < ACC_CLASSES; c++) begin
         logic hit;
-        hit = claim_last_valid &&
-            overlaps(search_base[c], ACC_CLASS_W'(c), claim_last_base, claim_last_class);
+        hit = (taken_valid && overlaps(search_base[c], ACC_CLASS_W'(c), taken_base, taken_class)) ||
+            claim_starting;
         cand_valid[c] <= search_found[c] && !hit;
         cand_discarded[c] <= search_found[c] && hit;
       end
-      claim_last_valid <= claim_valid;
+      taken_valid <= take_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    cand_base <= search_base;
-    claim_last_base <= claim_base;
-    claim_last_class <= claim_class;
-    claim_last_queue <= claim_queue;
-    claim_last_job <= claim_job;
+    cand_base   <= search_base;
+    taken_base  <= take_base;
+    taken_class <= take_class;
+    taken_queue <= take_queue;
+    taken_job   <= take_job;
   end
 
   always_comb begin
     for (int c = 0; c < ACC_CLASSES; c++) begin
       logic hit;
-      hit = claim_last_valid &&
-          overlaps(cand_base[c], ACC_CLASS_W'(c), claim_last_base, claim_last_class);
+      hit = taken_valid && overlaps(cand_base[c], ACC_CLASS_W'(c), taken_base, taken_class);
       cand_ok[c] = cand_valid[c] && !hit;
       cand_pending[c] = cand_discarded[c] || (cand_valid[c] && hit);
     end
   end
+
+  assign shared_used = ~free_now[SHARED_VECTORS-1:0];
 
   // Register writer returns
   always_ff @(posedge clk) begin
@@ -227,7 +233,7 @@ module hgm_arb_acc_alloc
   end
 
   // Owner RAMs, written one cycle after the grant
-  assign owner_write = {claim_last_queue, claim_last_job, claim_last_class};
+  assign owner_write = {taken_queue, taken_job, taken_class};
 
   hgm_ram_1r1w #(
       .WIDTH  (QUEUE_BITS),
@@ -235,9 +241,9 @@ module hgm_arb_acc_alloc
       .REGFILE(1'b1)
   ) u_writer_owner (
       .clk    (clk),
-      .wr_en  (claim_last_valid),
-      .wr_addr(claim_last_base),
-      .wr_data(claim_last_queue),
+      .wr_en  (taken_valid),
+      .wr_addr(taken_base),
+      .wr_data(taken_queue),
       .rd_en  (free_valid),
       .rd_addr(free_base),
       .rd_data(writer_owner)
@@ -249,8 +255,8 @@ module hgm_arb_acc_alloc
       .REGFILE(1'b1)
   ) u_sweep_owner (
       .clk    (clk),
-      .wr_en  (claim_last_valid),
-      .wr_addr(claim_last_base),
+      .wr_en  (taken_valid),
+      .wr_addr(taken_base),
       .wr_data(owner_write),
       .rd_en  (sweep_active),
       .rd_addr(sweep_pointer),
@@ -258,6 +264,7 @@ module hgm_arb_acc_alloc
   );
 
   assign freed_valid = writer_valid;
+  assign freed_base  = writer_base;
   assign freed_queue = writer_owner;
   assign freed_class = writer_class;
 
@@ -322,7 +329,7 @@ module hgm_arb_acc_alloc
       free_map <= '1;
     end else begin
       for (int v = 0; v < ACC_VECTORS; v++) begin
-        if (claim_last_valid && covers(ACC_BITS'(v), claim_last_base, claim_last_class)) begin
+        if (taken_valid && covers(ACC_BITS'(v), taken_base, taken_class)) begin
           free_map[v] <= 1'b0;
         end else if ((writer_valid && covers(
                 ACC_BITS'(v), writer_base, writer_class
@@ -341,7 +348,7 @@ module hgm_arb_acc_alloc
       owner_valid <= '0;
     end else begin
       for (int v = 0; v < ACC_VECTORS; v++) begin
-        if (claim_last_valid && claim_last_base == ACC_BITS'(v)) begin
+        if (taken_valid && taken_base == ACC_BITS'(v)) begin
           owner_valid[v] <= 1'b1;
         end else if ((writer_valid && writer_base == ACC_BITS'(v))
             || (sweep_hit && sweep_read_base == ACC_BITS'(v))) begin

@@ -21,6 +21,9 @@ module hgm_arb_credit_scan
     output logic [NUM_QUEUES-1:0] has_credit
 );
 
+  // A paused queue finishes its row slices in the shared space at this credit
+  localparam int PAUSED_CREDIT = 8;
+
   // Settings as last read, and queues whose register has moved since
   logic [WEIGHT_W-1:0] seen_weight[NUM_QUEUES];
   logic [QUANTUM_W-1:0] seen_quantum[NUM_QUEUES];
@@ -132,8 +135,9 @@ module hgm_arb_credit_scan
         limit[q] <= '0;
         has_credit[q] <= 1'b0;
       end else if (product_visit[q]) begin
-        credit[q] <= product;
-        limit[q] <= DEFICIT_W'(product) + DEFICIT_W'(product_largest);
+        credit[q] <= (product == '0) ? CREDIT_W'(PAUSED_CREDIT) : product;
+        limit[q] <= ((product == '0) ? DEFICIT_W'(PAUSED_CREDIT) : DEFICIT_W'(product))
+            + DEFICIT_W'(product_largest);
         has_credit[q] <= product != '0;
       end
     end

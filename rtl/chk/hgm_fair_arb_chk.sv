@@ -12,7 +12,10 @@ module hgm_fair_arb_chk
     localparam int ACC_BITS = $clog2(ACC_VECTORS),
     localparam int NUM_OFFERS = NUM_QUEUES * STREAMS,
     localparam int OFFER_BITS = $clog2(NUM_OFFERS),
-    localparam int CREDIT_W = DEFICIT_W - 1
+    localparam int CREDIT_W = DEFICIT_W - 1,
+    localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE,
+    localparam int SHARED_W = $clog2(SHARED_VECTORS + 1),
+    localparam int WEIGHT_SUM_W = WEIGHT_W + QUEUE_BITS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -72,11 +75,23 @@ module hgm_fair_arb_chk
     input logic [STREAMS-1:0] ready[NUM_QUEUES],
     input logic [DEFICIT_W-1:0] deficit[NUM_QUEUES],
     input logic [CREDIT_W-1:0] credit[NUM_QUEUES],
-    input logic [NUM_QUEUES-1:0] waiting,
-    input logic [NUM_QUEUES-1:0] waiter_head
+    input logic [NUM_QUEUES-1:0] work,
+
+    // Shares, waiters and the claim
+    input logic [    SHARED_W-1:0] shared_held   [NUM_QUEUES],
+    input logic [WEIGHT_SUM_W-1:0] weight_sum,
+    input logic [  NUM_QUEUES-1:0] under,
+    input logic [  NUM_QUEUES-1:0] waiting,
+    input logic [    STREAM_W-1:0] waiting_stream[NUM_QUEUES],
+    input logic [  NUM_QUEUES-1:0] first_waiter,
+    input logic                    claim_valid,
+    input logic [  QUEUE_BITS-1:0] claim_queue,
+    input logic [    ACC_BITS-1:0] claim_base,
+    input logic [ ACC_CLASS_W-1:0] claim_class
 );
 
-  localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
+  // Credit of a paused queue, for the row slices it still finishes
+  localparam int PAUSED_CREDIT = 8;
 
   localparam int EXPECT_DEPTH = 8;
 
@@ -138,6 +153,13 @@ module hgm_fair_arb_chk
     return (elems * ((out_fmt == OUT_BF16) ? 2 : 4) + 31 + 31) / 32;
   endfunction
 
+  function automatic int credit_of(input logic [WEIGHT_W-1:0] weight,
+                                   input logic [QUANTUM_W-1:0] quantum);
+    int product;
+    product = int'(weight) * int'(quantum);
+    return (product == 0) ? PAUSED_CREDIT : product;
+  endfunction
+
   function automatic int floor_of(input int values[JOB_SLOTS]);
     int result;
     result = 0;
@@ -147,6 +169,16 @@ module hgm_fair_arb_chk
       end
     end
     return result;
+  endfunction
+
+  // Lowest cap the arbiter may still see
+  function automatic int cap_low(input int seen[4], input int floor_value);
+    int result;
+    result = seen[0];
+    for (int i = 1; i < 4; i++) begin
+      result = (seen[i] < result) ? seen[i] : result;
+    end
+    return (result > floor_value) ? result : floor_value;
   endfunction
 
   // Cap as the arbiter may still see it, a write takes up to three cycles to act
@@ -175,7 +207,41 @@ module hgm_fair_arb_chk
   longint joined_at[NUM_QUEUES];
   longint arrival[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] waiting_before;
-  logic [NUM_QUEUES-1:0] oldest_waiter;
+
+  // Shared vectors per queue from grants and frees, and the same events of the cycles before
+  int shared_count[NUM_QUEUES];
+  int count_before[NUM_QUEUES];
+  int acc_added[NUM_QUEUES];
+  int shared_added[NUM_QUEUES];
+  int returned[NUM_QUEUES];
+  int shared_freed[NUM_QUEUES];
+  int shared_swept[NUM_QUEUES];
+  int returned_before[NUM_QUEUES][2];
+  int freed_before[NUM_QUEUES][2];
+  logic commit_shared;
+
+  // Waiters surely eligible, and who of them ranks first, as seen in the cycle before
+  logic [NUM_QUEUES-1:0] sure_eligible;
+  logic [NUM_QUEUES-1:0] sure_before;
+  logic [NUM_QUEUES-1:0] outranked;
+  logic into_claim;
+  logic owner_take;
+  logic first_known;
+  logic [NUM_QUEUES-1:0] under_before;
+  longint arrival_before[NUM_QUEUES];
+  int since_release[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] paused_settled;
+  logic [NUM_QUEUES-1:0] beat_back;
+  logic [NUM_QUEUES-1:0] slot_back;
+
+  // Last cycle each queue met its share test, and its last shared grant
+  longint share_met[NUM_QUEUES];
+  longint share_met_before[NUM_QUEUES];
+  longint shared_taken_at[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] work_before[2];
+  int weight_sum_expected;
+  logic settled;
+  logic share_settled;
 
   function automatic logic block_free(input logic [ACC_VECTORS-1:0] map, input int base,
                                       input int size);
@@ -185,6 +251,11 @@ module hgm_fair_arb_chk
       end
     end
     return 1'b1;
+  endfunction
+
+  function automatic logic blocks_overlap(input int base_a, input int class_a, input int base_b,
+                                          input int class_b);
+    return base_a < base_b + (1 << class_b) && base_b < base_a + (1 << class_a);
   endfunction
 
   // Heads and the taken request
@@ -239,25 +310,149 @@ module hgm_fair_arb_chk
       cycle_count <= cycle_count + 1;
       waiting_before <= waiting;
     end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      joined_at[q] <= arrival[q];
-    end
+    joined_at <= arrival;
   end
 
-  // Queues that join in the same cycle all count as oldest. The design orders them by the
+  // Queues that join in the same cycle share one arrival. The design orders them by the
   // round-robin pointer, which is not visible here.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       arrival[q] = waiting_before[q] ? joined_at[q] : cycle_count;
     end
+  end
+
+  // Vectors granted and handed back in this cycle per queue, in all and in the shared space
+  always_comb begin
+    logic [ACC_BITS-1:0] freed_index;
+    freed_index   = free_acc_base[ACC_BITS-1:0];
+    commit_shared = commit && commit_needs_block && int'(commit_block) < SHARED_VECTORS;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      oldest_waiter[q] = waiting[q];
-      for (int p = 0; p < NUM_QUEUES; p++) begin
-        if (waiting[p] && arrival[p] < arrival[q]) begin
-          oldest_waiter[q] = 1'b0;
-        end
+      acc_added[q] = (commit && commit_needs_block && int'(commit_queue) == q)
+          ? 1 << taken.acc_class : 0;
+      shared_added[q] = commit_shared ? acc_added[q] : 0;
+      {returned[q], shared_freed[q], shared_swept[q]} = '0;
+    end
+    if (free_acc_valid && owned[freed_index]) begin
+      returned[owner_queue[freed_index]] += 1 << owner_class[freed_index];
+      shared_freed[owner_queue[freed_index]] = (int'(freed_index) < SHARED_VECTORS)
+          ? 1 << owner_class[freed_index] : 0;
+    end
+    if (swept_valid && owned[swept_base]) begin
+      returned[owner_queue[swept_base]] += 1 << owner_class[swept_base];
+      shared_swept[owner_queue[swept_base]] = (int'(swept_base) < SHARED_VECTORS)
+          ? 1 << owner_class[swept_base] : 0;
+    end
+  end
+
+  // Shared count one cycle ahead of the design's, whose writer frees take one cycle more
+  // than its grants and sweeps
+  always_ff @(posedge clk) begin
+    count_before <= shared_count;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        shared_count[q] <= 0;
+        shared_taken_at[q] <= -(longint'(1) << 40);
+        returned_before[q] <= '{0, 0};
+        freed_before[q] <= '{0, 0};
+      end else begin
+        shared_count[q] <= shared_count[q] + shared_added[q] - freed_before[q][0] - shared_swept[q];
+        shared_taken_at[q] <= (shared_added[q] != 0) ? cycle_count : shared_taken_at[q];
+        returned_before[q] <= '{returned[q], returned_before[q][0]};
+        freed_before[q] <= '{shared_freed[q], freed_before[q][0]};
       end
     end
+  end
+
+  // Weight sum over the queues with work two cycles before
+  always_comb begin
+    settled = since_any > CREDIT_SETTLE && setting_changed == '0;
+    share_settled = since_any > CREDIT_SETTLE + NUM_QUEUES + 2 && setting_changed == '0;
+    weight_sum_expected = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [ WEIGHT_W-1:0] weight_before;
+      logic [QUANTUM_W-1:0] quantum_before;
+      {weight_before, quantum_before} = setting_before[q];
+      weight_sum_expected += (work_before[1][q] && weight_before != '0 && quantum_before != '0)
+          ? int'(weight_before) : 0;
+    end
+  end
+
+  // Cycles in which each queue met its share test, with the values the rotation reads
+  always_ff @(posedge clk) begin
+    work_before <= '{work, work_before[0]};
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!rst_n) begin
+        share_met[q] <= -(longint'(1) << 40);
+      end else if (longint'(shared_held[q]) * longint'(weight_sum)
+          < longint'(SHARED_VECTORS) * longint'(qcfg[q].weight)) begin
+        share_met[q] <= cycle_count;
+      end
+      share_met_before[q] <= share_met[q];
+    end
+  end
+
+  // Returns that the design's counts may not hold yet, and releases that start a sweep
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      beat_back[q] <= free_beat_valid && int'(free_beat_queue) == q;
+      slot_back[q] <= free_slot_valid && int'(free_slot_queue) == q;
+      since_release[q] <= (!rst_n || abort_release[q]) ? 0
+          : (since_release[q] < AGE_MAX) ? since_release[q] + 1 : since_release[q];
+    end
+  end
+
+  // Waiters whose request surely fits the caps, of a running queue whose job is not aborted
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [OFFER_BITS-1:0] index;
+      int beats;
+      int floor_beats;
+      logic beats_fit;
+      logic slots_fit;
+      logic vectors_fit;
+      index = OFFER_BITS'(q * STREAMS + int'(waiting_stream[q]));
+      beats = head[index].empty ? 0 : int'(head[index].beats);
+      floor_beats = floor_of(job_beats[q]);
+      beats_fit = beats_out[q] + int'(beat_back[q]) + beats <=
+          cap_low(cap_beats_seen[q], floor_beats);
+      slots_fit = slots_held[q] + int'(slot_back[q]) + beats <=
+          cap_low(cap_slots_seen[q], floor_beats);
+      vectors_fit = acc_held[q] + returned_before[q][0] + returned_before[q][1]
+          + (1 << head[index].acc_class) <= cap_low(cap_acc_seen[q], floor_of(job_vectors[q]));
+      paused_settled[q] = (qcfg[q].weight == '0 || qcfg[q].quantum == '0) && settled;
+      sure_eligible[q] = waiting[q] && qcfg[q].enable && qcfg[q].weight != '0
+          && qcfg[q].quantum != '0 && settled && shadow_count[index] > 0
+          && abort_jobs[q] == '0 && jobs_seen[q] == '0 && !abort_flush[q] && !flush_seen[q]
+          && since_release[q] > ACC_VECTORS + 4 && beats_fit && slots_fit && vectors_fit;
+    end
+  end
+
+  // Blocks placed inside the claim, and the owner's own take of it
+  always_comb begin
+    into_claim = commit && commit_needs_block && claim_valid && blocks_overlap(
+        int'(commit_block), int'(taken.acc_class), int'(claim_base), int'(claim_class));
+    owner_take = commit_queue == claim_queue && first_waiter[claim_queue]
+        && taken_index % STREAMS == int'(waiting_stream[claim_queue])
+        && commit_block == claim_base && taken.acc_class == claim_class;
+    first_known = $onehot0(first_waiter) && (first_waiter & ~waiting_before) == '0;
+  end
+
+  // A waiter outranks the first one when it is under its share and the first is not, or
+  // when both are in one class and it joined earlier
+  always_comb begin
+    for (int w = 0; w < NUM_QUEUES; w++) begin
+      outranked[w] = 1'b0;
+      for (int f = 0; f < NUM_QUEUES; f++) begin
+        outranked[w] |= first_waiter[f] && f != w && ((under_before[w] && !under_before[f])
+            || (under_before[w] == under_before[f] && arrival_before[w] < arrival_before[f]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sure_before <= rst_n ? sure_eligible : '0;
+    under_before <= under;
+    arrival_before <= arrival;
   end
 
   // Update the shadow offer registers
@@ -291,30 +486,22 @@ module hgm_fair_arb_chk
       slot_next <= 0;
       used <= '0;
       owned <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        beats_out[q] <= 0;
-        slots_held[q] <= 0;
-        acc_held[q] <= 0;
-        largest_max[q] <= 0;
-        for (int j = 0; j < JOB_SLOTS; j++) begin
-          job_beats[q][j]   <= 0;
-          job_vectors[q][j] <= 0;
-          job_largest[q][j] <= 0;
-        end
-      end
+      beats_out <= '{default: 0};
+      slots_held <= '{default: 0};
+      acc_held <= '{default: 0};
+      largest_max <= '{default: 0};
+      job_beats <= '{default: '{default: 0}};
+      job_vectors <= '{default: '{default: 0}};
+      job_largest <= '{default: '{default: 0}};
     end else begin
       int tags_delta;
       int slots_delta;
       logic [ACC_VECTORS-1:0] used_next;
       logic [ACC_VECTORS-1:0] owned_next;
-      int acc_delta[NUM_QUEUES];
       tags_delta  = free_tag_valid ? -1 : 0;
       slots_delta = free_slot_valid ? -1 : 0;
       used_next   = used;
       owned_next  = owned;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        acc_delta[q] = 0;
-      end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         int beats_delta;
         int held_delta;
@@ -360,26 +547,23 @@ module hgm_fair_arb_chk
         owned_next[commit_block] = 1'b1;
         owner_queue[commit_block] <= int'(commit_queue);
         owner_class[commit_block] <= int'(taken.acc_class);
-        acc_delta[commit_queue] += size;
       end
       if (free_acc_valid && owned[free_acc_base[ACC_BITS-1:0]]) begin
         for (int v = 0; v < (1 << free_acc_class); v++) begin
           used_next[int'(free_acc_base)+v] = 1'b0;
         end
         owned_next[free_acc_base[ACC_BITS-1:0]] = 1'b0;
-        acc_delta[owner_queue[free_acc_base[ACC_BITS-1:0]]] -= 1 << free_acc_class;
       end
       if (swept_valid && owned[swept_base]) begin
         for (int v = 0; v < (1 << swept_class); v++) begin
           used_next[int'(swept_base)+v] = 1'b0;
         end
         owned_next[swept_base] = 1'b0;
-        acc_delta[owner_queue[swept_base]] -= 1 << swept_class;
       end
       used  <= used_next;
       owned <= owned_next;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        acc_held[q] <= acc_held[q] + acc_delta[q];
+        acc_held[q] <= acc_held[q] + acc_added[q] - returned[q];
       end
 
       if (grant_valid && grant_ready && !grant_info.req.empty) begin
@@ -399,8 +583,8 @@ module hgm_fair_arb_chk
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n) begin
         credit_max[q] <= 0;
-      end else if (int'(qcfg[q].weight) * int'(qcfg[q].quantum) > credit_max[q]) begin
-        credit_max[q] <= int'(qcfg[q].weight) * int'(qcfg[q].quantum);
+      end else if (credit_of(qcfg[q].weight, qcfg[q].quantum) > credit_max[q]) begin
+        credit_max[q] <= credit_of(qcfg[q].weight, qcfg[q].quantum);
       end
     end
   end
@@ -515,15 +699,49 @@ module hgm_fair_arb_chk
       commit && !taken.first && !taken.empty
       |-> row_base_valid[commit_queue][taken_index%STREAMS]);
 
-  // Shared space only to the oldest waiter, in the arrival order kept here
-  a_shared_by_oldest :
+  // The shared count equals the grants less the frees of shared blocks
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_share
+    a_shared_held :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(shared_held[q]) == count_before[q]);
+
+    // An under flag comes from a share test no older than one rotation, with no shared
+    // grant since the cycle before the test
+    a_under_sound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        under[q] && share_settled |-> share_met_before[q] >= cycle_count - longint'(NUM_QUEUES) - 1
+            && shared_taken_at[q] < share_met_before[q] - 1);
+  end
+
+  // The weight sum covers the queues with work that are not paused
+  a_weight_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && commit_needs_block && int'(commit_block) < SHARED_VECTORS && waiting != '0
-      |-> oldest_waiter[commit_queue]);
-  a_one_waiter_head :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting != '0 |-> $onehot(waiter_head));
-  a_waiter_head_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) (waiter_head & ~oldest_waiter) == '0);
+      share_settled |-> int'(weight_sum) == weight_sum_expected);
+
+  // No queue over its share takes shared space while an eligible under-share waiter waits
+  a_over_share_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_shared && (sure_before & waiting & under) != '0 |-> under[commit_queue]);
+
+  // Nothing is placed inside the claim except the first waiter's own block
+  a_claim_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) into_claim |-> owner_take);
+
+  // The first waiter was a waiter, and every waiter it passed over was not surely eligible.
+  // The cycle after a waiter leaves may have no first waiter.
+  a_first_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) first_known);
+
+  for (genvar w = 0; w < NUM_QUEUES; w++) begin : g_waiter
+    a_passed_not_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sure_before[w] && waiting[w]
+        |-> (first_waiter != '0 || (waiting_before & ~waiting) != '0) && !outranked[w]);
+  end
+
+  // A paused queue starts no row slice
+  a_paused_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && paused_settled[commit_queue] |-> !taken.first);
 
   for (genvar i = 0; i < NUM_OFFERS; i++) begin : g_offer
     localparam int Queue = i / STREAMS;
@@ -589,7 +807,7 @@ module hgm_fair_arb_chk
     // Credit equal to the product of the current weight and quantum, within CREDIT_LATENCY
     // cycles of a change that came alone, and within CREDIT_SETTLE cycles of the last change
     int product;
-    assign product = int'(qcfg[q].weight) * int'(qcfg[q].quantum);
+    assign product = credit_of(qcfg[q].weight, qcfg[q].quantum);
 
     a_credit_prompt :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -685,6 +903,15 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .ready             (ready),
     .deficit           (deficit),
     .credit            (credit),
+    .work              (work),
+    .shared_held       (shared_held),
+    .weight_sum        (weight_sum),
+    .under             (under),
     .waiting           (waiting),
-    .waiter_head       (waiter_head)
+    .waiting_stream    (waiting_stream),
+    .first_waiter      (first_waiter),
+    .claim_valid       (claim_valid),
+    .claim_queue       (claim_queue),
+    .claim_base        (claim_base),
+    .claim_class       (claim_class)
 );

@@ -106,6 +106,7 @@ module tb_fair_arb_env
     int   beats;
     int   bursts;
     int   acc_class;
+    int   slice_id;
     req_t req;
   } taken_t;
 
@@ -124,13 +125,19 @@ module tb_fair_arb_env
     int acc_class;
     int queue;
     int job;
+    int stream;
+    int slice_id;
     int free_time;
   } block_t;
 
   typedef struct {
     int queue;
+    int stream;
     int at;
     int cost;
+    bit first;
+    bit shared;
+    bit claimed;
   } take_event_t;
 
   // Test controls
@@ -190,6 +197,28 @@ module tb_fair_arb_env
   longint drops_total;
   longint shared_claims;
   longint first_waits;
+
+  // Row slices of every stream as the arbiter takes them, numbered per stream
+  int slice_count[NUM_QUEUES][STREAMS];
+  int slice_taken[NUM_QUEUES][STREAMS];
+  int slice_nnz[NUM_QUEUES][STREAMS];
+
+  // Claim of the first waiter, and its wait against the bound of the interface
+  bit claim_open;
+  bit claim_rated;
+  int claim_start;
+  int claim_queue;
+  int claim_base;
+  int claim_class;
+  longint claim_limit;
+  int claim_count_at[NUM_QUEUES][STREAMS];
+  int claim_taken_at[NUM_QUEUES][STREAMS];
+  int claim_nnz_at[NUM_QUEUES][STREAMS];
+  int claims_made;
+  int claims_served;
+  int claim_wait_max;
+  real claim_ratio_max;
+  longint claim_limit_max;
   int first_wait_max;
   longint grant_cycles;
   logic [WEIGHT_W+QUANTUM_W-1:0] setting_seen[NUM_QUEUES];
@@ -272,6 +301,7 @@ module tb_fair_arb_env
 
   // Clear every model, used at each reset
   task automatic clear_models();
+    claim_open = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int j = 0; j < JOB_SLOTS; j++) begin
         jobs[q][j] = '{default: 0};
@@ -508,7 +538,8 @@ module tb_fair_arb_env
   endtask
 
   // Check a new block against the reference map
-  task automatic claim_block(input int q, input int j, input int base, input int acc_class);
+  task automatic claim_block(input int q, input int j, input int base, input int acc_class,
+                            input int stream, input int slice_id);
     int size;
     size = 1 << acc_class;
     if (base % size != 0 || base + size > ACC_VECTORS) begin
@@ -546,8 +577,161 @@ module tb_fair_arb_env
       block.acc_class = acc_class;
       block.queue = q;
       block.job = j;
+      block.stream = stream;
+      block.slice_id = slice_id;
       block.free_time = -1;
       live_blocks.push_back(block);
+    end
+  endtask
+
+  function automatic longint ceil_div(input longint value, input longint divisor);
+    return (value + divisor - 1) / divisor;
+  endfunction
+
+  // Credit per round and largest request of a queue, as the interface defines them
+  function automatic int credit_of(input int q);
+    int product;
+    product = int'(cfg.qcfg[q].weight) * int'(cfg.qcfg[q].quantum);
+    return (product == 0) ? 8 : product;
+  endfunction
+
+  function automatic int largest_of(input int q);
+    int largest;
+    largest = ((JOB_DIM < SLICE_ELEMS ? JOB_DIM : SLICE_ELEMS) * 4 + 62) / 32;
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      if (jobs[q][j].dispatched && jobs[q][j].max_beats > largest) begin
+        largest = jobs[q][j].max_beats;
+      end
+    end
+    return largest;
+  endfunction
+
+  // Bound on the first waiter's wait from its claim, from the requests left at the claim of
+  // the row slices inside it (remaining[q] below 0 for a queue with none there)
+  function automatic longint wait_bound(input int remaining[NUM_QUEUES], input int first_queue);
+    longint memory;
+    longint per_release;
+    longint round_trip;
+    longint per_beat;
+    longint credit_sum;
+    longint limit_sum;
+    longint rounds;
+    longint first_rounds;
+    longint held;
+    memory = latency_max + 16;
+    per_release = 8 + ceil_div(memory + 32, 32);
+    round_trip = memory + 96 + RB_SLOTS * per_release;
+    per_beat = per_release + ceil_div(memory + 32, NUM_TAGS);
+    credit_sum = 0;
+    limit_sum = 0;
+    rounds = 0;
+    held = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      longint credit;
+      longint largest;
+      credit = credit_of(q);
+      largest = largest_of(q);
+      credit_sum += credit;
+      limit_sum += credit + largest;
+      if (remaining[q] >= 0) begin
+        longint cap;
+        longint beats;
+        beats = 4 * longint'(remaining[q]) * largest;
+        if (ceil_div(beats + credit + largest, credit) > rounds) begin
+          rounds = ceil_div(beats + credit + largest, credit);
+        end
+        cap = (cfg.qcfg[q].cap_beats < cfg.qcfg[q].cap_slots) ? cfg.qcfg[q].cap_beats
+            : cfg.qcfg[q].cap_slots;
+        cap = (cap < largest) ? largest : cap;
+        if (cap < RB_SLOTS) begin
+          held += ceil_div(beats, cap - largest + 1) * round_trip;
+        end
+      end
+    end
+    first_rounds = ceil_div(5 * largest_of(first_queue) + credit_of(first_queue),
+                            credit_of(first_queue));
+    return per_beat * ((rounds + first_rounds) * credit_sum + 2 * limit_sum) + rounds
+        + first_rounds + held + 2 * round_trip;
+  endfunction
+
+  // Rate a claim a few cycles after it is made, once the grants taken before it have reached
+  // the grant port and the block list
+  task automatic rate_claim();
+    int remaining[NUM_QUEUES];
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      remaining[q] = -1;
+    end
+    foreach (live_blocks[i]) begin
+      block_t block;
+      block = live_blocks[i];
+      if (overlaps(block.base, block.acc_class, claim_base, claim_class)) begin
+        int left;
+        left = 0;
+        if (block.slice_id > claim_count_at[block.queue][block.stream]) begin
+          fail($sformatf("queue %0d block %0d placed inside the claim of queue %0d", block.queue,
+                         block.base, claim_queue));
+        end else if (block.slice_id == claim_count_at[block.queue][block.stream]) begin
+          left = claim_nnz_at[block.queue][block.stream]
+              - claim_taken_at[block.queue][block.stream];
+        end
+        if (left > remaining[block.queue]) begin
+          remaining[block.queue] = left;
+        end
+      end
+    end
+    claim_limit = wait_bound(remaining, claim_queue);
+    claim_rated = 1'b1;
+  endtask
+
+  // End the wait of the first waiter when its waiting stream takes a block
+  task automatic claim_served(input int q, input int s);
+    if (claim_open && q == claim_queue && u_dut.waiting[q]
+        && int'(u_dut.waiting_stream[q]) == s) begin
+      int waited;
+      waited = now - claim_start;
+      if (!claim_rated) begin
+        rate_claim();
+      end
+      claims_served++;
+      if (waited > claim_wait_max) begin
+        claim_wait_max = waited;
+      end
+      if (real'(waited) / real'(claim_limit) > claim_ratio_max) begin
+        claim_ratio_max = real'(waited) / real'(claim_limit);
+        claim_limit_max = claim_limit;
+      end
+      if (waited > claim_limit) begin
+        fail($sformatf("queue %0d waited %0d cycles from its claim, bound %0d", q, waited,
+                       claim_limit));
+      end
+      claim_open = 1'b0;
+    end
+  endtask
+
+  // Follow the claim of the first waiter, before the takes of the cycle are counted
+  task automatic follow_claim();
+    begin
+      if (claim_open && (!u_dut.claim_valid || int'(u_dut.claim_queue) != claim_queue)) begin
+        if (claim_rated && now - claim_start > claim_limit + 2) begin
+          fail($sformatf("claim of queue %0d held %0d cycles, bound %0d", claim_queue,
+                         now - claim_start, claim_limit));
+        end
+        claim_open = 1'b0;
+      end
+      if (!claim_open && u_dut.claim_valid) begin
+        claim_open = 1'b1;
+        claim_rated = 1'b0;
+        claim_start = now;
+        claim_queue = int'(u_dut.claim_queue);
+        claim_base = int'(u_dut.claim_base);
+        claim_class = int'(u_dut.claim_class);
+        claim_count_at = slice_count;
+        claim_taken_at = slice_taken;
+        claim_nnz_at = slice_nnz;
+        claims_made++;
+      end else if (claim_open && !claim_rated && now - claim_start >= 4) begin
+        rate_claim();
+      end
     end
   endtask
 
@@ -675,6 +859,7 @@ module tb_fair_arb_env
       int j_dispatch;
       dispatch_at_release = 1'b0;
       grant_fire = grant.valid && grant.ready;
+      follow_claim();
 
       // Cap history, a write takes up to three cycles to act
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -778,9 +963,20 @@ module tb_fair_arb_env
             cost = offer.empty ? int'(offer.write_beats) : int'(offer.beats);
             share_beats[q] += cost;
             if (log_takes) begin
-              take_log.push_back('{queue: q, at: now, cost: (cost == 0) ? 1 : cost});
+              take_log.push_back('{queue: q, stream: s, at: now, cost: (cost == 0) ? 1 : cost,
+                                   first: offer.first,
+                                   shared: row_base[q][s] >= 0 && row_base[q][s] < SHARED_VECTORS,
+                                   claimed: u_dut.claim_valid});
             end
             grants_total++;
+            if (offer.first) begin
+              claim_served(q, s);
+              slice_count[q][s]++;
+              slice_taken[q][s] = 1;
+              slice_nnz[q][s] = int'(offer.row_nnz);
+            end else begin
+              slice_taken[q][s]++;
+            end
             if (offer.first && !offer.empty) begin
               first_waits++;
               if (now - entry.pushed_at > first_wait_max) begin
@@ -800,6 +996,7 @@ module tb_fair_arb_env
               taken.beats = int'(offer.beats);
               taken.bursts = int'(offer.bursts);
               taken.acc_class = int'(offer.acc_class);
+              taken.slice_id = slice_count[q][s];
               taken.req = offer;
               taken_list.push_back(taken);
             end
@@ -910,7 +1107,8 @@ module tb_fair_arb_env
             end
             slot_alloc = (slot_alloc + expected.beats) % RB_SLOTS;
             if (expected.first) begin
-              claim_block(expected.queue, expected.job, int'(info.acc_base), expected.acc_class);
+              claim_block(expected.queue, expected.job, int'(info.acc_base), expected.acc_class,
+                          expected.stream, expected.slice_id);
               row_base[expected.queue][expected.stream] = int'(info.acc_base);
             end else if (int'(info.acc_base) != row_base[expected.queue][expected.stream]) begin
               fail($sformatf(
@@ -1203,6 +1401,7 @@ module tb_fair_arb_env
     cfg.queue_reset = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       cfg.qcfg[q] = '0;
+      cfg.qcfg[q].enable = 1'b1;
       cfg.qcfg[q].weight = 1;
       cfg.qcfg[q].quantum = DEFAULT_QUANTUM;
       cfg.qcfg[q].cap_beats = '1;

@@ -75,21 +75,49 @@ task automatic wait_pushed(input int q);
   end
 endtask
 
-// Record the cycle each pushed waiter's request is taken
-task automatic watch_waiters(input int cycles, input int older, input int younger,
-                             input bit younger_pushed, inout int older_at, inout int younger_at);
-  repeat (cycles) begin
-    @(posedge clk);
-    if (older_at < 0 && !queue_holds(older)) begin
-      older_at = now;
+// Cycle at which a queue's scripted requests have all been taken, or -1
+function automatic int served_at(input int q, input int seen);
+  return (seen < 0 && !queue_holds(q)) ? now : seen;
+endfunction
+
+// Let the output writer free the block at a base
+task automatic release_block(input int base);
+  foreach (live_blocks[i]) begin
+    if (live_blocks[i].base == base) begin
+      live_blocks[i].free_time = now;
+      $display("[%s] waiter_order: queue %0d frees block %0d", NAME, live_blocks[i].queue, base);
+      return;
     end
-    if (younger_pushed && younger_at < 0 && !queue_holds(younger)) begin
-      younger_at = now;
+  end
+  fail($sformatf("no live block at %0d to free", base));
+endtask
+
+// Shared block held by a queue, or -1
+function automatic int shared_block_of(input int q);
+  foreach (live_blocks[i]) begin
+    if (live_blocks[i].queue == q && live_blocks[i].base < SHARED_VECTORS) begin
+      return live_blocks[i].base;
     end
+  end
+  return -1;
+endfunction
+
+// Watch the claim for a while, and check its owner and size
+task automatic expect_claim(input int owner, input int acc_class, input string step);
+  repeat (ORDER_SETTLE) @(posedge clk);
+  if (!u_dut.claim_valid || int'(u_dut.claim_queue) != owner
+      || int'(u_dut.claim_class) != acc_class) begin
+    fail($sformatf("%s: claim %0d of queue %0d class %0d, expected queue %0d class %0d", step,
+                   u_dut.claim_valid, u_dut.claim_queue, u_dut.claim_class, owner, acc_class));
+  end else begin
+    $display("[%s] waiter_order: %s, queue %0d claims vectors %0d to %0d", NAME, step, owner,
+             u_dut.claim_base, int'(u_dut.claim_base) + (1 << acc_class) - 1);
   end
 endtask
 
-// Two waiters, the younger one's small block fits first
+// An older waiter for eight vectors and a younger one for one vector, both under their
+// share, and queue 0 over its share asking for one vector. Space is freed outside the
+// claim first, then inside it.
 task automatic test_waiter_order();
   int errors_before;
   int filler;
@@ -97,9 +125,11 @@ task automatic test_waiter_order();
   int younger;
   int older_at;
   int younger_at;
+  int over_at;
   int blocks;
   int delay_min;
   int delay_max;
+  int claimed;
   errors_before = errors;
   begin_test("waiter_order");
   filler = NUM_QUEUES - 1;
@@ -107,6 +137,7 @@ task automatic test_waiter_order();
   younger = 2;
   older_at = -1;
   younger_at = -1;
+  over_at = -1;
   delay_min = free_delay_min;
   delay_max = free_delay_max;
   free_delay_min = LEAK_HOLD;
@@ -137,55 +168,60 @@ task automatic test_waiter_order();
     fail($sformatf("fill left %0d shared vectors free", SHARED_VECTORS - shared_in_use()));
   end
 
-  // Queue an eight-vector block, then a one-vector block on a younger queue
+  // Queue the eight-vector block, the younger one-vector block and queue 0's one-vector block
   script_list[older].push_back(scripted(1, 1, 1'b1, 1'b1, 3, 1));
   wait_pushed(older);
-  watch_waiters(ORDER_SETTLE, older, younger, 1'b0, older_at, younger_at);
+  expect_claim(older, 3, "older waiter first");
+  claimed = int'(u_dut.claim_base);
   script_list[younger].push_back(scripted(1, 1, 1'b1, 1'b1, 0, 1));
   wait_pushed(younger);
-  watch_waiters(ORDER_SETTLE, older, younger, 1'b1, older_at, younger_at);
-  if (older_at >= 0 || younger_at >= 0) begin
+  script_list[0].push_back(scripted(0, blocks, 1'b1, 1'b1, 0, 1));
+  wait_pushed(0);
+  repeat (ORDER_SETTLE) @(posedge clk);
+  if (queue_holds(older) + queue_holds(younger) + queue_holds(0) != 3) begin
     fail("a first request was granted while no accumulator space was free");
   end
-  $display("[%s] waiter_order: queue %0d waits for eight vectors, queue %0d for one", NAME, older,
-           younger);
 
-  // Free four shared vectors, which fit only the younger waiter's block
-  release_shared(filler, 2);
-  watch_waiters(ORDER_HOLD, older, younger, 1'b1, older_at, younger_at);
-  if (younger_at >= 0) begin
-    fail($sformatf(
-         "queue %0d took shared space at cycle %0d ahead of the older waiter, queue %0d",
-         younger,
-         younger_at,
-         older
-         ));
-  end
-  if (older_at >= 0) begin
-    fail($sformatf("queue %0d was granted eight vectors with four free", older));
+  // Hold the older waiter by its own vector cap, so it is passed over and the younger claims
+  set_queue(older, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 8);
+  expect_claim(younger, 0, "older waiter over its cap");
+  set_queue(older, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  expect_claim(older, 3, "cap restored");
+  if (int'(u_dut.claim_base) != claimed) begin
+    fail($sformatf("claim moved from %0d to %0d", claimed, u_dut.claim_base));
   end
 
-  // Free the other half, the older waiter must come first
+  // Free four shared vectors outside the claim. The younger waiter is under its share and
+  // takes one of them, queue 0 is over its share and must wait.
   release_shared(filler, 2);
-  watch_waiters(ORDER_HOLD, older, younger, 1'b1, older_at, younger_at);
-  if (older_at < 0) begin
-    fail($sformatf("queue %0d not served after eight shared vectors came back", older));
+  repeat (ORDER_HOLD) begin
+    @(posedge clk);
+    older_at = served_at(older, older_at);
+    younger_at = served_at(younger, younger_at);
+    over_at = served_at(0, over_at);
   end
-  release_shared(0, 3);
-  watch_waiters(ORDER_HOLD, older, younger, 1'b1, older_at, younger_at);
-  if (younger_at < 0) begin
-    fail($sformatf("queue %0d not served after more shared space came back", younger));
-  end else if (older_at < 0 || younger_at < older_at) begin
-    fail($sformatf(
-         "queue %0d served at cycle %0d before the older waiter, queue %0d at %0d",
-         younger,
-         younger_at,
-         older,
-         older_at
-         ));
+  if (younger_at < 0 || older_at >= 0 || over_at >= 0) begin
+    fail($sformatf("after a free outside the claim, served at %0d (older), %0d (younger), %0d (over its share)",
+                   older_at, younger_at, over_at));
+  end
+
+  // Free the block inside the claim. The older waiter takes the claimed region, and queue 0
+  // takes the space left outside once no waiter under its share is left.
+  release_block(claimed);
+  repeat (ORDER_HOLD) begin
+    @(posedge clk);
+    older_at = served_at(older, older_at);
+    over_at = served_at(0, over_at);
+  end
+  if (older_at < 0 || shared_block_of(older) != claimed) begin
+    fail($sformatf("older waiter served at %0d with block %0d, claim %0d", older_at,
+                   shared_block_of(older), claimed));
+  end else if (over_at < older_at) begin
+    fail($sformatf("queue 0 over its share served at %0d, before the older waiter at %0d",
+                   over_at, older_at));
   end else begin
-    $display("[%s] waiter_order: queue %0d served at cycle %0d, queue %0d at %0d", NAME, older,
-             older_at, younger, younger_at);
+    $display("[%s] waiter_order: younger served at %0d, older at %0d in its claim, queue 0 at %0d",
+             NAME, younger_at, older_at, over_at);
   end
 
   // Give every block back

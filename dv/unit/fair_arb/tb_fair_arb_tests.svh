@@ -3,7 +3,8 @@
 localparam int RATE_WINDOW = 4000;
 localparam real MIN_GRANT_RATE = 0.95;
 localparam int FIRST_WAIT_PRESSURE = 50;
-localparam int FIRST_WAIT_LIMIT = 20000;
+localparam int CLAIMS_SERVED_MIN = 3;
+localparam int PAUSE_DRAIN_LIMIT = 40000;
 
 // A weight or quantum change reaches the queue's credit within 4 cycles, and a queue that holds a
 // ready request alone is taken in the cycle the credit arrives
@@ -187,7 +188,7 @@ task automatic test_overlap(input int small_queue, input int large_queue);
   end_test($sformatf("overlap_%0d_%0d", small_queue, large_queue), errors_before);
 endtask
 
-// Waiter order under pressure for large blocks
+// Waiters under pressure for large blocks, each claim's wait against the interface's bound
 task automatic test_waiters();
   int errors_before;
   longint shared_before;
@@ -195,6 +196,11 @@ task automatic test_waiters();
   begin_test("waiters");
   shared_before  = shared_claims;
   first_wait_max = 0;
+  claims_made = 0;
+  claims_served = 0;
+  claim_wait_max = 0;
+  claim_ratio_max = 0.0;
+  claim_limit_max = 0;
   for (int q = 0; q < NUM_QUEUES; q++) begin
     profile[q].nnz_min = 10;
     profile[q].nnz_max = 60;
@@ -203,15 +209,32 @@ task automatic test_waiters();
     profile[q].enable = 1'b1;
   end
   free_delay_max = 300;
-  repeat (20000) @(posedge clk);
+
+  // Sixteen queues share the port, so their rows turn over slowly. Shorter rows and blocks
+  // held longer by the output writer run the shared space out as often as at the reduced size.
+  if (NUM_QUEUES >= 16) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      profile[q].nnz_min = 4;
+      profile[q].nnz_max = 20;
+    end
+    free_delay_min = 200;
+    free_delay_max = 1000;
+  end
+
+  // Four queues turn over their blocks faster, but claims there often last thousands of cycles
+  repeat ((NUM_QUEUES >= 16) ? 20000 : 40000) @(posedge clk);
   drain(40000);
   $display("[%s] waiters: %0d shared blocks, longest wait of a first request %0d cycles", NAME,
            shared_claims - shared_before, first_wait_max);
+  $display(
+      "[%s] waiters: %0d claims, %0d served, longest wait from a claim %0d cycles, highest wait over bound %.4f (bound %0d)",
+      NAME, claims_made, claims_served, claim_wait_max, claim_ratio_max, claim_limit_max);
   if (first_wait_max < FIRST_WAIT_PRESSURE || shared_claims - shared_before < 20) begin
     fail("waiter test did not run out of accumulator space");
   end
-  if (first_wait_max > FIRST_WAIT_LIMIT) begin
-    fail($sformatf("a first request waited %0d cycles for its block", first_wait_max));
+  if (claims_served < CLAIMS_SERVED_MIN) begin
+    fail($sformatf("only %0d claims ended in a grant, so the bound was hardly checked",
+                   claims_served));
   end
   end_test("waiters", errors_before);
 endtask
@@ -284,6 +307,65 @@ task automatic test_weight_zero();
     fail("queue not served after its weight was raised");
   end
   drain(40000);
+
+  // Pause queue 1 while it holds shared space. Only its row slices in the shared space go on,
+  // and only while a claim is in force. The other queues keep the shared space short, so
+  // claims come and those slices run to their end. Its slices in its own reservation wait.
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    profile[q].nnz_min = 20;
+    profile[q].nnz_max = 40;
+    profile[q].class_max = 3;
+    profile[q].empty_pct = 0;
+    profile[q].enable = 1'b1;
+  end
+  begin
+    int waited;
+    int late_first;
+    int late_reserved;
+    int continued;
+    waited = 0;
+    while ((int'(u_dut.shared_held[1]) == 0 || !queue_holds(1)) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%s] weight_zero: queue 1 holds %0d shared vectors at its pause", NAME,
+             u_dut.shared_held[1]);
+    set_queue(1, 0, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+    repeat (2 * NUM_QUEUES + 8) @(posedge clk);
+    take_log.delete();
+    log_takes = 1'b1;
+    waited = 0;
+    while (u_dut.shared_held[1] != 0 && waited < PAUSE_DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (1000) @(posedge clk);
+    log_takes = 1'b0;
+    late_first = 0;
+    late_reserved = 0;
+    continued = 0;
+    foreach (take_log[i]) begin
+      if (take_log[i].queue == 1) begin
+        if (take_log[i].first) begin
+          late_first++;
+        end else if (!take_log[i].shared || !take_log[i].claimed) begin
+          late_reserved++;
+        end else begin
+          continued++;
+        end
+      end
+    end
+    $display("[%s] weight_zero: paused queue 1 took %0d requests of shared row slices under a claim in %0d cycles, %0d first, %0d otherwise, holds %0d shared vectors after",
+             NAME, continued, waited, late_first, late_reserved, u_dut.shared_held[1]);
+    if (late_first != 0 || late_reserved != 0) begin
+      fail("paused queue started a row slice, or went on in its reservation or without a claim");
+    end
+    if (u_dut.shared_held[1] != 0) begin
+      fail("paused queue still holds shared space");
+    end
+  end
+  set_queue(1, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  drain(100000);
   end_test("weight_zero", errors_before);
 endtask
 
@@ -367,7 +449,8 @@ task automatic test_weight_latency();
     first_min = (first < first_min) ? first : first_min;
     first_max = (first > first_max) ? first : first_max;
 
-    // Stop it again, after which only its deficit is left to spend
+    // Stop it again, after which only its deficit is left to spend, besides the row slices
+    // that hold shared space
     repeat (urange(0, 40)) @(posedge clk);
     by_quantum = chance(50);
     take_log.delete();
@@ -376,7 +459,8 @@ task automatic test_weight_latency();
     log_takes = 1'b0;
     late = 0;
     foreach (take_log[i]) begin
-      if (take_log[i].queue == q && take_log[i].at - setting_seen_at[q] >= CREDIT_LATENCY) begin
+      if (take_log[i].queue == q && take_log[i].at - setting_seen_at[q] >= CREDIT_LATENCY
+          && !(take_log[i].shared && !take_log[i].first)) begin
         late += take_log[i].cost;
       end
     end
@@ -474,7 +558,8 @@ task automatic test_abort_slot_cap();
   if (slots_peak[q] > cap) begin
     fail($sformatf("queue %0d held %0d slots against a cap of %0d", q, slots_peak[q], cap));
   end
-  drain(40000);
+  // Latencies of up to 400 cycles and a slow ring head leave long jobs to finish
+  drain(150000);
   end_test("abort_slot_cap", errors_before);
 endtask
 
@@ -607,6 +692,9 @@ task automatic run_tests();
     end
     if (selected("weight_latency")) begin
       test_weight_latency();
+    end
+    if (selected("waiters")) begin
+      test_waiters();
     end
   end else begin
     if (selected("smoke")) begin
