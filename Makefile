@@ -159,7 +159,8 @@ $(LOG_DIR)/cross-check.log: $(wildcard dv/ref/* dv/model/* dv/tests/cases/*)
 # finishes late only on its next pass through the list, behind shorter runs
 LONG_RUNS := top-reduced_index_wrap top-util_sweep top-random_s1 top-random_s2 top-reduced_random_s2 \
   top-reduced_random_s1 top-target3_isolation top-random_s3 top-reduced_random_s9 top-reduced_random_s3 \
-  top-random_stall_s6 top-random_stall_s4 top-random_stall_s5 top-target2_fair top-trace_weighted_shares \
+  top-random_stall_s6 top-random_stall_s4 top-random_stall_s5 top-acc_weighted_shares \
+  top-reduced_acc_weighted_shares top-target2_fair top-trace_weighted_shares \
   top-write_stall top-reduced_trace_weighted_shares top-trace_weight_latency \
   top-stream_lag_faults unit-csr_stream_min top-reduced_random_stall_s10 top-reduced_stream_lag \
   top-stream_lag_reset unit-csr_stream_full top-reduced_write_fault_isolation top-write_fault_isolation \

@@ -231,6 +231,25 @@ bursts and larger quanta that the tests use.
        kept backlogged at the target memory spread
      - Each queue's beat share is within 5% (relative) of its weight share in
        two 100,000-cycle windows. Outputs against the model
+   * - ``acc_weighted_shares``
+     - both
+     - Every queue kept backlogged at weights 1, 2, 3 and 4 in turn at the
+       target memory spread, in two phases, with rows per job in proportion
+       to the weight. In the first, the last queue runs FP32 rows of ``dim``
+       1,024 (four 8-vector slices each) with 2 to 4 nonzeros, and every
+       other queue alternates jobs of one- and two-vector rows with 12 to 24
+       nonzeros and jobs of ``dim`` 256 with 4 to 12. Jobs of one- and
+       two-vector rows alone stay within a queue's eight reserved vectors, so
+       the jobs of ``dim`` 256 keep every queue asking for more than its
+       share. In the second phase, every queue runs ``dim`` 256 only. The
+       arbiter's ``shared_held`` is read in every cycle through a probe bound
+       into ``hgm_top``
+     - In each of two 100,000-cycle windows per phase, each queue's average
+       shared vectors against ``S * WEIGHT / W``, within 5% (relative) in
+       the first phase and within one block (8 vectors) in the second, and
+       each queue's beat share within 5% (relative) of its weight share. The
+       shared vectors held at once never exceed ``S``. Outputs against the
+       model
    * - ``trace_instance_strap``
      - both
      - Every value of ``instance_id``, each set while ``rst_n`` is low, then a
@@ -678,10 +697,10 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        to 4), ``unit-fair_arb`` (unequal weights)
    * - Buffer slots and accumulator space shared by weight
      - Slots are taken by granted beats, so ``trace_weighted_shares`` also
-       shows the slot share. The Hingham-SpMM Interface shares accumulator
-       space in arrival order beyond 8 vectors reserved per queue, not by
-       weight, and no test shares it by weight. ``unit-fair_arb`` checks the
-       waiter order and bounds the wait for a block
+       shows the slot share. ``acc_weighted_shares`` measures each queue's
+       shared accumulator vectors against its weight share with blocks of
+       one, two and eight vectors. ``unit-fair_arb`` checks the waiter order
+       and bounds the wait for a block
    * - Weight and quantum writes act within 20 cycles
      - ``trace_weight_latency`` (16 to 18 cycles at the gather port in the
        full build), ``unit-fair_arb`` (``weight_latency``)

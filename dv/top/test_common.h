@@ -160,5 +160,6 @@ void test_stream_lag(Harness& h);
 void test_stream_lag_faults(Harness& h);
 void test_stream_lag_reset(Harness& h);
 void test_stream_short_churn(Harness& h);
+void test_acc_weighted_shares(Harness& h);
 
 #endif

@@ -1085,6 +1085,7 @@ const TestEntry kTests[] = {
     {"trace_weighted_shares", test_trace_weighted_shares, 800000},
     {"trace_instance_strap", test_trace_instance_strap, 200000},
     {"trace_dim_limits", test_trace_dim_limits, 200000},
+    {"acc_weighted_shares", test_acc_weighted_shares, 1200000},
 };
 
 uint64_t seed_of(const std::string& name) {

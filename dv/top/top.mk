@@ -35,6 +35,11 @@ TOP_REDUCED_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_
 TOP_SOURCES += dv/top/trace_weights.cpp dv/top/trace_strap.cpp dv/top/trace_dims.cpp
 TOP_FULL_TESTS += trace_weight_latency trace_weighted_shares trace_instance_strap trace_dim_limits
 TOP_REDUCED_TESTS += trace_weight_latency trace_weighted_shares trace_instance_strap trace_dim_limits
+# Accumulator shares, read from the arbiter through a bound probe
+TOP_SOURCES += dv/top/acc_shares.cpp
+TOP_PROBES := dv/top/hgm_acc_probe.sv
+TOP_FULL_TESTS += acc_weighted_shares
+TOP_REDUCED_TESTS += acc_weighted_shares
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
@@ -45,12 +50,12 @@ TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_
 # the top-level tests about 9% faster than -O2 in paired runs with the same
 # results and coverage. Start-up code at -O0 because it runs once
 define top_build
-$(TOP_DIR)/$(1)/Vhgm_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(COVER_SOURCES) $(TOP_COVER_FILES) dv/top/top.mk
+$(TOP_DIR)/$(1)/Vhgm_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(COVER_SOURCES) $(TOP_COVER_FILES) $(TOP_PROBES) dv/top/top.mk
 	@mkdir -p $(TOP_DIR)/$(1)
 	@echo "top: building the $(1) configuration"
 	@{ $(VERILATOR) --cc --exe $(SIM_FLAGS) $(COVER_FLAGS) --top-module hgm_top $(2) $(SPLIT_FLAGS) \
 	     -f rtl/hgm_top.f $(if $(wildcard rtl/hgm_chk.f),-f rtl/hgm_chk.f) \
-	     $(COVER_SOURCES) dv/cover/hgm_top_cover.sv \
+	     $(COVER_SOURCES) dv/cover/hgm_top_cover.sv $(TOP_PROBES) \
 	     -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -I$(CURDIR)/sw $(3)" \
 	     -Mdir $(TOP_DIR)/$(1)/obj -o ../Vhgm_top $(TOP_SOURCES) dv/cover/hgm_cover_save.cpp \
 	   && $$(MAKE) --no-print-directory -C $(TOP_DIR)/$(1)/obj -f Vhgm_top.mk OBJCACHE=$(OBJCACHE) \
