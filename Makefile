@@ -167,7 +167,8 @@ LONG_RUNS := top-reduced_index_wrap top-util_sweep top-random_s1 top-random_s2 t
   top-stream_lag top-target1_util top-reduced_stream_lag_faults top-cap_mix top-stream_short_churn \
   top-repeat_faults top-reduced_stream_short_churn top-reduced_stream_lag_reset unit-fair_arb \
   top-reset_storm top-reduced_decerr_reuse top-reduced_cap_mix top-reset_traffic top-decerr_reuse \
-  top-reduced_write_stall top-reduced_reset_storm top-fault_count top-bf16_short_rows top-stall_bursts
+  top-reduced_write_stall top-reduced_reset_storm top-fault_count top-bf16_short_rows top-stall_bursts \
+  top-acc_equal_shares top-reduced_acc_claim_bound
 RUN_ORDER := $(filter $(TEST_LOGS),$(addprefix $(LOG_DIR)/,$(addsuffix .log,$(LONG_RUNS))))
 RUN_ORDER += $(filter-out $(RUN_ORDER),$(TEST_LOGS))
 

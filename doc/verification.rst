@@ -261,12 +261,72 @@ bursts and larger quanta that the tests use.
        1,025 and 2,047
      - ``DESC_WINDOW`` records for the windows outside the range, outputs of
        the jobs at the limits against the model
+   * - ``acc_passed_over``
+     - reduced
+     - Eight-vector rows on all four queues, gather latency 10 to 60 cycles.
+       Queue 3 keeps its reservation and three shared regions busy. Queue 1
+       and then queue 2 take the last free region with a three-row job whose
+       third row must wait. Queue 1's job takes SLVERR on its third burst
+       after it took the region, and queue 2 is reset 300 cycles after its
+       region was granted. An attempt in which the third row was not waiting
+       as the first waiter is repeated, up to six times. Then queue 0 holds
+       its reservation and one region with slow rows at ``CAP_ACC`` 16, and
+       its next row is submitted with the shared space full
+     - The waiting queue holds the claim when its job is aborted or it is
+       reset, and loses it by its fault record or ``RESET_DONE``. Its
+       waiting row is not granted, the fault record and the reset are as
+       specified, the queue holds no shared vector 8 cycles after its fault
+       record's B response or after ``RESET_DONE`` is read, and queue 3 takes
+       shared space afterwards. While queue 0 is held by its cap for 3,000
+       cycles it never holds the claim, queue 3 takes shared space, and at
+       least half of the space is held on average. Every queue finishes
+   * - ``acc_claim_bound``
+     - reduced
+     - Gather latency 1,500 to 2,000 cycles. Queues 2 and 3 hold shared
+       regions 0 to 2 with slow eight-vector rows, and a one-vector row of 30
+       nonzeros of queue 1, held to 4 beats in flight, holds region 3 alone.
+       Queue 0 holds its reservation with a slow row and then asks for an
+       eight-vector block, and ``WEIGHT`` of queue 1 is written 0 1,500 cycles
+       into the wait
+     - Queue 0 claims region 3 at once. Its wait is within the bound of the
+       Hingham-SpMM Interface, and the block comes only after the one-vector
+       row has ended and while regions 0 to 2 are still held. The paused queue
+       is granted its shared row at least once in the bound for one request,
+       issues no more of its reservation row than its deficit allows, and
+       starts none of its waiting rows until ``WEIGHT`` is raised
+   * - ``acc_equal_shares``
+     - full
+     - Sixteen queues at weight 1 with BF16 rows of ``dim`` 32 and one
+       nonzero, at the target memory latency, with stall bursts of 32 to 200
+       cycles on ``m_mem`` W so that the accumulator is the limit
+     - After 20,000 cycles of warm-up, each queue's mean shared vectors in
+       each of three 10,000-cycle windows is within 1 vector of its share of
+       8, and the shared space is within 8 vectors of full on average. The
+       largest count of each queue is printed
    * - ``target1_util`` to ``target4_latency``, ``util_sweep``
      - full
      - The four targets of the requirements (see `Targets`_), and gather-port
        utilisation of one queue for FP32, BF16 and INT8 at several dimensions,
        with rows aligned and at a 4-byte offset
      - The target figures
+
+The ``acc_`` tests read ``H[q]`` from ``u_fair_arb.shared_held`` through a
+probe bound into ``hgm_top``, and they tell the rows of a job apart by the
+table rows their columns name. You measure the wait of ``acc_claim_bound``
+from the B response of the ``CAP_ACC`` write that lets the waiting request
+through to the first AR of its row. Its request cannot be granted before that
+response, and the claim of the Interface's wait is made no earlier, so the
+measured wait is never shorter than the one the bound covers. The bound is
+computed from the register settings, the largest gather latency seen in the
+run and the nonzeros left in the one-vector row when the wait starts.
+
+A queue stages a row that is longer than its CSR chunks before any later row
+of the queue, so the rows that must wait or hold space in these tests are
+staged in full, and they last because the memory is slow and their queues keep
+one request in flight. In ``acc_claim_bound`` queue 1 is held to 4 beats in
+flight, so that its one-beat bursts leave gather IDs for the other queues.
+The tests also read ``claim_valid``, ``claim_queue``, ``claim_base`` and
+``claim_class`` of ``u_fair_arb``.
 
 Testbench memory
 ----------------
@@ -701,6 +761,12 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        shared accumulator vectors against its weight share with blocks of
        one, two and eight vectors. ``unit-fair_arb`` checks the waiter order
        and bounds the wait for a block
+   * - Waits for shared accumulator space
+     - ``acc_passed_over`` (waiters held by their own cap, by an abort and
+       by a queue reset are passed over and leave), ``acc_claim_bound`` (the
+       wait of the first waiter against the Interface's bound, and a queue at
+       weight 0 that still finishes its shared row slices),
+       ``acc_equal_shares`` (sixteen equal shares within one block)
    * - Weight and quantum writes act within 20 cycles
      - ``trace_weight_latency`` (16 to 18 cycles at the gather port in the
        full build), ``unit-fair_arb`` (``weight_latency``)

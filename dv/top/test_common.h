@@ -161,5 +161,8 @@ void test_stream_lag_faults(Harness& h);
 void test_stream_lag_reset(Harness& h);
 void test_stream_short_churn(Harness& h);
 void test_acc_weighted_shares(Harness& h);
+void test_acc_passed_over(Harness& h);
+void test_acc_claim_bound(Harness& h);
+void test_acc_equal_shares(Harness& h);
 
 #endif

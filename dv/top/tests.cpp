@@ -1086,6 +1086,9 @@ const TestEntry kTests[] = {
     {"trace_instance_strap", test_trace_instance_strap, 200000},
     {"trace_dim_limits", test_trace_dim_limits, 200000},
     {"acc_weighted_shares", test_acc_weighted_shares, 1200000},
+    {"acc_passed_over", test_acc_passed_over, 600000},
+    {"acc_claim_bound", test_acc_claim_bound, 1500000},
+    {"acc_equal_shares", test_acc_equal_shares, 600000},
 };
 
 uint64_t seed_of(const std::string& name) {

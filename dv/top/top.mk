@@ -40,6 +40,11 @@ TOP_SOURCES += dv/top/acc_shares.cpp
 TOP_PROBES := dv/top/hgm_acc_probe.sv
 TOP_FULL_TESTS += acc_weighted_shares
 TOP_REDUCED_TESTS += acc_weighted_shares
+# Accumulator waiters and shares, read from the arbiter through a bound probe
+TOP_SOURCES += dv/top/acc_waiters.cpp
+TOP_PROBES += dv/top/hgm_waiter_probe.sv
+TOP_FULL_TESTS += acc_equal_shares
+TOP_REDUCED_TESTS += acc_passed_over acc_claim_bound
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
