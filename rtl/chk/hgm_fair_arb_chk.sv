@@ -347,14 +347,15 @@ module hgm_fair_arb_chk
   // Shared count one cycle ahead of the design's, whose writer frees take one cycle more
   // than its grants and sweeps
   always_ff @(posedge clk) begin
-    count_before <= shared_count;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n) begin
+        count_before[q] <= 0;
         shared_count[q] <= 0;
         shared_taken_at[q] <= -(longint'(1) << 40);
         returned_before[q] <= '{0, 0};
         freed_before[q] <= '{0, 0};
       end else begin
+        count_before[q] <= shared_count[q];
         shared_count[q] <= shared_count[q] + shared_added[q] - freed_before[q][0] - shared_swept[q];
         shared_taken_at[q] <= (shared_added[q] != 0) ? cycle_count : shared_taken_at[q];
         returned_before[q] <= '{returned[q], returned_before[q][0]};
