@@ -529,9 +529,12 @@ computed from the models, not from the design.
    * - Share of the 17-beat queue, ``grant_rate`` sixteen queues
      - 0.0621 to 0.0629
      - 0.0594 to 0.0656
-   * - Longest wait of a first request for its block, reduced ``waiters``
-     - 2,591 cycles
-     - 20,000
+   * - Longest wait from a claim to its grant, ``waiters`` (reduced, full)
+     - 3,173 and 2,088 cycles, at most 0.012 of the bound
+     - the bound of the Interface (85,750 and 80,870 cycles for those claims)
+   * - Claims made and ended in their owner's grant, ``waiters`` (reduced, full)
+     - 33 and 27, 164 and 91
+     - at least 3 served
    * - Most slots held by queue 1, ``abort_slot_cap``
      - 12
      - 12
@@ -557,14 +560,27 @@ Timing and area
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
 arbiter and times it at the slow corner before placement, with 30% of the
-period as input and output delay on every port. It gives 71,467 cells
-(12,062 um2, 11 register files) and a worst slack of +195.9 ps at 2,083 ps,
-before any driver is resized. The worst path runs from
-``u_acc_alloc.claim_last_base`` through the fit in the queue's own reservation
-and the scheduler to ``req.take``. The credit scan is off that path, because a
-mark is set from one compare of a register against its copy and the read stage
-takes a find-first over the marks and a 16-way AND-OR select. The arbiter is
-budgeted at 60,000 ``make synth`` cells at full size and misses it.
+period as input and output delay on every port. It gives 72,693 cells
+(12,305 um2) and a worst slack of +14.9 ps at 2,083 ps, before any driver is
+resized. The arbiter is budgeted at 60,000 ``make synth`` cells at full size and
+misses it. The full ``make synth`` has not been run on this arbiter.
+
+Weighted sharing added 1,226 cells to the 71,467 of the arbiter before it: the
+shared counts, the two-stage weight sum, the rotating multiplier, the waiter
+eligibility and the claim search. The worst path starts at the grant of the
+cycle before (``u_acc_alloc.taken_queue``) and runs through the fit in the
+queue's own reservation, the scheduler and the block select to
+``u_acc_alloc.taken_base``, with ``req.take`` at +51.3 ps. Three choices keep
+the new terms off that path: the gate on over-share queues uses the eligibility
+of the cycle before, the first waiter is chosen without the grant of its cycle,
+and candidates found before a claim has been held for two cycles are dropped
+instead of being compared with the claim. Small changes of the logic moved the
+slack of this unit by up to 300 ps between synthesis runs, so the margin is to
+be checked again after placement.
+
+The credit scan is off the worst path, because a mark is set from one compare
+of a register against its copy and the read stage takes a find-first over the
+marks and a 16-way AND-OR select.
 
 The flow flattens the unit, so the statistic per module below comes from Yosys
 with ``read_slang`` at full size: ``synth -noabc`` with the hierarchy kept, then
