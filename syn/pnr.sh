@@ -6,6 +6,7 @@ pnr_dir="$1"
 jobs="$2"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 cell_limit="${HGM_PNR_CELL_LIMIT:-60000}"
+plan_only="${HGM_PNR_PLAN_ONLY:-0}"
 plan="$root/syn/pnr_plan.txt"
 lef_dir="$FLOW_HOME/platforms/asap7/lef"
 export TMPDIR=/tmp
@@ -157,6 +158,7 @@ take_abstract() {
 
 for lane in "${lanes[@]}"; do
   [[ " ${selection[*]} " == *" $lane "* ]] || continue
+  [ "$plan_only" = 1 ] && continue
 
   # Take a lane from its own RTL. It keeps to M6 like every run that is placed
   # as a macro.
@@ -200,6 +202,32 @@ for unit in "${units[@]}"; do
   rm -rf "$netlists.new"
   sed "s/^/pnr: plan /" <<< "$cut"
 
+  # Stop at the plan when asked, with the port bits of every run
+  if [ "$plan_only" = 1 ]; then
+    while read -r name _rest; do
+      pins="$(awk -v name="$name" '
+        $1 == "module" {
+          module = $2
+          sub(/\(.*/, "", module)
+          inside = (module == name)
+        }
+        inside && /^  (input|output|inout) / {
+          width = 1
+          if ($2 ~ /^\[/) {
+            range = $2
+            gsub(/[^0-9:]/, "", range)
+            split(range, bounds, ":")
+            width = bounds[1] - bounds[2]
+            width = (width < 0 ? -width : width) + 1
+          }
+          total += width
+        }
+        END { print total + 0 }' "$netlists/$name.v")"
+      echo "pnr: plan $name has $pins pins"
+    done <<< "$cut"
+    continue
+  fi
+
   while read -r name cells role macros; do
     if [[ " ${wanted[*]} " != *" $unit "* ]] && [[ " ${wanted[*]} " != *" $name "* ]]; then
       continue
@@ -228,6 +256,11 @@ for unit in "${units[@]}"; do
   done <<< "$cut"
 done
 rm -f "$started"
+
+if [ "$plan_only" = 1 ]; then
+  [ "${#failed[@]}" -eq 0 ] || echo "pnr: FAILED ${failed[*]}"
+  exit "$(( ${#failed[@]} > 0 ))"
+fi
 
 echo "pnr: checking every run of the plan"
 status=0
