@@ -130,19 +130,22 @@ ifeq ($(HGM_UNIT),hgm_mem_port)
 export CORE_UTILIZATION = 25
 endif
 
-# The arbiter (4,428 pins, 4,720 um2 of cells) and the descriptor fetcher (4,612
-# pins, 3,316 um2) also place their top and bottom pins on M7, which hgm_regs left
-# almost unused (0.2% of its global routes), because the extra pin tracks let the
-# die shrink and the router's memory grows with die area. Counted in M5 tracks,
-# each pin still gets 0.14 um of edge, more than the 0.12 um that hgm_regs routed
-# with. Neither has been routed at this size.
-ifeq ($(HGM_UNIT),hgm_fair_arb)
-export CORE_UTILIZATION = 35
-export IO_PLACER_V = M5 M7
-endif
+# The descriptor fetcher (4,612 pins, 3,316 um2 of cells) also places its top and
+# bottom pins on M7, which hgm_regs left almost unused (0.2% of its global routes),
+# because the extra pin tracks let the die shrink and the router's memory grows
+# with die area. Counted in M5 tracks, each pin still gets 0.14 um of edge, more
+# than the 0.12 um that hgm_regs routed with. It has not been routed at this size.
 ifeq ($(HGM_UNIT),hgm_desc_fetch)
 export CORE_UTILIZATION = 25
 export IO_PLACER_V = M5 M7
+endif
+
+# The arbiter's glue keeps all 4,421 ports of the unit, and the pin placer gives
+# each a slot, although only 1,112 connect to anything (the unit's interfaces carry
+# every table window and job field). At 12% each pin gets 0.22 um of edge, as in
+# hgm_mem_port.
+ifeq ($(HGM_UNIT),hgm_fair_arb_glue)
+export CORE_UTILIZATION = 12
 endif
 
 # The streamer's refill part (1,833 pins) and row-pointer part (704 pins on 392
