@@ -121,16 +121,31 @@ of every one of them. The cut of each unit follows its narrow interfaces.
        and the glue is kept ready in the plan, but the check stages read the
        landing entries directly, so both runs would keep most of the ports
    * - ``hgm_fair_arb``
-     - Parts for the offer registers, round robin, credit scan, allocator (with
-       its block searches) and waiters, and the glue (8,433)
-     - Prepared in case the unit, with about 4,400 ports, stays over what one
-       run can route. The block searches stay in the allocator part, which
-       instantiates them
+     - ``hgm_arb_drr`` (3,513), ``hgm_arb_share`` (2,174),
+       ``hgm_arb_acc_alloc`` (1,883), ``hgm_arb_credit_scan`` (1,675) and the
+       glue (12,150)
+     - Each part is one instance with 258 to 390 ports. The share part holds
+       the waiters and the claim, and the allocator part holds its block
+       searches and two register files
 
 The cell counts are those of the reduced top synthesized on the revision that
-introduced this plan,. Each other unit is one run of 8,000 to 28,000 cells.
-``hgm_reduce`` and the glue of ``hgm_align_conv`` are the largest runs of the
-plan and have not been laid out at this size.
+introduced this plan, except for the arbiter, whose counts are taken with the
+accumulator space shared by weight. Each other unit is one run of 8,000 to
+28,000 cells. ``hgm_reduce`` and the glue of ``hgm_align_conv`` are the largest
+runs of the plan and have not been laid out at this size.
+
+None of the arbiter's runs has been made. The unit has 21,395 cells. Laid out
+whole before this cut, it stopped on time or memory in detailed routing twice,
+with 8,491 and 6,118 violations after the first pass. Its glue keeps all 4,421
+ports of the unit, although only 1,112 of them connect to anything, because the
+configuration and job interfaces bring in every table window and descriptor
+field (the windows alone are 2,144 bits). The pin placer gives every port a
+slot, so the die of the glue is set by its pins whatever the cut, and the glue
+is set to 12% utilization. Estimated from their cell areas, the parts would get
+0.34 to 0.65 um of die edge per pin at 40%. The 16 offer registers (215 cells
+each) stay in the glue. As a part, each copy would have a core about 9 um wide,
+less than the 10.8 um pitch of the M7 straps that power a placed part, so a copy
+could miss a strap.
 
 Register files
 ~~~~~~~~~~~~~~
@@ -165,6 +180,8 @@ each pin takes about 0.1 um of die edge. Its core utilization is lowered in the
 unit's block of ``syn/config.mk``.
 Such a die is slow to route for its size. ``hgm_fault_mgr``, at 8% utilization,
 took about two hours and 7 GB for 8,740 cells, most of it in detailed routing.
+The glue of ``hgm_fair_arb`` (12,150 cells and 4,421 pins, with its four parts
+as macros) is set to 12%, where each pin would get about 0.22 um of edge.
 
 The pin placer packs pins at its minimum pitch of two tracks beside the cells
 that they connect to. On a die that is too small for its pins, detailed routing
@@ -225,6 +242,11 @@ laid out in two copies at once and the glue in a third. The copies must select
 the same units, because the kept units change the synthesis of the top and with
 it the port names of a slice. A run whose netlist and settings are unchanged
 resumes from the steps that it has finished.
+
+With ``HGM_PNR_PLAN_ONLY=1``, ``make pnr`` synthesizes the reduced top, cuts the
+selected units and prints the cells and pins of each of their runs, and lays
+nothing out, for example
+``make pnr HGM_PNR_RUNS=hgm_fair_arb HGM_PNR_PLAN_ONLY=1``.
 
 The reduced top is synthesized again whenever a call selects a unit that the
 last synthesis did not keep. To lay out several units in separate calls from one
