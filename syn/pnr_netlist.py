@@ -14,6 +14,10 @@ ELABORATED_RE = re.compile(r"\$hgm_top\.\S+")
 ELABORATED_MODULE_RE = re.compile(r"^module \\?(\S+)\n(.*?)^end$", re.M | re.S)
 ELABORATED_CELL_RE = re.compile(r"^  cell \\?(\S+) ", re.M)
 AUTO_NUMBER_RE = re.compile(r"\$(\d+)")
+DECLARATION_RE = re.compile(r"^  (input|output|inout|wire) +(?:\[(\d+):(\d+)\] +)?(\\\S+ |[^\s;]+) *;$")
+TOKEN_RE = re.compile(r"\\\S+|\d+'[bodhBODH][0-9a-fA-FxXzZ_?]+|[A-Za-z_][\w$]*|\d+")
+HEADER_PORT_RE = re.compile(r"\\\S+|[^\s,]+")
+CLOCK_RESET = {"clk", "rst_n"}
 
 
 def plain(name):
@@ -22,6 +26,54 @@ def plain(name):
 
 def base_name(name):
     return ELABORATED_RE.sub("", plain(name))
+
+
+def unloaded_inputs(lines):
+    # Input ports that nothing in the module reads, taken by name so that a bus
+    # with one bit in use stays whole. Clock and reset always stay.
+    header = True
+    inputs = {}
+    used = set()
+    for line in lines:
+        if header:
+            header = not line.rstrip().endswith(");")
+            continue
+        match = DECLARATION_RE.match(line)
+        if match:
+            if match.group(1) == "input":
+                low, high = sorted(int(bound or 0) for bound in match.group(2, 3))
+                inputs[plain(match.group(4))] = high - low + 1
+            continue
+        if line.lstrip().startswith("(*") or line.startswith("endmodule"):
+            continue
+        used.update(plain(token) for token in TOKEN_RE.findall(line))
+    return {
+        name: width for name, width in inputs.items()
+        if name not in used and name not in CLOCK_RESET
+    }
+
+
+def drop_ports(lines, dropped):
+    # Take the ports out of the header, with their declarations and attributes
+    header = []
+    while not header or not header[-1].rstrip().endswith(");"):
+        header.append(lines[len(header)])
+    text = "".join(header).rstrip().removesuffix(");")
+    name = MODULE_RE.match(text)
+    ports = text[name.end():].strip().removeprefix("(")
+    kept = [
+        f"{port} " if port.startswith("\\") else port
+        for port in HEADER_PORT_RE.findall(ports) if plain(port) not in dropped
+    ]
+    body = []
+    for line in lines[len(header):]:
+        match = DECLARATION_RE.match(line)
+        if match and match.group(1) in ("input", "wire") and plain(match.group(4)) in dropped:
+            while body and body[-1].lstrip().startswith("(*"):
+                body.pop()
+            continue
+        body.append(line)
+    return [f"{name.group(0)} ({', '.join(kept)});\n"] + body
 
 
 class Netlist:
@@ -99,9 +151,11 @@ class Netlist:
             self.signatures[module] = text
         return self.signatures[module]
 
-    def write(self, path, top, name, rename=None, skip=()):
-        # Write top as name with its subtree, masters renamed, skipped subtrees left out
+    def write(self, path, top, name, rename=None, skip=(), prune=False):
+        # Write top as name with its subtree, masters renamed, skipped subtrees left
+        # out, and when pruned, without the inputs of top that nothing reads
         rename = rename or {}
+        unloaded = unloaded_inputs(self.text[top]) if prune else {}
         dropped = set()
         for module in skip:
             dropped.update(self.subtree(module))
@@ -111,7 +165,10 @@ class Netlist:
             if module not in written:
                 continue
             master = None
-            for line in self.text[module]:
+            text = self.text[module]
+            if module == top and unloaded:
+                text = drop_ports(text, unloaded)
+            for line in text:
                 if module == top and MODULE_RE.match(line):
                     line = MODULE_RE.sub(lambda m: f"module {name}", line, count=1)
                 match = INSTANCE_RE.match(line)
@@ -130,6 +187,7 @@ class Netlist:
                     continue
                 lines.append(line)
         Path(path).write_text("".join(lines))
+        return unloaded
 
 
 # Slices of a unit's own logic
@@ -373,6 +431,17 @@ def cut_slices(netlist, top, slices, directions, out_dir):
     return counts
 
 
+def report_dropped(run, dropped):
+    # Name the dropped ports in the pass log
+    names = sorted(dropped)
+    listed = ", ".join(names[:5]) + (", ..." if len(names) > 5 else "")
+    print(
+        f"pnr_netlist: {run} drops {len(names)} input ports ({sum(dropped.values())} bits)"
+        f" that nothing reads" + (f": {listed}" if names else ""),
+        file=sys.stderr,
+    )
+
+
 def read_plan(path, unit):
     entries = []
     for line in Path(path).read_text().splitlines():
@@ -414,7 +483,7 @@ def main():
     # A unit without parts is one run
     total = netlist.cells(top)
     if [entry[2] for entry in entries] == ["unit"]:
-        netlist.write(out_dir / f"{args.unit}.v", top, args.unit)
+        report_dropped(args.unit, netlist.write(out_dir / f"{args.unit}.v", top, args.unit, prune=True))
         print(args.unit, total, "unit", *sorted(lanes_below(top)))
         return
 
@@ -459,7 +528,8 @@ def main():
         glue_cells = netlist.cells(top) - sum(netlist.cells(member) for member in rename)
 
     glue = f"{args.unit}_glue"
-    netlist.write(out_dir / f"{glue}.v", top, glue, rename, skip=set(rename))
+    dropped = netlist.write(out_dir / f"{glue}.v", top, glue, rename, skip=set(rename), prune=True)
+    report_dropped(glue, dropped)
     macros = lanes_below(top) | {run for run, _members in parts} | {run for run, *_rest in slices}
     print(glue, glue_cells, "glue", *sorted(macros))
 
