@@ -114,7 +114,11 @@ export MAX_ROUTING_LAYER = M6
 endif
 
 # Units whose die is set by their pin count rather than their cells. The pins
-# take about 0.1 um of die edge each.
+# take about 0.1 um of die edge each. Inputs that nothing in a run reads are left
+# out of its netlist and take no pin.
+# hgm_fault_mgr stays at 8%, where its 2,346 pins get about 0.2 um of edge each.
+# A smaller die would bring them toward the 0.17 um per pin at which detailed
+# routing of hgm_mem_port stalled.
 ifeq ($(HGM_UNIT),hgm_fault_mgr)
 export CORE_UTILIZATION = 8
 endif
@@ -130,7 +134,7 @@ ifeq ($(HGM_UNIT),hgm_mem_port)
 export CORE_UTILIZATION = 25
 endif
 
-# The descriptor fetcher (4,612 pins, 3,316 um2 of cells) also places its top and
+# The descriptor fetcher (4,532 pins, 3,316 um2 of cells) also places its top and
 # bottom pins on M7, which hgm_regs left almost unused (0.2% of its global routes),
 # because the extra pin tracks let the die shrink and the router's memory grows
 # with die area. Counted in M5 tracks, each pin still gets 0.14 um of edge, more
@@ -140,13 +144,9 @@ export CORE_UTILIZATION = 25
 export IO_PLACER_V = M5 M7
 endif
 
-# The arbiter's glue keeps all 4,421 ports of the unit, and the pin placer gives
-# each a slot, although only 1,112 connect to anything (the unit's interfaces carry
-# every table window and job field). At 12% each pin gets 0.22 um of edge, as in
-# hgm_mem_port.
-ifeq ($(HGM_UNIT),hgm_fair_arb_glue)
-export CORE_UTILIZATION = 12
-endif
+# The arbiter's glue takes the usual 40%, because without the unread table
+# windows it has 2,252 pins, which get about 0.23 um of edge each there. That is
+# about what hgm_mem_port routed with at 25%.
 
 # The streamer's refill part (1,833 pins) and row-pointer part (704 pins on 392
 # um2) would get 0.15 and 0.18 um of edge per pin at 40%, where hgm_mem_port

@@ -116,7 +116,7 @@ of every one of them. The cut of each unit follows its narrow interfaces.
      - Each part is a per-queue or per-stream block behind a narrow interface
    * - ``hgm_desc_fetch``
      - One run (25,409)
-     - It has 4,612 ports, 3,072 of them the configuration interface with the
+     - It has 4,532 pins, most of them the configuration interface with the
        rings, caps and windows of every queue. A cut into ``hgm_desc_check``
        and the glue is kept ready in the plan, but the check stages read the
        landing entries directly, so both runs would keep most of the ports
@@ -136,12 +136,10 @@ runs of the plan and have not been laid out at this size.
 
 None of the arbiter's runs has been made. The unit has 21,395 cells. Laid out
 whole before this cut, it stopped on time or memory in detailed routing twice,
-with 8,491 and 6,118 violations after the first pass. Its glue keeps all 4,421
-ports of the unit, although only 1,112 of them connect to anything, because the
-configuration and job interfaces bring in every table window and descriptor
-field (the windows alone are 2,144 bits). The pin placer gives every port a
-slot, so the die of the glue is set by its pins whatever the cut, and the glue
-is set to 12% utilization. Estimated from their cell areas, the parts would get
+with 8,491 and 6,118 violations after the first pass. The unit has 4,421 ports,
+because its configuration and job interfaces bring in every table window and
+descriptor field. Its glue leaves out the ports that it does not read (see
+below) and has 2,252 pins, so it is laid out at the usual 40%. Estimated from their cell areas, the parts would get
 0.34 to 0.65 um of die edge per pin at 40%. The 16 offer registers (215 cells
 each) stay in the glue. As a part, each copy would have a core about 9 um wide,
 less than the 10.8 um pitch of the M7 straps that power a placed part, so a copy
@@ -175,13 +173,50 @@ iterations). In the array it converges in about 700 iterations.
 Dies set by their ports
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit with many ports and few cells gets its die from the pin count, because
-each pin takes about 0.1 um of die edge. Its core utilization is lowered in the
-unit's block of ``syn/config.mk``.
-Such a die is slow to route for its size. ``hgm_fault_mgr``, at 8% utilization,
-took about two hours and 7 GB for 8,740 cells, most of it in detailed routing.
-The glue of ``hgm_fair_arb`` (12,150 cells and 4,421 pins, with its four parts
-as macros) is set to 12%, where each pin would get about 0.22 um of edge.
+Several units take wide shared interfaces and read only part of them. The pin
+placer gives every port of a run a slot on the die edge, whether it connects to
+anything or not, so ``syn/pnr_netlist.py`` leaves out of a unit or glue netlist
+every input port that nothing in the module reads. A bus stays whole when any
+of its bits is read, and the clock, the reset, outputs and the ports of parts,
+slices and lanes are never left out, because the glue connects to them. The
+cells are the same as before. The script names the ports that it leaves out of
+each run in the output of ``make pnr``. The runs that change most are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Ports of the unit
+     - Pins
+     - Unread bits in kept buses
+   * - ``hgm_fault_mgr``
+     - 4,494
+     - 2,346
+     - 1,397
+   * - ``hgm_fair_arb_glue``
+     - 4,421
+     - 2,252
+     - 1,140
+   * - ``hgm_csr_stream_glue``
+     - 4,954
+     - 2,785
+     - 1,060
+   * - ``hgm_out_writer_glue``
+     - 5,843
+     - 3,678
+     - 122
+
+The table windows (2,144 bits) make up most of the difference. The other runs
+lose 10 to 80 pins. The unread bits that remain lie in buses of which a few bits
+are read, mostly the queue settings and the descriptor fields.
+
+A unit with many ports and few cells still gets its die from the pin count,
+because each pin takes about 0.1 um of die edge. Its core utilization is
+lowered in the unit's block of ``syn/config.mk``. Such a die is slow to route
+for its size. ``hgm_fault_mgr``, at 8% utilization, took about two hours and
+7 GB for 8,740 cells with all of its ports, most of it in detailed routing. It
+stays at 8%, where each of its pins gets about 0.2 um of edge.
 
 The pin placer packs pins at its minimum pitch of two tracks beside the cells
 that they connect to. On a die that is too small for its pins, detailed routing
