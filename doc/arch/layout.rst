@@ -139,8 +139,9 @@ whole before this cut, it stopped on time or memory in detailed routing twice,
 with 8,491 and 6,118 violations after the first pass. The unit has 4,421 ports,
 because its configuration and job interfaces bring in every table window and
 descriptor field. Its glue leaves out the ports that it does not read (see
-below) and has 2,252 pins, so it is laid out at the usual 40%. Estimated from their cell areas, the parts would get
-0.34 to 0.65 um of die edge per pin at 40%. The 16 offer registers (215 cells
+below) and has 2,252 pins, so it is laid out at the usual 40%, where each pin
+gets about 0.23 um of die edge. Estimated from their cell areas, the parts would
+get 0.34 to 0.65 um of die edge per pin at 40%. The 16 offer registers (215 cells
 each) stay in the glue. As a part, each copy would have a core about 9 um wide,
 less than the 10.8 um pitch of the M7 straps that power a placed part, so a copy
 could miss a strap.
