@@ -98,7 +98,11 @@ bursts and larger quanta that the tests use.
      - Every job, record, fault register, DOORBELL and counter. Each job's
        own time, from its doorbell or its queue's previous record, is within
        the round trips that the caps in force allow (not checked in the
-       ``random_stall`` tests)
+       ``random_stall`` tests). The bound runs the job's row slices through
+       the queue's eight reserved vectors alone, because the Interface
+       promises a shared block only after a wait for shared space. When a
+       younger job of the queue has been submitted, the job's busiest stream
+       is taken to get one grant in four
    * - ``random_stall_s4`` to ``random_stall_s6``, ``random_stall_s10``
      - full, reduced (s10)
      - The random tests with stall bursts on every channel of the three ports
@@ -289,7 +293,8 @@ bursts and larger quanta that the tests use.
        eight-vector block, and ``WEIGHT`` of queue 1 is written 0 1,500 cycles
        into the wait
      - Queue 0 claims region 3 at once. Its wait is within the bound of the
-       Hingham-SpMM Interface, and the block comes only after the one-vector
+       Hingham-SpMM Interface, its claim stays in force for no more than that
+       bound plus 2 cycles, and the block comes only after the one-vector
        row has ended and while regions 0 to 2 are still held. The paused queue
        is granted its shared row at least once in the bound for one request,
        issues no more of its reservation row than its deficit allows, and
@@ -317,8 +322,16 @@ from the B response of the ``CAP_ACC`` write that lets the waiting request
 through to the first AR of its row. Its request cannot be granted before that
 response, and the claim of the Interface's wait is made no earlier, so the
 measured wait is never shorter than the one the bound covers. The bound is
-computed from the register settings, the largest gather latency seen in the
-run and the nonzeros left in the one-vector row when the wait starts.
+computed from the register settings, the nonzeros left in the one-vector row
+when the wait starts, and a memory latency ``M`` that is the larger of the
+slowest gather read seen in the run and the write latency limit plus a
+32-beat output burst.
+
+A queue runs one long row at a time, because its chunk pool feeds the row
+that is running, so several long one-vector rows of one queue can never be
+spread over the shared space. In ``acc_claim_bound`` the other regions are
+therefore held by eight-vector rows of other queues, and one long one-vector
+row holds the region that the waiter claims.
 
 A queue stages a row that is longer than its CSR chunks before any later row
 of the queue, so the rows that must wait or hold space in these tests are

@@ -446,9 +446,11 @@ void test_acc_passed_over(Harness& h) {
                   attempt, waiting_rows(c_rows), h.cycle - c_full, held(reset), claimed ? "held" : "did not hold",
                   held_total(), kShared));
 
-    // Its blocks are free once RESET_DONE is set
+    // Its blocks are free once RESET_DONE is set. The bit was clear in the read before the one that saw it
+    uint64_t asked = h.cycle;
     while (!(h.read_reg(HGM_Q(reset, HGM_Q_INT_STATUS)) & HGM_INT_RESET_DONE)) {
       if (h.cycle - c_full > retake_limit) h.fail("queue reset of queue 2 did not finish");
+      asked = h.cycle;
     }
     uint64_t done = h.cycle;
     uint32_t left = held(reset);
@@ -459,8 +461,8 @@ void test_acc_passed_over(Harness& h) {
     wait_for(h, [&] { return held(reset) == 0; }, 20000, "queue 2 to free its shared vectors after its reset");
     if (h.cycle - done > 8) {
       problems.push_back(format("queue 2 still held %u shared vectors when RESET_DONE was read at cycle %" PRIu64
-                                " and freed them %" PRIu64 " cycles later",
-                                left, done, h.cycle - done));
+                                " (read started at cycle %" PRIu64 ") and freed them %" PRIu64 " cycles later",
+                                left, done, asked, h.cycle - done));
       h.note("problem: " + problems.back());
     }
     h.finish_queue_reset(reset);
@@ -691,9 +693,15 @@ void test_acc_claim_bound(Harness& h) {
     credit_sum += credit[q];
     deficit_sum += credit[q] + largest[q];
   }
-  auto memory_bound = [&] { return std::max<uint64_t>(h.gather->config().read_latency_max, watch.worst_latency()); };
-  auto round_trip = [&] { return memory_bound() + 2 * HGM_RB_SLOTS + 96; };
-  auto beat_cycles = [&] { return 2 + ceil_div(memory_bound() + 32, HGM_NUM_TAGS); };
+  // M covers output writes too. The memory answers a write at most write_latency_max after its last W beat, and
+  // the longest output burst here is 32 beats (1 KB of FP32 outputs) taken one a cycle
+  auto memory_bound = [&] {
+    uint64_t write = h.mem_port->config().write_latency_max + 32;
+    return std::max<uint64_t>({h.gather->config().read_latency_max, watch.worst_latency(), write});
+  };
+  auto release_cycles = [&] { return 8 + ceil_div(memory_bound() + 32, 32); };
+  auto round_trip = [&] { return memory_bound() + 96 + HGM_RB_SLOTS * release_cycles(); };
+  auto beat_cycles = [&] { return release_cycles() + ceil_div(memory_bound() + 32, HGM_NUM_TAGS); };
   // Queue 1's caps hold its row back, CAP_BEATS 4 taken as at least its largest request
   uint64_t spread_caps = std::max<uint64_t>(4, largest[spread]);
   auto held_by_caps = [&](uint64_t requests) {
@@ -787,14 +795,23 @@ void test_acc_claim_bound(Harness& h) {
   uint64_t rounds = rounds_for(most_remaining);
   h.note(format("wait of queue 0: %" PRIu64 " cycles from the CAP_ACC B response to its first AR, and the one-vector "
                 "row issued its last request %" PRIu64 " cycles into the wait; bound %" PRIu64 " cycles with M %" PRIu64
-                ", Trt %" PRIu64 ", K %" PRIu64 ", n %" PRIu64 ", R %" PRIu64 ", Rf %" PRIu64 ", Csum %" PRIu64
+                ", D %" PRIu64 ", Trt %" PRIu64 ", K %" PRIu64 ", n %" PRIu64 ", R %" PRIu64 ", Rf %" PRIu64 ", Csum %" PRIu64
                 ", Dsum %" PRIu64 " and P %" PRIu64,
-                waited, long_end - wait_start, wait_bound(), memory_bound(), round_trip(), beat_cycles(),
+                waited, long_end - wait_start, wait_bound(), memory_bound(), release_cycles(), round_trip(), beat_cycles(),
                 most_remaining, rounds, first_rounds, credit_sum, deficit_sum, held_by_caps(most_remaining)));
   if (wait_end < long_end) {
     h.fail("queue 0 got its block before the one-vector row finished, so a region was free and the case was missed");
   }
   if (waited > wait_bound()) h.fail(format("queue 0 waited %" PRIu64 " cycles, bound %" PRIu64, waited, wait_bound()));
+
+  // Check how long the claim stayed in force
+  uint64_t claim_span = probe.last_claim[waiter] - claim_start + 1;
+  h.note(format("the claim of queue 0 was in force for %" PRIu64 " cycles, limit T + 2 = %" PRIu64, claim_span,
+                wait_bound() + 2));
+  if (claim_span > wait_bound() + 2) {
+    h.fail(format("the claim of queue 0 stayed in force for %" PRIu64 " cycles, limit %" PRIu64, claim_span,
+                  wait_bound() + 2));
+  }
   std::vector<int> holders = lower_rows;
   holders.push_back(upper_rows[0]);
   holders.push_back(a_reserve);
