@@ -114,7 +114,11 @@ export MAX_ROUTING_LAYER = M6
 endif
 
 # Units whose die is set by their pin count rather than their cells. The pins
-# take about 0.1 um of die edge each.
+# take about 0.1 um of die edge each. Inputs that nothing in a run reads are left
+# out of its netlist and take no pin.
+# hgm_fault_mgr stays at 8%, where its 2,346 pins get about 0.2 um of edge each.
+# A smaller die would bring them toward the 0.17 um per pin at which detailed
+# routing of hgm_mem_port stalled.
 ifeq ($(HGM_UNIT),hgm_fault_mgr)
 export CORE_UTILIZATION = 8
 endif
@@ -130,22 +134,19 @@ ifeq ($(HGM_UNIT),hgm_mem_port)
 export CORE_UTILIZATION = 25
 endif
 
-# The arbiter (4,428 pins, 4,720 um2 of cells) also places its top and bottom pins
-# on M7, which hgm_regs left almost unused (0.2% of its global routes), because
-# the extra pin tracks let the die shrink and the router's memory grows with die
-# area. Counted in M5 tracks, each pin still gets 0.14 um of edge, more than the
-# 0.12 um that hgm_regs routed with. It has not been routed at this size. The
-# descriptor fetcher, down to 1,895 pins since it looks up the settings of one
-# queue at a time, keeps the same pin layers at the 25% that hgm_mem_port routed
-# its 1,853 pins at.
-ifeq ($(HGM_UNIT),hgm_fair_arb)
-export CORE_UTILIZATION = 35
-export IO_PLACER_V = M5 M7
-endif
+# The descriptor fetcher (1,895 pins since it looks up the settings of one queue
+# at a time) also places its top and bottom pins on M7, which hgm_regs left almost
+# unused (0.2% of its global routes), because the extra pin tracks let the die
+# shrink and the router's memory grows with die area. It keeps the 25% that
+# hgm_mem_port routed its 1,853 pins at.
 ifeq ($(HGM_UNIT),hgm_desc_fetch)
 export CORE_UTILIZATION = 25
 export IO_PLACER_V = M5 M7
 endif
+
+# The arbiter's glue takes the usual 40%, because without the unread table
+# windows it has 2,252 pins, which get about 0.23 um of edge each there. That is
+# about what hgm_mem_port routed with at 25%.
 
 # The streamer's refill part (1,833 pins) and row-pointer part (704 pins on 392
 # um2) would get 0.15 and 0.18 um of edge per pin at 40%, where hgm_mem_port

@@ -120,17 +120,31 @@ of every one of them. The cut of each unit follows its narrow interfaces.
        at a time, down from 4,612, and routes as one run. A cut into
        ``hgm_desc_check`` and the glue is kept ready in the plan
    * - ``hgm_fair_arb``
-     - Parts for the offer registers, round robin, credit scan, allocator (with
-       its block searches) and waiters, and the glue (8,433)
-     - Prepared in case the unit, with about 4,400 ports, stays over what one
-       run can route. The block searches stay in the allocator part, which
-       instantiates them
+     - ``hgm_arb_drr`` (3,513), ``hgm_arb_share`` (2,174),
+       ``hgm_arb_acc_alloc`` (1,883), ``hgm_arb_credit_scan`` (1,675) and the
+       glue (12,150)
+     - Each part is one instance with 258 to 390 ports. The share part holds
+       the waiters and the claim, and the allocator part holds its block
+       searches and two register files
 
 The cell counts are those of the reduced top synthesized on the revision that
-introduced this plan, and for ``hgm_desc_fetch`` on the revision that narrowed
-its ports. Each other unit is one run of 8,000 to 28,000 cells.
-``hgm_reduce`` and the glue of ``hgm_align_conv`` are the largest runs of the
-plan and have not been laid out at this size.
+introduced this plan, except for the arbiter, whose counts are taken with the
+accumulator space shared by weight, and ``hgm_desc_fetch``, counted on the
+revision that narrowed its ports. Each other unit is one run of 8,000 to 28,000
+cells. ``hgm_reduce`` and the glue of ``hgm_align_conv`` are the largest runs of
+the plan.
+
+None of the arbiter's runs has been made. The unit has 21,395 cells. Laid out
+whole before this cut, it stopped on time or memory in detailed routing twice,
+with 8,491 and 6,118 violations after the first pass. The unit has 4,421 ports,
+because its configuration and job interfaces bring in every table window and
+descriptor field. Its glue leaves out the ports that it does not read (see
+below) and has 2,252 pins, so it is laid out at the usual 40%, where each pin
+gets about 0.23 um of die edge. Estimated from their cell areas, the parts would
+get 0.34 to 0.65 um of die edge per pin at 40%. The 16 offer registers (215 cells
+each) stay in the glue. As a part, each copy would have a core about 9 um wide,
+less than the 10.8 um pitch of the M7 straps that power a placed part, so a copy
+could miss a strap.
 
 Register files
 ~~~~~~~~~~~~~~
@@ -160,11 +174,52 @@ iterations). In the array it converges in about 700 iterations.
 Dies set by their ports
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit with many ports and few cells gets its die from the pin count, because
-each pin takes about 0.1 um of die edge. Its core utilization is lowered in the
-unit's block of ``syn/config.mk``.
-Such a die is slow to route for its size. ``hgm_fault_mgr``, at 8% utilization,
-took about two hours and 7 GB for 8,740 cells, most of it in detailed routing.
+Several units take wide shared interfaces and read only part of them. The pin
+placer gives every port of a run a slot on the die edge, whether it connects to
+anything or not, so ``syn/pnr_netlist.py`` leaves out of a unit or glue netlist
+every input port that nothing in the module reads. A bus stays whole when any
+of its bits is read, and the clock, the reset, outputs and the ports of parts,
+slices and lanes are never left out, because the glue connects to them. The
+cells are the same as before. The script names the ports that it leaves out of
+each run in the output of ``make pnr``. The runs that change most are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Ports of the unit
+     - Pins
+     - Unread bits in kept buses
+   * - ``hgm_fault_mgr``
+     - 4,494
+     - 2,346
+     - 1,397
+   * - ``hgm_fair_arb_glue``
+     - 4,421
+     - 2,252
+     - 1,140
+   * - ``hgm_csr_stream_glue``
+     - 4,954
+     - 2,785
+     - 1,060
+   * - ``hgm_out_writer_glue``
+     - 5,843
+     - 3,678
+     - 122
+
+The table windows (2,144 bits) make up most of the difference. These counts
+were taken before the windows left the configuration interface, so the ports
+of these units are now fewer and their pins about the same. The other runs
+lose 10 to 80 pins. The unread bits that remain lie in buses of which a few bits
+are read, mostly the queue settings and the descriptor fields.
+
+A unit with many ports and few cells still gets its die from the pin count,
+because each pin takes about 0.1 um of die edge. Its core utilization is
+lowered in the unit's block of ``syn/config.mk``. Such a die is slow to route
+for its size. ``hgm_fault_mgr``, at 8% utilization, took about two hours and
+7 GB for 8,740 cells with all of its ports, most of it in detailed routing. It
+stays at 8%, where each of its pins gets about 0.2 um of edge.
 
 The pin placer packs pins at its minimum pitch of two tracks beside the cells
 that they connect to. On a die that is too small for its pins, detailed routing
@@ -225,6 +280,11 @@ laid out in two copies at once and the glue in a third. The copies must select
 the same units, because the kept units change the synthesis of the top and with
 it the port names of a slice. A run whose netlist and settings are unchanged
 resumes from the steps that it has finished.
+
+With ``HGM_PNR_PLAN_ONLY=1``, ``make pnr`` synthesizes the reduced top, cuts the
+selected units and prints the cells and pins of each of their runs, and lays
+nothing out, for example
+``make pnr HGM_PNR_RUNS=hgm_fair_arb HGM_PNR_PLAN_ONLY=1``.
 
 The reduced top is synthesized again whenever a call selects a unit that the
 last synthesis did not keep. To lay out several units in separate calls from one
