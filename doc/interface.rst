@@ -1286,7 +1286,9 @@ Writing ``Q_CTRL.RESET`` starts a queue reset in any state but RESETTING. It
 clears ``ENABLE``, aborts every job of the queue without a fault record and
 drains them as an abort does. When the drain ends, the doorbell, head and fetch
 indices are 0, the queue enters DISABLED and ``INT_STATUS.RESET_DONE`` is set.
-The queue's registers, windows, caps, weight, fault registers and counters keep
+The arbiter then returns the queue's shared accumulator blocks, one owner entry
+a cycle, so they are free at most ``ACC_VECTORS`` + 3 cycles after
+``RESET_DONE`` is set. Until then another queue can wait for them. The queue's registers, windows, caps, weight, fault registers and counters keep
 their values. A reset that meets an abort, a fault record, a doorbell or an
 RW* write is described under `Concurrent requests`_.
 
