@@ -5,7 +5,7 @@ for embedding bags. For every CSR row of a job it gathers the table rows named b
 the column indices, weights them by the values and reduces them into one output row
 (weighted sum, mean or max). Every output element is a chain of binary32 fused
 multiply-adds in CSR order, so its bits never depend on memory return order or on
-other queues. Gather bandwidth and return-buffer slots are shared by weight,
+other queues. Gather bandwidth, return-buffer slots and accumulator space are shared by weight,
 and every queue is capped in beats, slots, accumulator space and CSR chunks.
 
 ```
@@ -56,7 +56,9 @@ and CI, and the Design review the cases found in the plan and their tests.
 The test command is `make lint test elab coverage formal mutants`. CI runs it as
 `.ci/run`, which installs ccache and the Python reference packages, runs the six
 targets and fails at the end if any failed. On an idle 8-core machine, `.ci/run`
-from a fresh copy with an empty HOME took 1,213 s, with `make test` at 1,008 s.
+from a fresh copy with an empty HOME took 1,213 s, with `make test` at 1,008 s, on an
+earlier revision. On this revision it took 2,475 s beside two layout runs, with
+`race_weight_acc` in both builds failing before it was listed as known.
 Failures listed in `dv/known_failures.txt` are reported but do not fail a target.
 
 | Target | What it runs | Needs |
@@ -193,12 +195,20 @@ fails.
 - In the shape of target 2 the streamer supplies 0.932 requests per cycle, where
   one-beat rows of dimension 32 would need 0.941. The limit is the chunk pool,
   which holds about 15 of its 64 chunks as reserves.
-- Accumulator space beyond each queue's eight reserved vectors is given to
-  waiting queues in arrival order, not by weight as the requirements ask, so
-  only gather beats and buffer slots follow the weights. The wait of a first
-  request for shared space has no stated bound, and the `waiters` case of
-  `make unit-fair_arb` has measured a wait over its 20,000-cycle limit on some
-  seeds.
+- Accumulator space beyond each queue's eight reserved vectors is shared by
+  weight, with waiter claims and a stated wait bound, but the time-averaged
+  shares miss the 5% asked in `make top-acc_weighted_shares` (worst 87.8% full,
+  63.8% reduced, in phase 1, after two attempts), because a block stays with its
+  row slice for the slice's whole life and weight-1 queues hold theirs about
+  four times as long. A balance of held space against share reached 47.9% but
+  failed the beat share and was not kept.
+- A queue cut to WEIGHT or QUANTUM 0 keeps issuing its shared row slices while a
+  claim is in force, so `race_weight_acc` sees bursts after the cut. Queues cut
+  in mid-job keep their CSR chunks, which can fill the chunk pool and stop every
+  other queue (`race_weight_chunks`). A chunk cap lowered below the chunks a job
+  holds can hang that queue (found with `reduced_random_stall_s10` at other fetch
+  timing). A reset queue's shared blocks are free only up to `ACC_VECTORS` + 3
+  cycles after `RESET_DONE`.
 - A queue runs one long row at a time. Its next row starts only when the running
   row has about 120 nonzeros left, because the chunk pool gives the running row
   the chunks, so the four streams of a queue are not all busy on long rows.
