@@ -174,16 +174,17 @@ export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 endif
 
 # The 32 lanes of hgm_reduce are placed as an array of 4 rows of 8, from
-# syn/pnr_array.tcl, with a channel around every lane and each register file in
-# the channel between its two lanes. The core is sized from the lane abstract,
-# because at 40% of its cell area the placer had a third of a square millimetre
-# of scattered space and did not converge.
+# syn/pnr_array.tcl. Each register file stands in the 20 um channel between the
+# two lanes whose bits it holds, the other columns and the core edge are 10 um
+# apart and the rows 12 um. The core is sized from the lane abstract. With 24 um
+# everywhere the standard-cell rows were 117,000 um2 for 6,900 um2 of cells, and
+# detailed routing stopped at 17.1 GB.
 ifeq ($(HGM_UNIT),hgm_reduce)
-export HGM_PNR_ARRAY = 8 4 24
+export HGM_PNR_ARRAY = 8 4 20 10 12
 export MACRO_PLACEMENT_TCL = $(HGM_ROOT)/syn/pnr_array.tcl
 HGM_LANE_SIZE := $(shell awk '$$1 == "SIZE" {print $$2, $$4; exit}' $(HGM_PNR_ABSTRACTS)/hgm_fma32.lef 2>/dev/null)
-HGM_CORE_SIZE := $(shell echo $(HGM_LANE_SIZE) $(HGM_PNR_ARRAY) | \
-  awk 'NF == 5 {printf "%.3f %.3f", $$3 * $$1 + ($$3 + 1) * $$5, $$4 * $$2 + ($$4 + 1) * $$5}')
+HGM_CORE_SIZE := $(shell echo $(HGM_LANE_SIZE) $(HGM_PNR_ARRAY) | awk 'NF == 7 {printf "%.3f %.3f", \
+  $$3 * $$1 + $$3 / 2 * $$5 + ($$3 / 2 + 1) * $$6, $$4 * $$2 + ($$4 + 1) * $$7}')
 export CORE_UTILIZATION =
 export CORE_AREA = 1 1 $(shell echo $(HGM_CORE_SIZE) | awk '{printf "%.3f %.3f", $$1 + 1, $$2 + 1}')
 export DIE_AREA = 0 0 $(shell echo $(HGM_CORE_SIZE) | awk '{printf "%.3f %.3f", $$1 + 2, $$2 + 2}')

@@ -3,7 +3,7 @@
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
-lassign $::env(HGM_PNR_ARRAY) columns rows channel
+lassign $::env(HGM_PNR_ARRAY) columns rows file_channel channel row_channel
 
 proc index_of {inst pattern} {
   set index 0
@@ -48,14 +48,21 @@ lassign [size_of [lindex $lanes 0]] lane_width lane_height
 set left [expr {double([$core xMin]) / $dbu}]
 set bottom [expr {double([$core yMin]) / $dbu}]
 puts "pnr_array: placing [llength $lanes] lanes of $lane_width by $lane_height um\
-  in $rows rows of $columns, $channel um apart"
+  in $rows rows of $columns, with channels of $file_channel, $channel and $row_channel um"
 
-# Place lane i at row i / columns and column i % columns, a channel from its
-# neighbours and from the core edge
+# Place lane i at row i / columns and column i % columns. The gap left of every
+# odd column holds a register file and is file_channel wide, every other gap and
+# the core edge are channel wide, and the rows are row_channel apart.
+proc column_x {column} {
+  upvar left left lane_width lane_width file_channel file_channel channel channel
+  return [expr {$left + $channel + $column * $lane_width + ($column + 1) / 2 * $file_channel +
+    $column / 2 * $channel}]
+}
+
 foreach inst $lanes {
   set lane [index_of $inst g_lane]
-  set x [expr {$left + $channel + ($lane % $columns) * ($lane_width + $channel)}]
-  set y [expr {$bottom + $channel + ($lane / $columns) * ($lane_height + $channel)}]
+  set x [column_x [expr {$lane % $columns}]]
+  set y [expr {$bottom + $row_channel + ($lane / $columns) * ($lane_height + $row_channel)}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
 }
 
@@ -64,12 +71,15 @@ foreach inst $lanes {
 # that its pin edge keeps most of the channel in front of it.
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set per_file [expr {[llength $lanes] / max(1, [llength $files])}]
+if {[llength $files] > 0 && $per_file != 2} {
+  error "pnr_array: the file channels hold one register file per two lanes, not $per_file"
+}
 foreach inst $files {
   lassign [size_of $inst] file_width file_height
   set lane [expr {[index_of $inst g_column] * $per_file}]
   set column [expr {$lane % $columns + $per_file - 1}]
-  set x [expr {$left + $channel + $column * ($lane_width + $channel) - $halo_x - $file_width}]
-  set y [expr {$bottom + $channel + ($lane / $columns) * ($lane_height + $channel) +
+  set x [expr {[column_x $column] - $halo_x - $file_width}]
+  set y [expr {$bottom + $row_channel + ($lane / $columns) * ($lane_height + $row_channel) +
     ($lane_height - $file_height) / 2}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
 }
