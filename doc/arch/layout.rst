@@ -97,7 +97,7 @@ of every one of them. The cut of each unit follows its narrow interfaces.
      - Runs (cells)
      - Reason
    * - ``hgm_reduce``
-     - One run (34,232)
+     - One run (34,182)
      - Its own logic and its two skids meet the 32 lanes on 1,024-bit buses,
        so every cut would give macros of over 2,000 pins
    * - ``hgm_align_conv``
@@ -149,13 +149,27 @@ facing left and right, with every port on the left and right edges. Global
 routing then has no overflow.
 
 The 32 lanes of ``hgm_reduce`` are placed by ``syn/pnr_array.tcl`` as an array
-of 4 rows of 8, 24 um apart and 24 um from the core edge. Each of its 16
-register files holds the bits of two neighbouring lanes and is placed in the
-channel between them, against the right lane, with its pins facing left. The
-core is sized from the lane abstract in ``syn/config.mk``. At 40% of its cell
-area the core was 333,666 um2 with the lanes placed by the macro placer, and
-global placement did not converge (overflow rose from 0.63 to 0.69 over 4,340
-iterations). In the array it converges in about 700 iterations.
+of 4 rows of 8. Each of its 16 register files holds the bits of two neighbouring
+lanes and is placed in the channel between them, against the right lane, with
+its pins facing left. These channels are 20 um wide, the other channels between
+columns and the core edge 10 um and the channels between rows 12 um. The core
+is sized from the lane abstract in ``syn/config.mk``. At 40% of its cell area
+the core was 333,666 um2 with the lanes placed by the macro placer, and global
+placement did not converge (overflow rose from 0.63 to 0.69 over 4,340
+iterations).
+
+The first array had 24 um channels everywhere, in a core of 715 by 369 um. Its
+standard-cell rows covered 117,000 um2 for 6,900 um2 of cells (6%), with 24,000
+tap cells and 12.2 million V1 vias of the power rails, and global routing used
+6% of the routing resources with no overflow. Detailed routing of that run was
+stopped by the machine's out-of-memory killer at 17.1 GB, 60% into its first
+pass with 5,941 violations. The lanes' pins all had access points, so the
+memory is put down to the empty die. The narrower channels give a core of 629 by
+310 um (194,700 um2), with 5.1 million V1 vias, and global placement converges
+in 788 iterations. Global routing then uses 11% of the resources with no
+overflow, and the run took 2.7 GB up to that step. It has not been routed in
+detail, so its memory in detailed routing is not known. You lay it
+out with ``JOBS=2`` beside at most one other layout.
 
 Dies set by their ports
 ~~~~~~~~~~~~~~~~~~~~~~~
