@@ -102,6 +102,24 @@ def top_view(text, unit):
     return lines
 
 
+def unit_view(text, module):
+    # The unit as one of its parts sees it: the parameter lines and the part's
+    # instances, so that a change to the rest of the glue leaves the part standing
+    lines = []
+    inside = False
+    for line in COMMENT_RE.sub("", text).splitlines():
+        words = line.split()
+        if words and words[0] in ("parameter", "localparam"):
+            lines.append(line.strip())
+        if re.match(rf"^\s*{module}\b", line):
+            inside = True
+        if inside and line.strip():
+            lines.append(line.strip())
+        if inside and line.strip() == ");":
+            inside = False
+    return lines
+
+
 def read_record():
     rows = {}
     if RECORD.exists():
@@ -133,6 +151,13 @@ def status(row):
         then = top_view(git("show", f"{row['revision']}:{TOP_FILE}"), unit)
         if then == top_view((ROOT / TOP_FILE).read_text(), unit):
             changed.remove(TOP_FILE)
+    entry = plan_entry(row["run"])
+    unit_file = next((path for path in changed if entry["kind"] == "part"
+                      and re.search(rf"\b{entry['unit']}\.sv$", path)), None)
+    if unit_file:
+        then = unit_view(git("show", f"{row['revision']}:{unit_file}"), entry["module"])
+        if then and then == unit_view((ROOT / unit_file).read_text(), entry["module"]):
+            changed.remove(unit_file)
     if changed:
         return "stale, changed since: " + " ".join(changed)
     return "current"

@@ -268,8 +268,10 @@ that revision when it synthesizes. A row also lists the files that the run's
 netlist comes from: the RTL reached from the run's module, ``rtl/hgm_top.sv``
 for every run cut from the reduced top, and the SDC. In ``rtl/hgm_top.sv`` the
 instances of the other units are not compared, so that rewiring one unit leaves
-the runs of the others standing. You commit the record with the rest of the
-tree.
+the runs of the others standing. A part also lists its unit's file, for the
+parameters that it is given, and there only the parameter lines and the part's
+own instances are compared, so a change to the rest of the glue leaves the parts
+standing. You commit the record with the rest of the tree.
 
 ``make pnr-check`` checks every run of the plan. A run is taken from a run
 folder when one of the folders in ``PNR_DIRS`` (by default ``build/pnr``) holds
