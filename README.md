@@ -148,18 +148,33 @@ only while the RTL its netlist comes from is unchanged. These are the runs that
 pass on this revision. Every other run of the plan is missing, so `make pnr`
 fails.
 
-| Run | RTL revision | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC |
-|---|---|---|---|---|---|---|---|---|
-| hgm_dequant | 0e70be418d | 3,427 | 405.3 | +266.6 | +37.7 | +909.9 | +27.5 | 0 |
-| hgm_out_fmul | 0e70be418d | 3,933 | 513.2 | +699.3 | +51.6 | +1,112.2 | +38.7 | 0 |
-| hgm_gather_issue | 9026bcbc79 | 21,885 | 3,337.4 | +471.7 | +27.0 | +725.3 | +20.0 | 0 |
-| hgm_mem_port | 7bcfd5489e | 18,968 | 2,616.4 | +37.5 | +31.8 | +417.4 | +19.7 | 0 |
-| hgm_return_buf | 7bcfd5489e | 23,183 | 5,905.3 | +404.2 | +12.9 | +738.6 | +11.5 | 0 |
-| hgm_align_conv_realign_0 | 0e70be418d | 6,588 | 795.3 | +58.4 | +51.4 | +478.4 | +33.3 | 0 |
-| hgm_align_conv_realign_1 | 0e70be418d | 6,512 | 791.1 | +148.0 | +54.1 | +524.2 | +34.7 | 0 |
-| hgm_align_conv_realign_2 | 0e70be418d | 6,515 | 790.4 | +139.9 | +53.3 | +520.8 | +33.4 | 0 |
-| hgm_align_conv_realign_3 | 0e70be418d | 6,433 | 783.0 | +90.7 | +48.0 | +494.0 | +28.8 | 0 |
-| hgm_out_writer_out_prep | 0e70be418d | 18,968 | 3,392.6 | +529.2 | +9.3 | +1,034.9 | +14.5 | 0 |
+| Run | RTL revision | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Layout time, peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| hgm_fma32 | 3d7324d793 | 10,720 | 1,464.6 | +500.5 | +65.2 | +1,017.2 | +38.3 | 0 | 18 min, 4.1 GB |
+| hgm_dequant | 0e70be418d | 3,427 | 405.3 | +266.6 | +37.7 | +909.9 | +27.5 | 0 | 7 min, 2.4 GB |
+| hgm_out_fmul | 0e70be418d | 3,933 | 513.2 | +699.3 | +51.6 | +1,112.2 | +38.7 | 0 | 6 min, 2.4 GB |
+| hgm_mem_port | 7bcfd5489e | 18,968 | 2,616.4 | +37.5 | +31.8 | +417.4 | +19.7 | 0 | 61 min, 7.8 GB |
+| hgm_gather_issue | 9026bcbc79 | 21,885 | 3,337.4 | +471.7 | +27.0 | +725.3 | +20.0 | 0 | 82 min, 7.4 GB |
+| hgm_regs | 611b7cd2f4 | 27,707 | 3,648.5 | +333.3 | +32.7 | +527.7 | +23.6 | 0 | 34 min, 10.8 GB |
+| hgm_return_buf | 7bcfd5489e | 23,183 | 5,905.3 | +404.2 | +12.9 | +738.6 | +11.5 | 0 | 62 min, 8.9 GB |
+| hgm_desc_fetch | 611b7cd2f4 | 20,905 | 2,941.9 | +168.2 | +9.0 | +629.6 | +13.3 | 0 | 20 min, 8.5 GB |
+| hgm_csr_stream_csr_lane | 3d7324d793 | 1,087 | 143.7 | +212.2 | +45.4 | +562.6 | +32.9 | 0 | 5 min, 1.7 GB |
+| hgm_csr_stream_csr_rowptr | 3d7324d793 | 2,730 | 347.5 | +536.1 | +40.1 | +689.8 | +29.5 | 0 | 7 min, 2.2 GB |
+| hgm_csr_stream_csr_walker | 3d7324d793 | 3,530 | 450.1 | +351.4 | +57.0 | +609.5 | +37.1 | 0 | 5 min, 2.3 GB |
+| hgm_csr_stream_csr_store | 3d7324d793 | 1,320 | 394.3 | +324.8 | +39.6 | +604.3 | +16.2 | 0 | 5 min, 1.9 GB |
+| hgm_csr_stream_csr_refill | 3d7324d793 | 8,748 | 2,039.8 | +143.3 | +29.5 | +522.1 | +11.3 | 0 | 13 min, 5.3 GB |
+| hgm_csr_stream_csr_pool | 3d7324d793 | 8,052 | 3,656.5 | +153.0 | +31.4 | +488.3 | +5.9 | 0 | 19 min, 5.8 GB |
+| hgm_align_conv_realign_0 | dc10397064 | 6,642 | 797.9 | +116.4 | +62.4 | +492.7 | +38.7 | 0 | 9 min, 3.3 GB |
+| hgm_align_conv_realign_1 | dc10397064 | 6,467 | 784.4 | +134.4 | +61.7 | +516.2 | +38.2 | 0 | 9 min, 3.5 GB |
+| hgm_align_conv_realign_2 | dc10397064 | 6,538 | 790.2 | +446.4 | +60.2 | +758.9 | +36.3 | 0 | 12 min, 3.3 GB |
+| hgm_align_conv_realign_3 | dc10397064 | 6,507 | 786.9 | +157.7 | +61.1 | +524.7 | +37.6 | 0 | 11 min, 3.3 GB |
+| hgm_out_writer_out_prep | 0e70be418d | 18,968 | 3,392.6 | +529.2 | +9.3 | +1,034.9 | +14.5 | 0 | 42 min, 7.0 GB |
+| hgm_out_writer_out_jobs | 0e70be418d | 10,849 | 1,563.8 | +390.2 | +46.3 | +757.4 | +31.5 | 0 | 19 min, 4.0 GB |
+
+The runs missing on this revision are `hgm_fault_mgr`, `hgm_reduce`, the four
+parts and the glue of `hgm_fair_arb`, and the glue runs of `hgm_csr_stream`,
+`hgm_align_conv` and `hgm_out_writer`. Every run is made with one other layout
+beside it on an 8-core machine with 24 GB.
 
 ## Known issues
 
@@ -177,18 +192,16 @@ fails.
   and only in an array that Yosys infers as a memory.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
-- `make pnr` does not pass, because only the ten runs of the layout table pass on
-  this revision and every other run of the plan is missing. The runs that were
-  clean on earlier revisions (`hgm_fma32`, `hgm_regs`, `hgm_fault_mgr` and five
-  streamer parts) must run again because their folders are not kept.
-  `hgm_reduce` (34,232 cells) and the glue runs of `hgm_align_conv` (25,013) and
-  `hgm_out_writer` (21,854) have never been laid out at this size, and their
-  global placement converges but routability-driven placement never reached its
-  target, so routing congestion is possible. The glue of `hgm_out_writer` has
-  about 5,800 ports on a 282 um core, the tightest edge of the plan.
-  `hgm_desc_fetch` has 4,612 ports, 3,072 of them the rings, caps and windows of
-  every queue, and its die is set by them. Its detailed routing stopped twice for
-  time and memory. The `hgm_fair_arb` parts and glue have not been laid out.
+- `make pnr` does not pass, because ten runs of the plan are missing on this
+  revision (see Layout above). `hgm_reduce` (34,227 cells) stopped at 17.1 GB in
+  detailed routing with its lanes in a loose array. In the denser array its first
+  routing pass went from 11,336 violations at 30% to 4,721 at 90% at 14.1 GB with
+  two threads, and that run had not finished when this revision was made. The
+  glue runs of `hgm_align_conv` (25,287 cells) and `hgm_out_writer` (21,898) need
+  their parts laid out in the same pass, because a part's abstract is taken from
+  another pass only when its netlist is the same. The `hgm_fair_arb` parts and
+  glue, the `hgm_fault_mgr` run and the streamer's glue have not been laid out on
+  this revision.
 - The units are not assembled into one layout, so a path between two units is
   checked as two halves against the port budget. That holds only if the top-level
   clock tree clocks every unit's flops within 20 ps of each other.
