@@ -1006,6 +1006,9 @@ void test_target4_latency(Harness& h) {
   if (ratio > 4.0) h.fail(format("loaded latency %.2f times the unloaded latency", ratio));
 }
 
+// Defined in races4.cpp
+void test_race_cap_chunks_held(Harness& h);
+
 struct TestEntry {
   const char* name;
   void (*run)(Harness&);
@@ -1083,6 +1086,7 @@ const TestEntry kTests[] = {
     {"race_weight_chunks", test_race_weight_chunks, 1500000},
     {"race_reset_fault", test_race_reset_fault, 600000},
     {"race_cap_dispatch", test_race_cap_dispatch, 600000},
+    {"race_cap_chunks_held", test_race_cap_chunks_held, 3000000},
     {"stream_lag", test_stream_lag, 3000000},
     {"stream_lag_faults", test_stream_lag_faults, 4000000},
     {"stream_lag_reset", test_stream_lag_reset, 3000000},

@@ -9,7 +9,7 @@ TOP_DIR := $(BUILD)/top$(SIM_SUFFIX)
 TOP_SOURCES := dv/top/tests.cpp dv/top/random.cpp dv/top/gaps.cpp dv/top/util_sweep.cpp dv/top/corners.cpp dv/top/harness.cpp \
   dv/top/fault_count.cpp dv/top/reset_traffic.cpp dv/top/short_rows.cpp dv/top/id_reuse.cpp dv/top/axi_slave.cpp \
   dv/model/hgm_model.cpp
-TOP_SOURCES += dv/top/races.cpp dv/top/races2.cpp
+TOP_SOURCES += dv/top/races.cpp dv/top/races2.cpp dv/top/races4.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h) dv/model/hgm_model.h sw/hgm_regs.h
 TOP_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
 TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
@@ -24,14 +24,15 @@ TOP_FULL_TESTS := fp32_single registers empty_row empty_job fp32_random align_4k
   held_ar_abort decerr_reuse repeat_faults
 TOP_FULL_TESTS += race_doorbell_wrap race_output_overlap race_cap_grant race_reset_record race_fault_write \
   race_quiesce_abort race_reset_ports race_register_pairs race_several_faults race_disable_fetch \
-  race_reset_end race_quiesce_fetch race_weight_acc race_weight_chunks race_reset_fault race_cap_dispatch
+  race_reset_end race_quiesce_fetch race_weight_acc race_weight_chunks race_reset_fault race_cap_dispatch \
+  race_cap_chunks_held
 # Tests also run on the reduced build, named with a reduced_ prefix
 TOP_REDUCED_TESTS := fp32_random abort_outstanding formats many_queues cap_writes random_s1 random_s2 random_s3 \
   random_s9 write_stall write_fault_isolation quiesce_abort cap_mix reset_storm index_wrap older_fault weight_zero \
   three_slices stray_ids stall_bursts register_stalls register_overlap random_stall_s10 held_ar_abort decerr_reuse \
   repeat_faults
 TOP_REDUCED_TESTS += race_doorbell_wrap race_output_overlap race_reset_end race_quiesce_fetch race_weight_acc \
-  race_weight_chunks race_reset_fault race_cap_dispatch
+  race_weight_chunks race_reset_fault race_cap_dispatch race_cap_chunks_held
 TOP_SOURCES += dv/top/stream_stress.cpp
 TOP_FULL_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_churn
 TOP_REDUCED_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_churn
