@@ -195,7 +195,7 @@ bursts and larger quanta that the tests use.
        ``race_reset_ports``, ``race_register_pairs``, ``race_several_faults``,
        ``race_disable_fetch``, ``race_reset_end``, ``race_reset_fault``,
        ``race_quiesce_fetch``, ``race_cap_dispatch``, ``race_weight_acc``,
-       ``race_weight_chunks``
+       ``race_weight_chunks``, ``race_cap_chunks_held``
      - full, some both
      - Requests that meet on one register, address or resource, each in the
        same or an adjacent cycle where the ports allow it. The case of each
@@ -511,7 +511,12 @@ every step repeats the same timing and steps of one cycle cross the event.
    * - Weight or quantum written while jobs run
      - ``trace_weight_latency``
    * - Cap below the largest request of a dispatched job
-     - ``cap_writes``, ``race_cap_grant``
+     - ``cap_writes``, ``race_cap_grant``. ``race_cap_chunks_held``: a queue
+       of rows with 60 to 120 nonzeros has ``CAP_CHUNKS`` cut to 0 to 3 right
+       after dispatch, while its rows are granted and while it waits on
+       memory, in six rounds at two memory latencies, and raised again in
+       between. Every job must finish with correct data, and a later job
+       must fail with ``DESC_CAP`` exactly when the cap left is below 2
    * - Cap written in the cycle a descriptor is validated
      - ``race_cap_dispatch``: each of the four caps cut in single cycles
        across the descriptor's return. Jobs must both run and fail with

@@ -173,6 +173,7 @@ void test_race_reset_end(Harness& h);
 void test_race_quiesce_fetch(Harness& h);
 void test_race_weight_acc(Harness& h);
 void test_race_weight_chunks(Harness& h);
+void test_race_cap_chunks_held(Harness& h);
 void test_race_reset_fault(Harness& h);
 void test_race_cap_dispatch(Harness& h);
 void test_stream_lag(Harness& h);

@@ -1007,7 +1007,6 @@ void test_target4_latency(Harness& h) {
 }
 
 // Defined in races4.cpp
-void test_race_cap_chunks_held(Harness& h);
 
 struct TestEntry {
   const char* name;
