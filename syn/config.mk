@@ -98,6 +98,9 @@ export ADDITIONAL_LEFS += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)
 export WC_LIB_FILES += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro)_WC.lib)
 export BC_LIB_FILES += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro)_BC.lib)
 export PDN_TCL = $(HGM_ROOT)/syn/pdn_macros.tcl
+# Merge the placed lanes and parts as empty cells, because their layouts are
+# runs of their own
+export GDS_ALLOW_EMPTY = fake.*|hgm_.*
 endif
 
 # Glue runs leave 4 um around each laid-out macro. With 2 um the macro placer
