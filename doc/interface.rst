@@ -1432,10 +1432,11 @@ Arbitration and caps
        ``DESC_CAP`` if it does not fit
    * - ``WEIGHT`` or ``QUANTUM`` written 0 while rows of the queue are in
        progress, on any number of queues
-     - The queue spends the credit it holds and is then granted nothing.
-       Its rows keep their accumulator blocks and CSR staging chunks until
-       you raise the weight or quantum again, and then finish. No other
-       queue waits for them, and every other queue runs its jobs to
+     - Each such queue issues nothing more than its deficit allows, apart
+       from the requests of its row slices that hold shared space while a
+       claim is in force (see `Weight zero`_). Its other rows keep their
+       accumulator blocks and CSR staging chunks until you raise the weight
+       or quantum again, and then finish. Every other queue runs its jobs to
        completion
 
 Faults, resets and quiesce
