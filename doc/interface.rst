@@ -1369,6 +1369,9 @@ Registers and doorbells
    * - Any other register write in the cycle a fault record is posted
      - Takes effect as in any other cycle. The record, the fault registers
        and ``CNT_FAULTS`` do not depend on it
+   * - ``INT_ENABLE`` written in the cycle a fault sets ``INT_STATUS``
+     - ``INT_STATUS`` is set either way, and ``irq`` follows the new enable
+       from the cycle after the write's B response
    * - Read of ``HEAD``, ``CNT_JOBS`` or ``CNT_FAULTS`` in the cycle a
        record's B response advances it
      - The read returns either the old or the new value. A value you have

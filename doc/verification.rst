@@ -195,7 +195,7 @@ bursts and larger quanta that the tests use.
        ``race_reset_ports``, ``race_register_pairs``, ``race_several_faults``,
        ``race_disable_fetch``, ``race_reset_end``, ``race_reset_fault``,
        ``race_quiesce_fetch``, ``race_cap_dispatch``, ``race_weight_acc``,
-       ``race_weight_chunks``
+       ``race_weight_chunks``, ``race_int_enable_fault``, ``race_cap_acc``
      - full, some both
      - Requests that meet on one register, address or resource, each in the
        same or an adjacent cycle where the ports allow it. The case of each
@@ -477,6 +477,11 @@ every step repeats the same timing and steps of one cycle cross the event.
        posted
      - ``race_fault_write``: each write swept in single cycles across a
        fault record's B, which comes a fixed 300 cycles after its W
+   * - ``INT_ENABLE`` written in the cycle a fault sets ``INT_STATUS``
+     - ``race_int_enable_fault``: the fault enable set, and in a second pass
+       cleared, in single cycles across a fault record's B. ``irq`` is
+       compared with ``INT_STATUS & INT_ENABLE`` in every cycle from the
+       cycle after the write's B, and must be seen both high and low there
    * - RW* write to a queue that is not DISABLED and idle
      - ``registers``
    * - Doorbell in the cycle head advances, past the end of the ring, and the
@@ -508,6 +513,12 @@ every step repeats the same timing and steps of one cycle cross the event.
      - ``race_cap_grant``: ``CAP_BEATS`` and ``CAP_SLOTS`` lowered with more
        than 200 beats outstanding, every later burst checked against the new
        cap
+   * - ``CAP_ACC`` written while rows of the queue hold grants
+     - ``race_cap_acc``: FP32 rows of ``dim`` 64 with their own columns, so
+       each burst names its row. Every burst issued more than 32 cycles
+       after the B must leave at most the new cap (and at least one
+       block) in rows with bursts in flight, at two vectors a row, and at
+       least one write must cut below the rows in flight
    * - Weight or quantum written while jobs run
      - ``trace_weight_latency``
    * - Cap below the largest request of a dispatched job

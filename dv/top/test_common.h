@@ -175,6 +175,8 @@ void test_race_weight_acc(Harness& h);
 void test_race_weight_chunks(Harness& h);
 void test_race_reset_fault(Harness& h);
 void test_race_cap_dispatch(Harness& h);
+void test_race_int_enable_fault(Harness& h);
+void test_race_cap_acc(Harness& h);
 void test_stream_lag(Harness& h);
 void test_stream_lag_faults(Harness& h);
 void test_stream_lag_reset(Harness& h);

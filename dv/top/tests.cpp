@@ -1083,6 +1083,8 @@ const TestEntry kTests[] = {
     {"race_weight_chunks", test_race_weight_chunks, 1500000},
     {"race_reset_fault", test_race_reset_fault, 600000},
     {"race_cap_dispatch", test_race_cap_dispatch, 600000},
+    {"race_int_enable_fault", test_race_int_enable_fault, 600000},
+    {"race_cap_acc", test_race_cap_acc, 1500000},
     {"stream_lag", test_stream_lag, 3000000},
     {"stream_lag_faults", test_stream_lag_faults, 4000000},
     {"stream_lag_reset", test_stream_lag_reset, 3000000},

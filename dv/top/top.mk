@@ -32,6 +32,9 @@ TOP_REDUCED_TESTS := fp32_random abort_outstanding formats many_queues cap_write
   repeat_faults
 TOP_REDUCED_TESTS += race_doorbell_wrap race_output_overlap race_reset_end race_quiesce_fetch race_weight_acc \
   race_weight_chunks race_reset_fault race_cap_dispatch
+TOP_SOURCES += dv/top/races3.cpp
+TOP_FULL_TESTS += race_int_enable_fault race_cap_acc
+TOP_REDUCED_TESTS += race_int_enable_fault race_cap_acc
 TOP_SOURCES += dv/top/stream_stress.cpp
 TOP_FULL_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_churn
 TOP_REDUCED_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_churn
