@@ -131,6 +131,7 @@ void test_race_cap_acc(Harness& h) {
   } watch;
   h.on_gather_address = [&](uint32_t id, uint64_t addr, uint64_t cycle) {
     uint64_t row = (addr - base) / stride / nnz;
+    bool first = in_flight.count(row) == 0;
     burst_row[id] = row;
     ++in_flight[row];
     if (cycle < watch.from) return;
@@ -140,8 +141,9 @@ void test_race_cap_acc(Harness& h) {
     }
     ++watch.checked;
     if (in_flight.size() * row_vectors > watch.limit) {
-      h.fail(format("burst issued %" PRIu64 " cycles after the CAP_ACC write's B with %zu rows in flight, cap %u",
-                    cycle - watch.from, in_flight.size(), watch.limit));
+      h.fail(format("burst issued %" PRIu64 " cycles after the CAP_ACC write's B with %zu rows in flight, cap %u, "
+                    "for a row %s", cycle - watch.from, in_flight.size(), watch.limit,
+                    first ? "with no burst in flight" : "already in flight"));
     }
   };
   h.on_gather_done = [&](uint32_t id, uint64_t) {
