@@ -194,14 +194,14 @@ beside it on an 8-core machine with 24 GB.
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
 - `make pnr` does not pass, because ten runs of the plan are missing on this
   revision (see Layout above). `hgm_reduce` (34,227 cells) stopped at 17.1 GB in
-  detailed routing with its lanes in a loose array. In the denser array its first
-  routing pass went from 11,336 violations at 30% to 4,721 at 90% at 14.1 GB with
-  two threads, and that run had not finished when this revision was made. The
-  glue runs of `hgm_align_conv` (25,287 cells) and `hgm_out_writer` (21,898) need
-  their parts laid out in the same pass, because a part's abstract is taken from
-  another pass only when its netlist is the same. The `hgm_fair_arb` parts and
-  glue, the `hgm_fault_mgr` run and the streamer's glue have not been laid out on
-  this revision.
+  detailed routing with its lanes in a loose array. In the denser array it routed
+  in 196 minutes at 14.2 GB with two threads, with no DRC violation and setup
+  slack of +88.1 ps (WC) and +462.9 ps (BC), but with hold slack of -11.3 ps (WC)
+  and -8.6 ps (BC), so it fails. The glue runs of `hgm_align_conv` (25,287 cells)
+  and `hgm_out_writer` (21,898) need their parts laid out in the same pass,
+  because a part's abstract is taken from another pass only when its netlist is
+  the same. The `hgm_fair_arb` parts and glue, the `hgm_fault_mgr` run and the
+  streamer's glue have not been laid out on this revision.
 - The units are not assembled into one layout, so a path between two units is
   checked as two halves against the port budget. That holds only if the top-level
   clock tree clocks every unit's flops within 20 ps of each other.
@@ -215,13 +215,27 @@ beside it on an 8-core machine with 24 GB.
   row slice for the slice's whole life and weight-1 queues hold theirs about
   four times as long. A balance of held space against share reached 47.9% but
   failed the beat share and was not kept.
-- A queue cut to WEIGHT or QUANTUM 0 keeps issuing its shared row slices while a
-  claim is in force, so `race_weight_acc` sees bursts after the cut. Queues cut
-  in mid-job keep their CSR chunks, which can fill the chunk pool and stop every
-  other queue (`race_weight_chunks`). A chunk cap lowered below the chunks a job
-  holds can hang that queue (found with `reduced_random_stall_s10` at other fetch
-  timing). A reset queue's shared blocks are free only up to `ACC_VECTORS` + 3
-  cycles after `RESET_DONE`.
+- A queue cut to WEIGHT or QUANTUM 0 keeps issuing its shared row slices while
+  a claim is in force, as the weight-zero rule of accumulator sharing requires,
+  and `race_weight_acc` still counts every burst later than 20 cycles after the
+  cut, so it fails until its check follows that rule. Queues cut in mid-job keep
+  their CSR chunks, which can fill the chunk pool and stop every other queue
+  (`race_weight_chunks`). A pool that keeps a reserve for every enabled queue and
+  gives a paused queue no chunk for rows without a block lets the other queues
+  finish the first two rounds of that test, but a queue still stalls in the
+  third round of the full build, so that change is not in this revision.
+- A chunk cap lowered below the chunks a queue holds can hang that queue, when
+  the chunks staged for rows waiting on an accumulator block fill the new cap
+  while the row in the walker needs its next chunk. This was seen once, in
+  `reduced_random_stall_s10` at other fetch timing, and found again by reading
+  the pool. `race_cap_chunks_held`, which cuts the cap at three points of six
+  rounds, passes in both builds and does not reproduce it.
+- `race_cap_acc` fails in both builds. After `CAP_ACC` is lowered, the queue
+  still issues bursts of rows that already hold their accumulator blocks, which
+  the Interface row on caps written during grants does not exempt. Either that
+  row or the design is wrong, and it is not decided yet.
+- A queue reset's `RESET_DONE` does not wait for the arbiter to sweep the queue's
+  shared blocks, so they are free only up to `ACC_VECTORS` + 3 cycles after it.
 - A queue runs one long row at a time. Its next row starts only when the running
   row has about 120 nonzeros left, because the chunk pool gives the running row
   the chunks, so the four streams of a queue are not all busy on long rows.
