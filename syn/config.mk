@@ -185,7 +185,11 @@ endif
 # apart and the rows 12 um. The core is sized from the lane abstract. With 24 um
 # everywhere the standard-cell rows were 117,000 um2 for 6,900 um2 of cells, and
 # detailed routing stopped at 17.1 GB.
+# Its first routed run missed hold by 11.3 ps (WC) and 8.6 ps (BC) after repair
+# to the usual 10 ps margin, so its repair aims at 40 ps; its setup slack was
+# +88.1 ps.
 ifeq ($(HGM_UNIT),hgm_reduce)
+export HOLD_SLACK_MARGIN = 40
 export HGM_PNR_ARRAY = 8 4 20 10 12
 export MACRO_PLACEMENT_TCL = $(HGM_ROOT)/syn/pnr_array.tcl
 HGM_LANE_SIZE := $(shell awk '$$1 == "SIZE" {print $$2, $$4; exit}' $(HGM_PNR_ABSTRACTS)/hgm_fma32.lef 2>/dev/null)
