@@ -279,6 +279,14 @@ module hgm_regs
     end
   end
 
+  // Store 1 for a weight or quantum of 0. A queue at 0 would gain no credit,
+  // and its rows would keep their chunks and blocks from every other queue.
+  logic [ WEIGHT_W-1:0] write_weight;
+  logic [QUANTUM_W-1:0] write_quantum;
+
+  assign write_weight  = (w_data[WEIGHT_W-1:0] == '0) ? WEIGHT_W'(1) : w_data[WEIGHT_W-1:0];
+  assign write_quantum = (w_data[QUANTUM_W-1:0] == '0) ? QUANTUM_W'(1) : w_data[QUANTUM_W-1:0];
+
   // Write the queue configuration
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -347,12 +355,12 @@ module hgm_regs
             end
             Q_WEIGHT: begin
               if (w_strb[0]) begin
-                qcfg_reg[q].weight <= w_data[WEIGHT_W-1:0];
+                qcfg_reg[q].weight <= write_weight;
               end
             end
             Q_QUANTUM: begin
               if (w_strb[0]) begin
-                qcfg_reg[q].quantum <= w_data[QUANTUM_W-1:0];
+                qcfg_reg[q].quantum <= write_quantum;
               end
             end
             Q_CAP_BEATS: begin
@@ -506,7 +514,7 @@ module hgm_regs
   // Drive the configuration
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_cfg
     assign cfg.qcfg[q] = qcfg_reg[q];
-    assign pending[q] = |(int_status[q] & int_enable[q]);
+    assign pending[q]  = |(int_status[q] & int_enable[q]);
   end
   assign cfg.quiesce = quiesce_reg;
   assign cfg.resume = resume_pulse;

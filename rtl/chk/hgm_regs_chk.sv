@@ -172,6 +172,14 @@ module hgm_regs_chk
       dispatch_selected
   ));
 
+  // Weight and quantum never hold 0
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_floor
+    a_weight_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) qcfg[q].weight != '0);
+    a_quantum_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) qcfg[q].quantum != '0);
+  end
+
   // Control pulses last one cycle
   a_resume_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) resume != '0 |=> resume == '0);

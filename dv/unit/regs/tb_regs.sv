@@ -569,9 +569,9 @@ module tb_regs;
         end
       end
     end else if (offset == O_WEIGHT) begin
-      if (strobe[0]) m_weight[q] = data[7:0];
+      if (strobe[0]) m_weight[q] = (data[7:0] == 8'h0) ? 8'h1 : data[7:0];
     end else if (offset == O_QUANTUM) begin
-      if (strobe[0]) m_quantum[q] = data[7:0];
+      if (strobe[0]) m_quantum[q] = (data[7:0] == 8'h0) ? 8'h1 : data[7:0];
     end else if (offset == O_CAP_BEATS) begin
       m_cap[q][0] = 16'(merge(32'(m_cap[q][0]), data, strobe));
     end else if (offset == O_CAP_SLOTS) begin
@@ -1305,6 +1305,41 @@ module tb_regs;
     read_check(hgm_queue_reg(q, O_INT_STATUS));
   endtask
 
+  // Writes of 0 to WEIGHT and QUANTUM store 1, other values as written
+  task automatic test_weight_floor();
+    logic [31:0] written [7];
+    logic [ 7:0] expected[7];
+
+    written  = '{32'h0, 32'h2, 32'h0000_0100, 32'h1, 32'hFFFF_FF00, 32'h0, 32'hFF};
+    expected = '{8'h1, 8'h2, 8'h1, 8'h1, 8'h1, 8'h1, 8'hFF};
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      foreach (written[v]) begin
+        write_check(hgm_queue_reg(q, O_WEIGHT), written[v]);
+        read_check(hgm_queue_reg(q, O_WEIGHT));
+        write_check(hgm_queue_reg(q, O_QUANTUM), written[v]);
+        read_check(hgm_queue_reg(q, O_QUANTUM));
+        sync();
+        if (cfg.qcfg[q].weight !== expected[v] || cfg.qcfg[q].quantum !== expected[v]) begin
+          fail($sformatf(
+               "queue %0d weight 0x%02x quantum 0x%02x after writing 0x%08x",
+               q,
+               cfg.qcfg[q].weight,
+               cfg.qcfg[q].quantum,
+               written[v]
+               ));
+        end
+        checks++;
+      end
+
+      // Keep the stored value when byte 0 is not written
+      write_check(hgm_queue_reg(q, O_WEIGHT), 32'h0, 4'b1110);
+      write_check(hgm_queue_reg(q, O_QUANTUM), 32'h0, 4'b1110);
+      read_check(hgm_queue_reg(q, O_WEIGHT));
+      read_check(hgm_queue_reg(q, O_QUANTUM));
+    end
+    check_cfg();
+  endtask
+
   // Reset in the middle of transfers, then an access in the first cycle after it
   task automatic test_reset_mid_transfer();
     logic [1:0] resp;
@@ -1406,6 +1441,8 @@ module tb_regs;
     small_read(hgm_queue_reg(3, O_WEIGHT), 32'h7);
     small_read(hgm_queue_reg(4, O_WEIGHT), 0);
     small_read(hgm_queue_reg(15, O_CAP_ACC), 0);
+    small_write(hgm_queue_reg(2, O_QUANTUM), 32'h0);
+    small_read(hgm_queue_reg(2, O_QUANTUM), 32'h1);
     small_read(hgm_queue_reg(0, O_CAP_ACC), 32'hFFFF);
     if (small_cfg.qcfg[3].weight !== 8'h7 || small_cfg.qcfg[0].weight !== 8'h1) begin
       fail("reduced build configuration output wrong");
@@ -1435,8 +1472,8 @@ module tb_regs;
         backpressure = $urandom_range(0, 1);
       end
       if (action < 35) begin
-        write_check(random_address(), $urandom(), ($urandom_range(0, 3
-                    ) == 0) ? 4'($urandom()) : 4'hF);
+        write_check(random_address(), ($urandom_range(0, 7) == 0) ? 32'h0 : $urandom(),
+                    ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hF);
       end else if (action < 75) begin
         read_check(random_address());
       end else if (action < 82) begin
@@ -1514,6 +1551,10 @@ module tb_regs;
     $display("regs: interrupts, counters and errors");
     test_interrupts();
     test_clear_collision();
+    sync();
+
+    $display("regs: weight and quantum floor");
+    test_weight_floor();
     sync();
 
     $display("regs: reset in mid-transfer");
