@@ -41,7 +41,13 @@ module hgm_csr_stream_chk
     input logic                  do_alloc,
     input logic                  do_mark,
     input logic                  op_owner_granted,
-    input logic [NUM_QUEUES-1:0] op_grant
+    input logic [NUM_QUEUES-1:0] op_grant,
+
+    // Chunk requests of the walkers
+    input logic      [NUM_QUEUES-1:0] op_req,
+    input chunk_op_e                  op_type    [NUM_QUEUES],
+    input logic      [NUM_QUEUES-1:0] op_owner,
+    input logic                       fetch_space
 );
 
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -86,10 +92,13 @@ module hgm_csr_stream_chk
   a_reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n) (HELD_W + 1)'(free_count) >= reserve_count);
 
-  // Chunk cap at each allocation, one below the cap for rows without a block
+  // Chunk cap at each allocation. At or above the cap a queue takes only its
+  // kept-back chunk, for a row slice that owns a block, and rows without a block
+  // stay one below the cap.
   a_cap_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      do_alloc && op_owner_granted |-> CAP_W'(used[granted_queue]) < granted_cap);
+      do_alloc && CAP_W'(used[granted_queue]) >= granted_cap
+      |-> op_owner_granted && needs_reserve[granted_queue]);
   a_cap_other :
   assert property (@(posedge clk) disable iff (!rst_n)
       do_alloc && !op_owner_granted
@@ -98,8 +107,50 @@ module hgm_csr_stream_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       do_mark |-> CAP_W'(used_marked[granted_queue]) + 1'b1 < granted_cap);
 
+  // A row slice that owns a block waits for the pool arbiter only, once its queue
+  // has its kept-back chunk: rules registered a cycle ahead, one grant every
+  // second cycle, round robin over the queues
+  localparam int KEPT_BACK_WAIT = 2 * NUM_QUEUES;
+  localparam int WAIT_W = $clog2(KEPT_BACK_WAIT + 2);
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic [JOB_SLOTS-1:0] drop_last;
+    logic [HELD_W:0] ceiling;
+    logic kept_back_due;
+    logic [WAIT_W-1:0] kept_back_wait;
+
+    // Track the chunks a queue may hold. That is one beyond its cap, or one beyond
+    // the fewest it has held since a cap below its chunks was written.
+    always_ff @(posedge clk) begin
+      logic [HELD_W:0] lowest;
+      logic [HELD_W:0] above_cap;
+      if (!rst_n) begin
+        ceiling <= (HELD_W + 1)'(MIN_CHUNK_CAP + 1);
+      end else begin
+        lowest = ((HELD_W + 1)'(used[q]) + 1'b1 < ceiling) ? (HELD_W + 1)'(used[q]) + 1'b1 : ceiling;
+        above_cap = (cap_prev[q] >= CAP_W'(CSR_CHUNKS)) ? (HELD_W + 1)'(CSR_CHUNKS + 1)
+            : (HELD_W + 1)'(cap_prev[q]) + 1'b1;
+        ceiling <= (lowest < above_cap) ? above_cap : lowest;
+      end
+    end
+
+    a_beyond_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) (HELD_W + 1)'(used[q]) <= ceiling);
+
+    // Count the cycles an owning row slice waits with its kept-back chunk free
+    assign kept_back_due = op_req[q] && op_type[q] == OP_ALLOC && op_owner[q] && needs_reserve[q]
+        && fetch_space;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !kept_back_due || op_grant[q]) begin
+        kept_back_wait <= '0;
+      end else if (kept_back_wait <= WAIT_W'(KEPT_BACK_WAIT)) begin
+        kept_back_wait <= kept_back_wait + 1'b1;
+      end
+    end
+
+    a_kept_back_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) kept_back_wait <= WAIT_W'(KEPT_BACK_WAIT));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -311,5 +362,9 @@ bind hgm_csr_stream hgm_csr_stream_chk #(
     .do_alloc        (u_pool.do_alloc),
     .do_mark         (u_pool.do_mark),
     .op_owner_granted(u_pool.op_owner[u_pool.op_queue]),
-    .op_grant        (u_pool.op_grant)
+    .op_grant        (u_pool.op_grant),
+    .op_req          (u_pool.op_req),
+    .op_type         (u_pool.op_type),
+    .op_owner        (u_pool.op_owner),
+    .fetch_space     (u_pool.fetch_space)
 );

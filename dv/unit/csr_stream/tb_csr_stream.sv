@@ -162,6 +162,12 @@ module tb_csr_stream #(
   int nnz_max = 80;
   int jobs_left = 0;
   int cap_value = 16'hffff;
+  // Per-queue cap cuts: the cap drops to 0, 1 or 2 at a random cycle of a busy
+  // queue and comes back once the queue is idle
+  bit cap_cut = 1'b0;
+  int cap_queue[NQ];
+  longint unsigned cut_at[NQ];
+  int cap_cuts = 0;
   int big_rows = 0;
   bit simple_jobs = 1'b0;
   bit edge_jobs = 1'b0;
@@ -446,6 +452,7 @@ module tb_csr_stream #(
       roll = job_range(0, 99);
       if (shape_jobs) nnz = (q == 0) ? 8 : 16;
       else if (edge_jobs) nnz = (roll < 30) ? 0 : job_range(1, 5);
+      else if (cap_cut) nnz = (roll < 60) ? job_range(9, 40) : job_range(100, 200);
       else if (big_rows != 0)
         nnz = (job_range(0, 1) == 0) ? job_range(1, 3) : job_range(nnz_max / 2, nnz_max);
       else if (roll < 12) nnz = 0;
@@ -598,6 +605,10 @@ module tb_csr_stream #(
       end
     end
     queue_progress[q] = cycle;
+    if (cap_cut) begin
+      cap_queue[q] = 16'hffff;
+      cut_at[q] = 0;
+    end
   endfunction
 
   function automatic void start_abort(int q, logic [JOB_SLOTS-1:0] mask, bit flush);
@@ -733,6 +744,17 @@ module tb_csr_stream #(
     end
     void'(expect_q[q][j][r.stream].pop_front());
   endfunction
+
+  // Count chunks taken at or above the cap, which only the kept-back chunk allows
+  int over_cap_grants = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_pool.do_alloc
+        && CAP_W'(u_dut.u_pool.used[u_dut.u_pool.op_queue])
+        >= u_dut.u_pool.cap_eff[u_dut.u_pool.op_queue]) begin
+      over_cap_grants++;
+    end
+  end
 
   // Cycle driver: changes after each edge, decisions for the next edge
   always @(posedge clk) begin
@@ -991,7 +1013,9 @@ module tb_csr_stream #(
     req.take = '0;
     req.drop = '0;
     mem.r_valid = 1'b0;
-    for (int q = 0; q < NQ; q++) cfg.qcfg[q].cap_chunks = CAP_W'(cap_value);
+    for (int q = 0; q < NQ; q++) begin
+      cfg.qcfg[q].cap_chunks = CAP_W'(cap_cut ? cap_queue[q] : cap_value);
+    end
 
     // Finish aborts: release once drained, then drop the jobs
     for (int q = 0; q < NQ; q++) begin
@@ -1205,6 +1229,23 @@ module tb_csr_stream #(
       end
     end
 
+    // Cut the chunk cap of a busy queue at a random cycle
+    if (cap_cut) begin
+      for (int q = 0; q < NQ; q++) begin
+        bit busy;
+        busy = 1'b0;
+        for (int j = 0; j < JOB_SLOTS; j++) busy = busy || slot_busy[q][j];
+        if (!busy) begin
+          cut_at[q] = 0;
+        end else if (cut_at[q] == 0) begin
+          cut_at[q] = cycle + longint'(rand_range(20, 1500));
+        end else if (cycle == cut_at[q]) begin
+          cap_queue[q] = rand_range(0, 2);
+          cap_cuts++;
+        end
+      end
+    end
+
     // Hang watchdog per queue
     for (int q = 0; q < NQ; q++) begin
       bit busy;
@@ -1247,7 +1288,7 @@ module tb_csr_stream #(
     tb_run = 1'b1;
   endtask
 
-  // Stop faults and aborts, lift the chunk cap and set the blocks of every queue
+  // Stop faults and aborts, lift the chunk caps and set the blocks of every queue
   function automatic void calm_traffic(int blocks);
     fault_pct  = 0;
     flush_rate = 0;
@@ -1256,6 +1297,8 @@ module tb_csr_stream #(
     for (int q = 0; q < NQ; q++) begin
       block_limit[q] = blocks;
       blocks_free[q] = blocks;
+      cap_queue[q] = 16'hffff;
+      cut_at[q] = 0;
     end
   endfunction
 
@@ -1573,6 +1616,25 @@ module tb_csr_stream #(
     big_rows = 0;
     wide_pct = 30;
 
+    // Chunk cap cut below the chunks held, while staged rows wait for the one block
+    $display("%s: phase cap cut, cap written to 0, 1 or 2 under one block per queue", NAME);
+    calm_traffic(1);
+    cap_cut = 1'b1;
+    wide_pct = 0;
+    rows_max = 24;
+    take_pct = 80;
+    queue_limit = 1;
+    jobs_left = 16;
+    wait_idle("cap cut, one queue");
+    queue_limit = NQ;
+    jobs_left   = 6 * NQ;
+    wait_idle("cap cut");
+    $display("%s: %0d cap cuts, %0d chunks taken at or above the cap", NAME, cap_cuts,
+             over_cap_grants);
+    cap_cut  = 1'b0;
+    wide_pct = 30;
+    rows_max = 12;
+
     $display("%s: %0d CSR reads checked against the job arrays", NAME, reads_checked);
     $display("%s: coverage empty %0d, slice>0 %0d, split %0d, int8 header ranges %0d", NAME,
              takes_empty, takes_slice, takes_split, takes_two_ranges);
@@ -1582,7 +1644,8 @@ module tb_csr_stream #(
     $display("%s: coverage rows from 128 on that take a block %0d", NAME, high_row_owners);
     foreach (fault_codes[c]) $display("%s: fault code %0h seen %0d times", NAME, c, fault_codes[c]);
     if (takes_empty == 0 || takes_slice == 0 || takes_split == 0 || takes_two_ranges == 0
-        || block_waits == 0 || drops == 0 || fault_codes.size() < 3 || high_row_owners == 0) begin
+        || block_waits == 0 || drops == 0 || fault_codes.size() < 3 || high_row_owners == 0
+        || cap_cuts == 0 || over_cap_grants == 0) begin
       $display("FAIL: %s stimulus missed a case", NAME);
       $fatal(1);
     end
