@@ -649,13 +649,13 @@ within the page. Pages of queues at or above ``NUM_QUEUES`` are unmapped.
      - RW
      - 1
      - 7:0 weight of the queue's share of gather beats and of the shared
-       accumulator space. 0 pauses the queue (see `Weight zero`_)
+       accumulator space. A write of 0 stores 1, which is then read back
    * - 0x2C
      - ``QUANTUM``
      - RW
      - 8
-     - 7:0 beats of credit per unit of weight in each round. 0 pauses the
-       queue (see `Weight zero`_)
+     - 7:0 beats of credit per unit of weight in each round. A write of 0
+       stores 1, which is then read back
    * - 0x30
      - ``CAP_BEATS``
      - RW
@@ -670,12 +670,14 @@ within the page. Pages of queues at or above ``NUM_QUEUES`` are unmapped.
      - ``CAP_ACC``
      - RW
      - 0xFFFF
-     - 15:0 most accumulator vectors held (allocated and not yet freed)
+     - 15:0 most accumulator vectors held (allocated and not yet freed),
+       checked when a row slice takes its block
    * - 0x3C
      - ``CAP_CHUNKS``
      - RW
      - 0xFFFF
-     - 15:0 most CSR staging chunks held
+     - 15:0 most CSR staging chunks held, at least 2 in effect (see `CSR
+       staging`_)
    * - 0x40
      - ``INT_STATUS``
      - W1C
@@ -1102,7 +1104,8 @@ software clears the cause or its enable. ``ERR_STATUS`` does not raise
      - A doorbell write was dropped
    * - 3
      - ``RESET_DONE``
-     - A queue reset has finished and the queue is DISABLED
+     - A queue reset has finished, the queue is DISABLED and holds no
+       resource
 
 Faults
 ------
@@ -1284,13 +1287,62 @@ Queue reset
 
 Writing ``Q_CTRL.RESET`` starts a queue reset in any state but RESETTING. It
 clears ``ENABLE``, aborts every job of the queue without a fault record and
-drains them as an abort does. When the drain ends, the doorbell, head and fetch
-indices are 0, the queue enters DISABLED and ``INT_STATUS.RESET_DONE`` is set.
-The arbiter then returns the queue's shared accumulator blocks, one owner entry
-a cycle, so they are free at most ``ACC_VECTORS`` + 3 cycles after
-``RESET_DONE`` is set. Until then another queue can wait for them. The queue's registers, windows, caps, weight, fault registers and counters keep
-their values. A reset that meets an abort, a fault record, a doorbell or an
-RW* write is described under `Concurrent requests`_.
+drains them as an abort does. The reset ends when every resource of the queue
+is free: its return buffer slots, gather IDs, CSR chunks and accumulator
+blocks, the shared blocks that the arbiter sweeps included. The doorbell, head
+and fetch indices are then 0, the queue enters DISABLED and
+``INT_STATUS.RESET_DONE`` is set. A request in the first cycle after
+``RESET_DONE`` is set, such as one of another queue's job that needs the whole
+shared space, finds every resource of the reset queue free.
+
+.. pending figure: queue reset length bound, from the integrator.
+.. State it here as "A queue reset ends within N cycles of ..." with its terms.
+
+The queue's registers, windows, caps, weight, fault registers and counters
+keep their values. A reset that meets an abort, a fault record, a doorbell or
+an RW* write is described under `Concurrent requests`_.
+
+Pausing a queue
+~~~~~~~~~~~~~~~
+
+You pause one queue by clearing ``Q_CTRL.ENABLE``, or every queue by setting
+``CTRL.QUIESCE`` (see `Global quiesce`_). Both stop descriptor fetch and
+dispatch only. Jobs that are already dispatched are not paused. Their row
+slices take CSR chunks and accumulator blocks, wait for shared space and are
+granted at the queue's weight exactly as before, and the jobs run to their
+completion records. ``WEIGHT`` and ``QUANTUM`` cannot pause a queue, because a
+write of 0 stores 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Effect on
+     - ``ENABLE`` cleared
+     - ``QUIESCE`` set
+   * - Queues
+     - That queue
+     - Every queue
+   * - Descriptor fetch
+     - Stops once the reads in flight have returned
+     - Stops once the reads in flight have returned
+   * - Dispatched jobs
+     - Run to their records, including one whose descriptor read was in
+       flight
+     - Run to their records, including one whose descriptor read was in
+       flight
+   * - CSR chunks
+     - Taken and freed as before until the jobs end
+     - Taken and freed as before until the jobs end
+   * - Accumulator blocks
+     - Taken, waited for and freed as before until the jobs end
+     - Taken, waited for and freed as before until the jobs end
+   * - Paused when
+     - ``Q_STATE.IDLE`` reads 1
+     - ``STATUS.QUIESCED`` reads 1
+
+Once paused, a queue holds no chunk, block, slot or ID, so it never holds up
+another queue. Setting ``ENABLE`` or clearing ``QUIESCE`` starts fetch again.
 
 Global quiesce
 ~~~~~~~~~~~~~~
@@ -1387,38 +1439,56 @@ Arbitration and caps
 
    * - Requests
      - Outcome
-   * - Cap written while the queue holds grants or waits for a grant
+   * - ``CAP_BEATS`` or ``CAP_SLOTS`` written while the queue holds grants
+       or waits for a grant
      - The cap acts on requests granted after the write's B response.
        Requests granted earlier are still issued and are never recalled, so
        after a write that lowers a cap the queue can hold more than the new
        cap until they return. While ``m_gather_arready`` is high, every burst
        that the queue issues more than 32 cycles after the B response fits
        the new cap
+   * - ``CAP_ACC`` lowered while row slices of the queue hold blocks
+     - The cap acts on blocks taken after the write's B response. Row slices
+       that already hold a block issue their remaining requests, because
+       these take no accumulator space, so the queue's held vectors fall to
+       the new cap as those row slices finish. The first request of a row's
+       next slice takes a new block and obeys the cap. While
+       ``m_gather_arready`` is high, no burst that the queue issues more than
+       32 cycles after the B response starts a row slice whose block takes
+       the queue's held vectors beyond the new cap
+   * - ``CAP_CHUNKS`` written below the chunks the queue holds
+     - The queue takes no new chunk until it holds fewer than the cap, except
+       the kept-back chunk for the row slice that owns a block, so that row
+       slice goes on and the queue holds at most one chunk more than at the
+       write. The chunks it holds are freed as their nonzeros are granted,
+       and every job of the queue runs to its end (see `CSR staging`_)
    * - Weight or quantum written while jobs run
-     - Takes effect within 20 cycles of the write, seen as the queue's
-       first burst on ``m_gather`` AR after a start. A write that comes
-       within 16 cycles of a weight or quantum change of another queue can
-       take up to 15 cycles longer, because the arbiter works out one queue's
-       credit per cycle
-   * - ``WEIGHT`` or ``QUANTUM`` written 0 while row slices of the queue hold
-       accumulator blocks
-     - The queue starts no new row slice from 20 cycles after the write. Row
-       slices that hold shared space go on at a credit of 8 beats per round
-       while a claim is in force, and the others wait for a non-zero setting
+     - Takes effect within 20 cycles of the write. A round that starts later
+       gives the queue the new credit. A write that comes within 16 cycles
+       of a weight or quantum change of another queue can take up to 15
+       cycles longer, because the arbiter works out one queue's credit per
+       cycle
+   * - ``WEIGHT`` or ``QUANTUM`` written 0 while rows of the queue are in
+       progress, on any number of queues
+     - The register stores 1, and the queue goes on at that setting. Its
+       row slices finish and free their blocks and chunks, and every queue
+       runs its jobs to completion
    * - ``WEIGHT`` or ``QUANTUM`` written while the queue waits for shared
        space
-     - The waiter keeps its age. It is passed over while either is 0, and its
-       share and that of every other queue follow the new ``W``, which can
-       move the first waiter and its claim
+     - The waiter keeps its age. Its share and that of every other queue
+       follow the new ``W``, which can move the first waiter and its claim
    * - Cap of a waiting queue written below its waiting request's needs
      - The waiter keeps its age and is passed over until its request fits
        again. The next eligible waiter becomes first and claims a region
-   * - Abort of a waiting request's job, queue reset, or ``ENABLE`` written
-       0 while the queue waits for shared space
+   * - Abort of a waiting request's job, or queue reset, while the queue
+       waits for shared space
      - The waiter leaves. When it was first, the next eligible waiter becomes
-       first and claims a region. A job that still runs after ``ENABLE`` is
-       cleared takes blocks from its reservation or from free shared space
-       without waiting in order
+       first and claims a region
+   * - ``ENABLE`` cleared or ``QUIESCE`` set while the queue waits for
+       shared space
+     - The waiter stays and keeps its age, and its eligibility does not
+       change. Its row slice gets its block as in an enabled queue, and the
+       job runs to its record
    * - Block freed in the cycle a waiter joins, or two waiters join in one
        cycle
      - The order of waiters that join in one cycle is free, and a block freed
@@ -1433,14 +1503,6 @@ Arbitration and caps
        job checked against the old cap runs under the effective cap of the
        row above, and one checked against the new cap fails with
        ``DESC_CAP`` if it does not fit
-   * - ``WEIGHT`` or ``QUANTUM`` written 0 while rows of the queue are in
-       progress, on any number of queues
-     - Each such queue issues nothing more than its deficit allows, apart
-       from the requests of its row slices that hold shared space while a
-       claim is in force (see `Weight zero`_). Its other rows keep their
-       accumulator blocks and CSR staging chunks until you raise the weight
-       or quantum again, and then finish. Every other queue runs its jobs to
-       completion
 
 Faults, resets and quiesce
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1470,6 +1532,11 @@ Faults, resets and quiesce
        ``INT_STATUS.FAULT`` as for any other record, and ``HEAD`` is 0
        afterwards. Without a record, the fault registers, ``CNT_FAULTS`` and
        ``INT_STATUS.FAULT`` keep their values
+   * - Queue reset while row slices of the queue hold shared accumulator
+       blocks, and an access in the first cycle after ``RESET_DONE``
+     - ``RESET_DONE`` is set only after the arbiter has swept the blocks. A
+       new job of the reset queue, or a job of another queue that needs the
+       whole shared space, finds the space free from that cycle
    * - ``CTRL.QUIESCE`` set while a queue is ABORTING
      - The abort runs to its end, and ``STATUS.QUIESCED`` is set only after
        the fault record's B response, with the queue in FAULTED. A
@@ -1564,11 +1631,40 @@ beats. The default of 8 beats per unit of weight keeps the shares within the
 figures of target 2.
 
 The caps limit what one queue can hold. A request is granted only if after the
-grant the queue's outstanding beats, held slots and held accumulator vectors
-stay within ``CAP_BEATS``, ``CAP_SLOTS`` and ``CAP_ACC``. ``CAP_CHUNKS`` limits
-the queue's CSR staging chunks and is at least 2 in effect. A job is dispatched
-only if its largest request fits the caps (otherwise ``DESC_CAP``), and while
-it runs its caps never act below that request.
+grant the queue's outstanding beats and held slots stay within ``CAP_BEATS``
+and ``CAP_SLOTS``. The first request of a row slice, which takes the slice's
+accumulator block, is granted only if the queue's held vectors then stay within
+``CAP_ACC``. The other requests of the slice take no accumulator space and do
+not look at ``CAP_ACC``. A job is dispatched only if its largest request fits
+the caps (otherwise ``DESC_CAP``), and while it runs its caps never act below
+that request.
+
+CSR staging
+~~~~~~~~~~~
+
+The column indices and values of a queue's nonzeros are staged in chunks of 8
+nonzeros, taken from a pool of ``CSR_CHUNKS`` chunks that every queue shares.
+``CAP_CHUNKS`` limits the chunks a queue holds, and its floor is 2. A job is
+dispatched only if ``CAP_CHUNKS`` is at least 2 (otherwise ``DESC_CAP``), and
+while a job runs the cap acts as at least 2.
+
+One chunk of every busy queue is kept back for the row slice that owns an
+accumulator block, so that slice can always stage its next nonzeros. A row
+slice without a block takes a chunk only while the queue holds at most
+``CAP_CHUNKS - 2`` chunks, and this includes the next slice of a row whose
+earlier slice holds a block. A queue that holds ``CAP_CHUNKS`` chunks or more
+takes only its kept-back chunk, and only for the row slice that owns a block.
+A queue therefore holds at most one chunk beyond its cap.
+
+When you write a cap below the chunks a queue holds, those chunks are freed as
+their nonzeros are granted, and meanwhile the queue takes no chunk except the
+kept-back one. The row slice that owns a block therefore goes on, and until the
+queue is back under its cap it holds at most one chunk more than at the write.
+A row slice that owns a block and needs a chunk is given one within the bound
+below.
+
+.. pending figure: chunk grant bound, in cycles, from the integrator.
+.. State it here in the form "within N cycles of the request".
 
 Descriptor and CSR reads on the memory port are not weighted. The two read
 clients share the port in round robin.
@@ -1588,8 +1684,8 @@ and from the shared space otherwise.
 The shared space is divided by weight among the queues with work, the same
 queues that take part in the round robin. ``H[q]`` is the number of shared
 vectors that queue q holds, and ``W`` is the sum of ``WEIGHT`` over the queues
-with work whose ``WEIGHT`` and ``QUANTUM`` are both non-zero. Queue q is under
-its share while ``H[q] * W < S * WEIGHT[q]``, and over it otherwise. The
+with work. Queue q is under its share while ``H[q] * W < S * WEIGHT[q]``, and
+over it otherwise. The
 arbiter refreshes the flag of one queue per cycle in rotation and clears it
 whenever it grants the queue a shared block, so a queue takes at most one
 shared block per refresh. With every queue backlogged and the shared space the
@@ -1599,14 +1695,15 @@ limit, each queue's average ``H[q]`` is within one block of
 A queue becomes a waiter when one of its first requests cannot get a block,
 either because no block of its size is free in its reservation or in the part
 of the shared space it may use. Waiters are kept in order of age. A waiter is
-eligible while its waiting request fits the queue's caps, ``Q_CTRL.ENABLE`` is
-set, ``WEIGHT`` and ``QUANTUM`` are non-zero and the request's job is not being
-aborted. The first waiter is the oldest eligible waiter that is under its
+eligible while its waiting request fits the queue's caps and the request's
+job is not being aborted. ``Q_CTRL.ENABLE`` and ``CTRL.QUIESCE`` play no part,
+because the dispatched jobs of a paused queue run to their end (see `Pausing a
+queue`_). The first waiter is the oldest eligible waiter that is under its
 share, or the oldest eligible waiter when none is under its share. A waiter
 that is not eligible is passed over and keeps its age. A waiter leaves when its
 waiting request is granted its block, or when the request is withdrawn by an
-abort of its job, a queue reset or ``ENABLE`` written 0. A block granted to
-another row slice of the same queue does not end the wait.
+abort of its job or a queue reset. A block granted to another row slice of the
+same queue does not end the wait.
 
 The first waiter claims the aligned region of its block size, in the shared
 space, that has the fewest vectors in use. No new block is placed inside the
@@ -1619,27 +1716,6 @@ claim is dropped and the new first waiter claims a region of its own. Nothing
 is taken back: a queue over its share keeps its blocks until their row slices
 finish. The arbiter works out eligibility, the first waiter and the claim from
 registers, so each follows the change that causes it by one to three cycles.
-
-Weight zero
-~~~~~~~~~~~
-
-A queue whose ``WEIGHT`` or ``QUANTUM`` is 0 is paused. It starts no new row
-slice, so it takes no new block, never becomes a waiter and adds nothing to
-``W``. While a claim is in force, that is while a first waiter waits for
-shared space, the requests of its row slices whose block lies in the shared
-space are still granted, with a credit of 8 beats per round in place of
-``WEIGHT * QUANTUM``. Shared space is therefore never held by rows that cannot
-move when another queue needs it, and a paused queue moves nothing while no
-queue does. The requests of row slices whose block lies in the queue's own
-reservation wait until you raise the setting, and so do empty row slices. A
-waiter that is paused stays a waiter but is not eligible. The descriptors of a
-paused queue are still fetched, and a fault, resume or queue reset still
-completes.
-
-A queue paused before any of its row slices has started therefore moves no
-gather beat. When you pause a running queue, it issues nothing more than its
-deficit allows, except the remaining requests of its row slices that hold
-shared space, in the cycles in which a claim is in force.
 
 Wait for shared space
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1676,7 +1752,7 @@ with the terms below. Every division is rounded up.
      - ``D + (M + 32) / NUM_TAGS``, the cycles per beat that the gather port
        moves at least while requests wait
    * - ``Cp``
-     - ``WEIGHT * QUANTUM`` of queue p, or 8 when either is 0
+     - ``WEIGHT * QUANTUM`` of queue p
    * - ``Lp``
      - Largest request of queue p in beats, as in the deficit limit above
    * - ``Csum``, ``Dsum``
