@@ -1270,9 +1270,10 @@ The abort does not wait for the return buffer to release the aborted jobs'
 beats in ring order. Beats of an aborted job that are still in the return
 buffer when the abort ends are dropped when they reach its head. Until they
 have, no job is dispatched into the aborted job's slot of the queue. A job
-resumed, or fetched after a queue reset, can therefore start up to one
-return-buffer drain later (at most the memory latency of the beats ahead of
-them), while the queue's other job slot runs on.
+resumed after a fault can therefore start up to one return-buffer drain later
+(at most the memory latency of the beats ahead of them), while the queue's
+other job slot runs on. A queue reset ends only after these beats have been
+dropped (see `Queue reset`_).
 
 Resume
 ~~~~~~
