@@ -249,20 +249,22 @@ blocks and CSR chunks. The rules below keep every queue live.
   per refresh.
 * Queues whose first request finds no block wait by age. The first waiter is
   the oldest eligible waiter under its share, or the oldest eligible waiter when
-  none is under it. A waiter held by its own caps, disabled, paused or with its
-  job aborting is passed over, so it never holds up other queues, and a
-  withdrawn request leaves the waiters.
+  none is under it. A waiter held by its own caps or with its job aborting is
+  passed over, so it never holds up other queues, and a request withdrawn by an
+  abort or a queue reset leaves the waiters.
 * The first waiter claims the aligned region of its block size with the fewest
   vectors in use. No new block is placed there, and every block in it belongs
   to a row slice that drains without new blocks, so the region empties within
   the bound that the Interface states from the remaining nonzeros of those row
   slices. Outside the claim allocation goes on, but no queue over its share
   takes shared space while an eligible waiter under its share waits.
-* A queue at weight or quantum 0 starts no row slice. Its row slices in the
-  shared space go on at a credit of 8 beats per round while a claim is in
-  force, so no register setting leaves shared space held by rows that cannot
-  move when another queue needs it. Nothing is taken
-  back from a queue over its share.
+* Weights and quanta are at least 1, because the register block stores 1 for
+  a write of 0. Every queue with work gains credit in every round, so every
+  row slice that holds a block or chunks keeps moving. A queue is paused by
+  clearing its enable or by quiesce, which stop only descriptor fetch and
+  dispatch. Its dispatched jobs wait, take blocks and finish as before, and
+  the enable is no term of the waiter rules. Nothing is taken back from a
+  queue over its share.
 * A pre-found free block of any size class that overlaps a granted block is
   invalidated before the next grant can use it, and search results in flight
   that overlap it are discarded.
@@ -270,10 +272,18 @@ blocks and CSR chunks. The rules below keep every queue live.
   ring, the reduction and the output writer always drain.
 * A slice that owns a block can always get a CSR chunk. One chunk per queue is
   kept for such slices, and slices without a block may not take the last chunk
-  under the queue's cap. The chunk cap is at least 2.
+  under the queue's cap. These rules are keyed on the row slice that owns the
+  block, not on its row, so the next slice of a row takes chunks as a slice
+  without a block. A queue at or above its cap takes only its kept-back chunk,
+  and only for the slice that owns a block. It therefore never holds more than
+  one chunk beyond its cap, and a cap cut below the chunks it holds cannot
+  leave the slice in the walker waiting on chunks staged for rows that wait on
+  its block. The chunk cap is at least 2.
 * A job whose largest request exceeds its queue's caps is refused at dispatch
   with ``DESC_CAP``. A cap lowered while a job runs never acts below that
-  job's largest request.
+  job's largest request. A lowered ``CAP_ACC`` stops new blocks only. A slice
+  that holds its block issues its remaining requests, which take no vectors,
+  and the first request of the row's next slice obeys the cap.
 * A granted request is never dropped. Its bursts are issued even if its job is
   aborted in the meantime, so the slot ring never holds a gap and every
   reserved ID is used.
@@ -325,6 +335,13 @@ an earlier job. A job that completed normally leaves no
 slot behind, so only a job slot after an abort ever waits. The fault manager
 ends the abort when all eight drain reporters are drained, and the output
 writer writes the fault record ahead of rows of other queues.
+
+A queue reset reports done only when every resource of the queue is free. The
+queue leaves RESETTING, and ``RESET_DONE`` is set, only when it holds no
+return-buffer slot, gather ID, CSR chunk or accumulator block, after the
+arbiter's sweep has freed the blocks that its aborted row slices still owned.
+A request in the first cycle after ``RESET_DONE`` therefore finds the space
+free.
 
 Pipelining
 ----------
@@ -501,6 +518,10 @@ Design choices
        below 2 in a job
      - One chunk is kept for slices that own a block, so a queue needs a
        second one to make progress
+   * - ``WEIGHT`` and ``QUANTUM`` of at least 1. A write of 0 stores 1
+     - A queue at 0 would keep its staged chunks and its blocks, so one
+       tenant's setting could stop every other queue. Pausing is left to the
+       enable and quiesce, which let dispatched jobs finish
    * - No row context table. The request metadata travels with every burst,
        beat and vector
      - Removes a shared table and its allocation, and a reused ID or block
@@ -517,7 +538,7 @@ The interface settles these points, which the requirements leave open. INT8
 elements are signed two's complement. The nonzero index of an ``INDEX_RANGE``
 record is the position in the column array, counted as the row pointers count.
 A queue reset clears ``ENABLE`` and the doorbell as well as head and fetch. A
-weight or quantum of 0 stops the queue's grants. ``CNT_JOBS`` counts successful
+weight or quantum written 0 is stored as 1. ``CNT_JOBS`` counts successful
 records and ``CNT_FAULTS`` fault records.
 
 Units
