@@ -192,15 +192,9 @@ exceeds ``WEIGHT * QUANTUM`` plus the largest request, and a queue that could
 not use its turn (caps, blocks, offers still being prepared) gets at most one
 round of credit back. There is no catch-up allowance beyond this bound.
 
-A queue with weight 0 or quantum 0 is paused. Its credit is 8 beats, but only
-heads that continue a row slice whose block lies in the shared space are ready,
-and only while a claim is in force, so it never starts a row slice and its
-slices in its own reservation wait. A flag per stream, set when the slice's
-first request is granted, tells whether its block is shared. The paused queue
-therefore finishes the row slices that hold shared space when another queue
-waits for that space, and otherwise wins no turn until you raise the setting.
-The claim condition keeps a weight write a prompt stop whenever no queue needs
-the space.
+The register block stores 1 for a weight or quantum written 0, so every
+queue's credit is at least one beat and every queue with work is served in
+every round.
 
 One multiplier in ``hgm_arb_credit_scan`` computes the credit ``WEIGHT *
 QUANTUM`` and the limit of every queue. It reads one queue per cycle, and the
@@ -243,9 +237,13 @@ Caps
 ^^^^
 
 A request is granted only if, after the grant, the queue's outstanding beats
-(granted minus ``free.beat_valid``), held slots (granted minus
-``free.slot_valid``) and held accumulator vectors (allocated minus freed) stay
-within ``CAP_BEATS``, ``CAP_SLOTS`` and ``CAP_ACC``. A cap never acts below the
+(granted minus ``free.beat_valid``) and held slots (granted minus
+``free.slot_valid``) stay within ``CAP_BEATS`` and ``CAP_SLOTS``. A first
+request is also granted only if the queue's held accumulator vectors
+(allocated minus freed) then stay within ``CAP_ACC``. The other requests of a
+row slice take no vectors and do not look at ``CAP_ACC``, so a lowered
+``CAP_ACC`` stops new blocks only, and the held vectors fall to it as the row
+slices that hold blocks finish. A cap never acts below the
 largest request of the queue's dispatched jobs. For beats and slots this floor
 is the larger ``max_beats`` of the two job slots, and for vectors it is
 ``2^max_acc_class``. The floors are taken from each dispatch on ``job_if``, so
@@ -313,10 +311,10 @@ Shares of the shared space
 ``hgm_arb_share`` counts ``shared_held[q]``, the shared vectors of each queue.
 A grant of a shared block is counted one cycle after its commit, a sweep one
 cycle after it frees, and a writer return two cycles after ``free.acc_valid``.
-The weight sum ``W`` is the sum of ``WEIGHT`` over the queues with work whose
-credit is non-zero, added in two registered stages of four queues and then four
-partial sums, so it trails the work by two cycles. One queue per cycle is read in rotation (its count,
-its weight and ``W``), and in the next cycle one 8x12 multiplier and a constant
+The weight sum ``W`` is the sum of ``WEIGHT`` over the queues with work, added
+in two registered stages of four queues and then four partial sums, so it
+trails the work by two cycles. One queue per cycle is read in rotation (its
+count, its weight and ``W``), and in the next cycle one 8x12 multiplier and a constant
 product give ``H * W < S * WEIGHT``, which is written into the queue's under
 flag. The count read misses the grant of the cycle before, so a compare of a
 queue granted a shared block in that cycle is dropped. A shared grant clears the
@@ -328,23 +326,23 @@ Waiters and the claim
 
 A queue joins the waiters when one of its ready-but-for-space heads needs a
 block that neither its own reservation, nor a shared candidate it may use, nor
-its claim can give, no candidate of that class is pending, the queue has a
-credit and ``ENABLE`` is set. The waiter keeps the stream, job slot and class of
+its claim can give, and no candidate of that class is pending. The waiter keeps
+the stream, job slot and class of
 that head, and an age matrix orders the waiters. Queues that join in the same
 cycle are ordered by their distance from the round-robin pointer. A waiter
 leaves when the stream it waits for is granted a block, or when its job is
-aborted, the queue is reset or ``ENABLE`` is cleared. A block granted to another
-stream of the same queue does not end the wait.
+aborted or the queue is reset. A block granted to another stream of the same
+queue does not end the wait. ``ENABLE`` plays no part, because the dispatched
+jobs of a disabled queue finish as before.
 
-A waiter is eligible while its waiting head fits the queue's rooms, the queue is
-enabled and has a credit, and the job slot is not barred. The first waiter is
+A waiter is eligible while its waiting head fits the queue's rooms and the job
+slot is not barred. The first waiter is
 the oldest eligible waiter whose under flag is set, or the oldest eligible waiter
 when none is. It is registered, so it trails the eligibility by one cycle, and a
 waiter that leaves in a cycle takes no part in the next choice. While a waiter
 that was eligible in the cycle before is under its share, a queue whose flag is
 clear sees no shared candidate and no claim. The eligibility of the cycle before
-is used here so that the caps, the rooms and the ``ENABLE`` inputs stay off the
-grant path.
+is used here so that the caps and the rooms stay off the grant path.
 
 ``hgm_arb_claim`` finds the first waiter's region in two stages. The first
 stage counts the used vectors of every aligned region of each class inside each
@@ -384,7 +382,9 @@ the join stage or the grant queue. Killed entries that wait behind a live entry 
 drain back. At the release of a queue reset the arbiter clears the queue's
 deficit, its turn, its job floors, its row-slice bases and its waiter entry.
 For ``ACC_VECTORS`` cycles after any release, the job slots that were aborted
-are barred while the sweep runs.
+are barred while the sweep runs. The fault manager ends a queue reset only after
+the sweep for it has ended, so ``RESET_DONE`` follows the free of the queue's
+last block.
 
 Verification
 ^^^^^^^^^^^^
@@ -413,11 +413,10 @@ register and of the payload RAM from the ports and asserts:
 * no block is placed inside a claim except the owner's own block in the claim;
 * a waiter passed over by the first waiter was not surely eligible, or ranked
   below it by class and age;
-* a queue paused for 20 cycles takes no first request;
 * every deficit stays within the largest credit plus the largest request the
-  queue has had since reset, with 8 beats as the credit of a paused queue;
-* every credit equals its queue's ``WEIGHT * QUANTUM`` (8 when that is 0)
-  within the first two bounds of the credit table in Deficit rule;
+  queue has had since reset;
+* every credit equals its queue's ``WEIGHT * QUANTUM`` within the first two
+  bounds of the credit table in Deficit rule;
 * a queue that keeps a ready head and a credit is granted before other queues
   get ``(L + 2) * (1 + sum over the other queues of (credit + L'))`` grants,
   with ``L`` its largest request and ``L'`` theirs.
