@@ -229,19 +229,25 @@ order.
 Chunk rules
 ^^^^^^^^^^^
 
-A queue never holds more chunks than ``max(cap_chunks, 2)``. The walker
-allocates chunks in column order and records for each chunk whether it was
-taken, or later extended, for a row slice that does not own a block. Such a
-chunk is called marked. A queue is active while its walker is busy or a job is
-waiting for it. The pool enforces three rules.
+The walker allocates chunks in column order and records for each chunk
+whether it was taken, or later extended, for a row slice that does not own a
+block. Such a chunk is called marked. The rules are keyed on the row slice
+that owns a block, not on its row. When a row's slice ends, the walker's next
+pass over the row is a slice without a block until its first request is taken,
+so its chunks are marked even though the row's earlier slice owned a block. A
+queue is active while its walker is busy or a job is waiting for it. With
+``cap`` the queue's chunk cap, at least 2, the pool enforces four rules.
 
 * A chunk for a row slice without a block is allocated only while the queue
   holds at most ``cap - 2`` chunks.
 * An unmarked chunk becomes marked only while the queue holds at most
   ``cap - 2`` marked chunks.
+* A queue that holds ``cap`` chunks or more is given only its kept-back chunk,
+  and only for the row slice that owns a block. It therefore never holds more
+  than one chunk beyond its cap.
 * Every queue that is active or holds chunks, and has no unmarked chunk, has
-  one chunk of the pool kept back, which only a row slice with a block can
-  take.
+  one chunk of the pool kept back, which only the row slice that owns a block
+  can take.
 
 A fourth rule shares the pool. A chunk for a row slice without a block is also
 allocated only while the job holds fewer chunks than the share
@@ -264,9 +270,14 @@ established, and the reserves of all established queues are always free.
 Marked chunks therefore never fill a queue's cap or the pool. A row slice that
 owns a block needs a chunk only while the walker is inside it, and every row
 slice earlier in column order is then fully staged, so the chunks it waits for
-are freed as owning rows finish. The walker closes a chunk before it asks for
-the next one, so a chunk whose nonzeros have all been used is freed at once.
-The pool grants one chunk operation every second cycle.
+are freed as owning rows finish. A cap written below the chunks a queue holds
+does not change this. The chunks staged for rows that wait on the walker's
+block count against the new cap, but the walker's row slice still takes the
+kept-back chunk, and the chunk is free again once its nonzeros are granted.
+The walker closes a chunk before it asks for the next one, so a chunk whose
+nonzeros have all been used is freed at once. The pool grants one chunk
+operation every second cycle, and a row slice that owns a block gets its chunk
+within the bound of the Interface (CSR staging).
 
 Memory reads
 ^^^^^^^^^^^^
@@ -602,7 +613,9 @@ manager would), random aborts and queue resets, a reset
 under traffic, and the minimum chunk cap of two with one block per queue
 on mixed short and long rows. The checker module asserts the push credit of every
 stream, the chunk cap and reserve rules and the first-to-last order of the
-taken requests of every stream. The store checker keeps a shadow queue per
+taken requests of every stream. At each chunk grant it asserts that a queue at
+or above its cap takes the chunk only for the row slice that owns a block, and
+that the queue then holds at most one chunk beyond its cap. The store checker keeps a shadow queue per
 stream and asserts that entries come out in push order across drops, and the
 beat RAM checker asserts that every word fetch is served within one round of
 the queues.
