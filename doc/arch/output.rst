@@ -274,7 +274,8 @@ abort handshake for every unit.
      - ``resume`` or a queue reset
    * - RESETTING
      - ``queue_reset``
-     - Every unit has drained the queue
+     - Every unit has drained the queue and the arbiter's sweep of its
+       blocks has ended
 
 The manager tracks which job slots of a queue are live and which was
 dispatched first. A slot becomes live at a dispatch (``job.valid``) or at a
@@ -300,7 +301,10 @@ record's ``done_valid`` arrives, ``status.fault_record[q]`` and
 ``status.fault_desc_index[q]`` are updated and the queue is FAULTED.
 
 A queue reset aborts both job slots and asserts ``abort.flush[q]``. No record
-is written. After the release the queue is DISABLED. A queue reset that
+is written. After the release the queue stays RESETTING until the arbiter's
+sweep of its blocks has ended and no return-buffer slot of it is left, and
+only then is DISABLED, so ``RESET_DONE`` comes when every resource of the
+queue is free. A queue reset that
 arrives while a fault record request is waiting takes effect once the request
 is taken.
 
