@@ -44,7 +44,9 @@ Byte strobes are applied per byte. A field of one bit, or one narrow field
 in byte 0 (``ENABLE``, ``RING_SIZE``, ``WEIGHT``, ``QUANTUM``, W1C and W1S
 bits), is written only when ``wstrb[0]`` is set. Low address bits that the
 interface defines as zero (ring base 5:0, completion base 3:0, window base
-and stride 1:0) are held at zero.
+and stride 1:0) are held at zero. A ``WEIGHT`` or ``QUANTUM`` of 0 is stored
+as 1, so no register setting leaves a queue without credit. The checker
+asserts that neither field ever holds 0.
 
 An RW* write (ring, completion ring and windows) is taken only when the queue
 has ``ENABLE`` clear, its state is DISABLED and ``status.busy`` is low. Note
@@ -429,9 +431,11 @@ against each other. You run them with ``make unit-regs``,
        limit with head wrap and the largest ring, W1C and W1S, set against
        clear in one cycle, ``irq``, reset during a transfer and an access in
        the first cycle after reset, ``IDLE`` and ``QUIESCED`` in every queue
-       state, every fetch lookup of every queue and window, 6,000 random
-       accesses with backpressure against a reference model
-     - Passes, 14,468 checks
+       state, every fetch lookup of every queue and window, ``WEIGHT`` and
+       ``QUANTUM`` written 0 and other values in every queue and in the
+       reduced build, 6,000 random accesses with backpressure against a
+       reference model
+     - Passes, 15,130 checks
    * - ``desc_fetch``
      - Ring wrap, every fault code and the valid limits, each cap, two jobs
        per queue, fault of the younger job, abort of two dispatched jobs,
