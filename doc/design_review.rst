@@ -542,11 +542,11 @@ the plan.
        shared space empties and stays idle. An abort, queue reset or disable of
        A's waiting job leaves the lockout for good.
      - Starvation, hang of the shared space
-     - The first waiter is the oldest eligible waiter, that is within its caps,
-       enabled, with non-zero ``WEIGHT`` and ``QUANTUM`` and its job not being
-       aborted. A waiter that is not eligible is passed over and keeps its
-       age. A waiter leaves when its request is granted or withdrawn by an
-       abort, a queue reset or ``ENABLE`` written 0.
+     - The first waiter is the oldest eligible waiter, that is within its caps
+       and with its job not being aborted. A waiter that is not eligible is
+       passed over and keeps its age. A waiter leaves when its request is
+       granted or withdrawn by an abort or a queue reset. A disabled queue's
+       dispatched jobs go on waiting and finish (see P4).
      - Top-level ``reduced_acc_passed_over``, unit ``fair_arb``
        (``waiter_order``, a waiter held by its own cap), checker rule that a
        waiter passed over is not eligible
@@ -568,14 +568,12 @@ the plan.
      - Starvation
      - The first waiter claims the aligned region of its size with the fewest
        vectors in use. No new block is placed in the claim, and allocation goes
-       on outside it. A queue at ``WEIGHT`` or ``QUANTUM`` 0 starts no row
-       slice, and its row slices in the shared space go on at a credit of 8
-       beats while a claim is in force. The Interface bounds the wait from the
+       on outside it. ``WEIGHT`` and ``QUANTUM`` are at least 1, so every row
+       slice in the claim keeps moving. The Interface bounds the wait from the
        claim by the remaining nonzeros of the row slices in it.
      - Top-level ``reduced_acc_claim_bound``, unit ``fair_arb`` (``waiters``
-       checks each wait from a claim against the bound, ``weight_zero`` pauses
-       a queue that holds shared space), checker rule that nothing is placed
-       inside a claim
+       checks each wait from a claim against the bound), checker rule that
+       nothing is placed inside a claim
    * - A4
      - Sixteen queues at equal weight, a share of 8 vectors each. Queue Q's
        under flag is stale at 7 vectors, and Q takes a freed block in every
@@ -588,6 +586,84 @@ the plan.
        from a share test after the queue's last shared grant and that no queue
        over its share takes shared space while an eligible waiter under its
        share waits
+
+Review of the pause and cap rules
+---------------------------------
+
+Four register settings and resets could stop work, and each has a top-level
+test in both builds:
+
+* a ``WEIGHT`` or ``QUANTUM`` of 0 paused a queue that kept its staged chunks,
+  which filled the pool for every queue (``race_weight_chunks``);
+* a ``CAP_CHUNKS`` cut below the chunks held left the row slice in the walker
+  without a chunk (``race_cap_chunks_walker``);
+* a lowered ``CAP_ACC`` was stated to stop rows that already held blocks
+  (``race_cap_acc``);
+* a queue reset reported done before its shared blocks were swept
+  (``race_reset_done_access``).
+
+The design was changed so that weights are at least 1, the chunk cap bypass
+belongs to the row slice that owns a block, a lowered ``CAP_ACC`` stops new
+blocks only, and a queue reset is done when its last resource is free. One
+reader who had no part in the change reviewed it against the requirements and
+the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - ``CAP_CHUNKS`` is 1 at dispatch, or 1 is written in mid-job. The first
+       row has no block and may not take the last chunk under the cap, so
+       nothing is staged, the job never ends and quiesce never reports.
+     - Hang
+     - The floor of 2 that the Interface already stated is part of the rule.
+       Dispatch rejects a job against a lower cap, and a running job's
+       effective cap is at least 2.
+     - Top-level ``race_cap_chunks_floor`` (``CAP_CHUNKS`` written 0, 1 and 2
+       in mid-job and before dispatch)
+   * - P2
+     - A dimension-512 FP32 row has two slices of 8 vectors, and ``CAP_ACC``
+       is 8. Slice 1's chunks pass the cap because the row owns slice 0's
+       block. Slice 0's block then goes to row r1, which needs a chunk that
+       slice 1 holds, while slice 1 waits for the block that r1 holds.
+     - Hang
+     - The cap bypass, the kept-back chunk and the ``CAP_ACC`` exemption are
+       keyed on the row slice that owns the block. A later slice's chunks are
+       taken as for a row without a block, and its first request obeys
+       ``CAP_ACC``.
+     - Top-level ``race_slice_chunks_s1`` to ``race_slice_chunks_s10``
+       (two-slice rows at a ``CAP_ACC`` of one block with a small chunk cap,
+       two of the seeds in ``make test``)
+   * - P3
+     - A 2,000-nonzero dimension-1,024 row at its beat-cap floor issues one
+       nonzero per round trip. Its chunks pass the cap, its stream prefetches
+       all 48 unreserved chunks, and every other queue stops when its
+       current rows end.
+     - Shares off weight, broken cap
+     - A queue at or above its chunk cap takes only its own kept-back chunk,
+       and only for the row slice that owns a block, so it holds at most one
+       chunk beyond its cap.
+     - Top-level ``race_long_row_share`` (the long row beside busy queues,
+       beat shares against weights), streamer checker assertion of the bound
+       at each chunk grant
+   * - P4
+     - Queue A's staged rows wait for shared blocks and software clears
+       ``ENABLE``. The waiter rule withdrew disabled queues and counted only
+       enabled ones as eligible, so those rows never get a block and the job
+       never ends.
+     - Hang
+     - ``ENABLE`` gates only descriptor fetch and dispatch. It is no longer a
+       withdrawal or an eligibility term, and the dispatched jobs of a
+       disabled queue wait, take blocks and finish as before.
+     - Top-level ``race_disable_waiters`` (``ENABLE`` cleared while rows of
+       the queue wait for shared space, every dispatched job checked against
+       the model)
 
 Other changes to the plan
 -------------------------
