@@ -131,8 +131,9 @@ bursts and larger quanta that the tests use.
    * - ``cap_writes``, ``cap_mix``, ``weight_zero``, ``many_queues``
      - both
      - Caps swept to zero in mid-job, 40 cap rewrites with mixed block sizes,
-       weight and quantum 0, sixteen busy queues
-     - Cap assertions, no grant at weight 0, outputs
+       ``WEIGHT`` and ``QUANTUM`` written 0, sixteen busy queues
+     - Cap assertions, a write of 0 to ``WEIGHT`` or ``QUANTUM`` reads 1,
+       outputs
    * - ``write_stall``, ``stall_bursts``, ``stray_ids``
      - both
      - Output writes held until the return ring fills on one-beat rows, stalls
@@ -203,6 +204,19 @@ bursts and larger quanta that the tests use.
        test is given under `Concurrent requests`_
      - The outcome that the Hingham-SpMM Interface states for each case,
        outputs against the model, counters
+   * - ``race_cap_chunks_walker``, ``race_cap_chunks_floor``,
+       ``race_slice_chunks_s1`` to ``race_slice_chunks_s10``,
+       ``race_long_row_share``, ``race_disable_waiters``,
+       ``race_reset_done_access``
+     - both
+     - Register writes and queue resets that could stop a queue, each aimed
+       at the state that would hang it. The case of each test is given under
+       `Concurrent requests`_. ``race_cap_chunks_walker``,
+       ``race_cap_chunks_held`` and ``race_slice_chunks`` run over seeds 1 to
+       10, and two seeds of each are in ``make test``
+     - Every dispatched job finishes with the model's results, and the
+       outcome that the Hingham-SpMM Interface states for each case. The
+       cycle watchdog of the harness is the failure for a hang
    * - ``stream_lag``, ``stream_lag_faults``, ``stream_lag_reset``,
        ``stream_short_churn``
      - both
@@ -453,7 +467,9 @@ reset alone in an idle state, in mid-traffic on both ports, and with a
 register access and a memory response presented in the first cycle after
 ``rst_n`` rises. The memory model is reset with the block. The queue reset is
 tested alone on an idle queue, on a queue with both job slots running, in
-ABORTING and in FAULTED, while the other queues run.
+ABORTING and in FAULTED, while the other queues run, and with requests in the
+first cycle after ``RESET_DONE`` that need the shared space the queue held
+(``race_reset_done_access``).
 
 Concurrent requests
 -------------------
@@ -514,14 +530,31 @@ every step repeats the same timing and steps of one cycle cross the event.
      - ``race_cap_grant``: ``CAP_BEATS`` and ``CAP_SLOTS`` lowered with more
        than 200 beats outstanding, every later burst checked against the new
        cap
-   * - ``CAP_ACC`` written while rows of the queue hold grants
+   * - ``CAP_ACC`` lowered while row slices of the queue hold blocks
      - ``race_cap_acc``: FP32 rows of ``dim`` 64 with their own columns, so
-       each burst names its row. Every burst issued more than 32 cycles
-       after the B must leave at most the new cap (and at least one
-       block) in rows with bursts in flight, at two vectors a row, and at
-       least one write must cut below the rows in flight
+       each burst names its row, and at least one write cuts below the rows
+       in flight. From 32 cycles after the B, no burst may start a row whose
+       block takes the queue beyond the new cap (and at least one block), at
+       two vectors a row. Bursts of rows that already hold blocks are
+       allowed, and the queue's held vectors must fall to the cap as those
+       rows finish
    * - Weight or quantum written while jobs run
      - ``trace_weight_latency``
+   * - ``CAP_CHUNKS`` written below the chunks the queue holds, and at or
+       below the floor of 2
+     - ``race_cap_chunks_walker``: a long row in the walker with its block
+       held, rows staged behind it that wait on an accumulator block under a
+       small ``CAP_ACC``, and ``CAP_CHUNKS`` cut to 2 at that moment.
+       ``race_cap_chunks_floor``: ``CAP_CHUNKS`` written 0, 1 and 2 in mid-job
+       and before dispatch. Jobs dispatched against a cap below 2 must fail
+       with ``DESC_CAP`` and the others must finish.
+       ``race_slice_chunks_s1`` to ``_s10``: two-slice rows at a ``CAP_ACC``
+       of one block with a small chunk cap. ``race_long_row_share``: a
+       2,000-nonzero row of ``dim`` 1,024 at its beat-cap floor beside busy
+       queues, whose beat shares must stay within 5% of their weight shares.
+       The streamer checker asserts at each chunk grant that a queue at or
+       above its cap takes the chunk for the row slice that owns a block and
+       holds at most one chunk beyond its cap
    * - Cap below the largest request of a dispatched job
      - ``cap_writes``, ``race_cap_grant``. ``race_cap_chunks_held``: a queue
        of rows with 60 to 120 nonzeros has ``CAP_CHUNKS`` cut to 0 to 3 right
@@ -538,9 +571,17 @@ every step repeats the same timing and steps of one cycle cross the event.
        outstanding, so that their half-granted rows can hold the whole
        shared accumulator, and chunk caps that leave most of the staging
        pool free. ``race_weight_chunks``: half of the queues cut at the
-       reset chunk cap. In both, four other queues must finish their jobs
-       and the cut queues must issue at most 4 bursts later than 20 cycles
-       after the cut
+       reset chunk cap. In both, the register must read 1, the cut queues
+       must go on at weight 1, and every queue must finish its jobs within
+       the random tests' per-job bound with the model's results. In
+       ``race_weight_chunks`` the beat share of each queue after the cut
+       must be within 5% (relative) of its weight share in each
+       100,000-cycle window
+   * - ``ENABLE`` cleared or ``QUIESCE`` set while the queue waits for
+       shared space
+     - ``race_disable_waiters``: ``ENABLE`` cleared while rows of the queue
+       wait for shared space. Every dispatched job must complete with the
+       model's results
    * - Fault of the older job while the younger job is aborting
      - ``older_fault``, ``older_gather_fault``
    * - Several faults in one job
@@ -553,6 +594,13 @@ every step repeats the same timing and steps of one cycle cross the event.
        and its B outstanding, and after the B), ``race_reset_fault`` (resets
        swept in single cycles across the fault of a bad descriptor, both
        with and without a record), ``reset_abort``, ``fault_count``
+   * - Queue reset while row slices of the queue hold shared blocks, and a
+       request in the first cycle after ``RESET_DONE``
+     - ``race_reset_done_access``: a queue reset under traffic while the
+       queue holds shared blocks. In the first cycle after ``RESET_DONE``,
+       a new job of the reset queue that needs shared space and a job of
+       another queue that can run only if the whole shared space is free are
+       started. Neither may find a block of the reset queue still held
    * - ``QUIESCE`` set while a queue is ABORTING
      - ``race_quiesce_abort``, ``quiesce_abort``
    * - Abort as a gather beat lands or with bursts held at ``m_gather``
@@ -882,7 +930,9 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
      - ``formats``, ``special_values``, the ``bf16_output_rounding`` set
    * - Gather bandwidth shared by weight
      - ``target2_fair`` (equal weights), ``trace_weighted_shares`` (weights 1
-       to 4), ``unit-fair_arb`` (unequal weights)
+       to 4), ``race_weight_chunks`` (shares after weights are written 0 in
+       mid-job), ``race_long_row_share`` (a slow long row beside busy
+       queues), ``unit-fair_arb`` (unequal weights)
    * - Buffer slots and accumulator space shared by weight
      - Slots are taken by granted beats, so ``trace_weighted_shares`` also
        shows the slot share. ``acc_weighted_shares`` measures each queue's
@@ -892,15 +942,18 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
    * - Waits for shared accumulator space
      - ``acc_passed_over`` (waiters held by their own cap, by an abort and
        by a queue reset are passed over and leave), ``acc_claim_bound`` (the
-       wait of the first waiter against the Interface's bound, and a queue at
-       weight 0 that still finishes its shared row slices),
-       ``acc_equal_shares`` (sixteen equal shares within one block)
+       wait of the first waiter against the Interface's bound),
+       ``race_disable_waiters`` (the waiters of a disabled queue get their
+       blocks), ``acc_equal_shares`` (sixteen equal shares within one block)
    * - Weight and quantum writes act within 20 cycles
      - ``trace_weight_latency`` (16 to 18 cycles at the gather port in the
        full build), ``unit-fair_arb`` (``weight_latency``)
    * - Per-queue caps on beats, slots, accumulator space and CSR chunks
      - ``cap_writes``, ``cap_mix``, ``race_cap_grant``,
-       ``race_cap_dispatch``, ``repeat_faults``, with the arbiter checker on
+       ``race_cap_dispatch``, ``race_cap_acc``, ``race_cap_chunks_held``,
+       ``race_cap_chunks_walker``, ``race_cap_chunks_floor``,
+       ``race_slice_chunks_s1`` to ``_s10``, ``race_long_row_share``,
+       ``repeat_faults``, with the arbiter and streamer checkers on
    * - 512-bit gather port with at most 512 beats and 128 bursts outstanding
      - The harness fails any test that exceeds either. Cover points
        ``ring_full`` and ``tags_full`` show that both limits are reached
@@ -940,7 +993,8 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
    * - Quiesce and queue reset under traffic
      - ``quiesce``, ``quiesce_abort``, ``queue_reset``, ``reset_storm``,
        ``reset_abort``, ``race_quiesce_abort``, ``race_quiesce_fetch``,
-       ``race_reset_end``, ``race_reset_fault``
+       ``race_reset_end``, ``race_reset_fault``, ``race_reset_done_access``,
+       ``race_disable_waiters``
    * - Targets 1 to 4
      - ``target1_util`` to ``target4_latency``, full build only (see
        `Targets`_)
@@ -964,8 +1018,9 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
    * - Reset alone, in mid-traffic and with an access in the first cycle
        after it, and no transfer while in reset
      - ``chip_reset``, ``reset_traffic``, ``race_reset_ports``,
-       ``trace_instance_strap`` (resets while idle), and the harness check
-       that every valid and ready output is low in reset
+       ``trace_instance_strap`` (resets while idle), the harness check that
+       every valid and ready output is low in reset, and for the queue reset
+       ``race_reset_done_access``
    * - One 480 MHz clock on ASAP7, full size synthesized and timed, reduced
        build laid out from the same configuration and SDC
      - ``make synth`` and ``make pnr``. The reduced build is laid out unit by
