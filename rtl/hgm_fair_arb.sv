@@ -16,7 +16,7 @@ module hgm_fair_arb
     hgm_req_if.arb    req,
     hgm_grant_if.arb  grant,
     hgm_free_if.arb   free,
-    hgm_abort_if.unit abort
+    hgm_abort_if.arb  abort
 );
 
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -65,7 +65,6 @@ module hgm_fair_arb
   logic [CAP_HELD_W-1:0] cap[NUM_QUEUES][RESOURCES];
   logic [CREDIT_W-1:0] credit[NUM_QUEUES];
   logic [DEFICIT_W-1:0] limit[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] has_credit;
 
   // Settings read by the credit scan
   logic [WEIGHT_W-1:0] weight[NUM_QUEUES];
@@ -166,10 +165,8 @@ module hgm_fair_arb
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WEIGHT_W+QUEUE_BITS:0] weight_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_QUEUES-1:0] enabled;
   logic [NUM_QUEUES-1:0] under;
   logic [NUM_QUEUES-1:0] share_gate;
-  logic [STREAMS-1:0] row_shared[NUM_QUEUES];
 
   // Waiters and the claim
   logic [NUM_QUEUES-1:0] waiting;
@@ -205,10 +202,6 @@ module hgm_fair_arb
   logic [ACC_BITS-1:0] commit_block;
   logic [BEATS_W-1:0] commit_beats;
   logic [BURSTS_W-1:0] commit_bursts;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read only by the bound checker
-  logic [STREAMS-1:0] row_base_valid[NUM_QUEUES];
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOT_BITS-1:0] commit_slot;
   logic [PENDING_W-1:0] pending[NUM_QUEUES][JOB_SLOTS];
 
@@ -329,9 +322,8 @@ module hgm_fair_arb
       .weight    (weight),
       .quantum   (quantum),
       .largest   (job_largest),
-      .credit    (credit),
-      .limit     (limit),
-      .has_credit(has_credit)
+      .credit (credit),
+      .limit  (limit)
   );
 
   // Register the abort view. Kill covers aborted jobs and the reset queue, barred also
@@ -419,13 +411,10 @@ module hgm_fair_arb
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       share_gate[q] = under_waiting == '0 || under[q];
-      enabled[q] = cfg.qcfg[q].enable;
     end
   end
 
-  // Eligibility of every head against rooms and blocks that include the last grant. A paused
-  // queue goes on only with row slices that hold shared space, and only while a claim is in
-  // force, so that a weight write still stops it at once when no queue needs the space.
+  // Eligibility of every head against rooms and blocks that include the last grant
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       work[q] = backlog[q];
@@ -435,26 +424,24 @@ module hgm_fair_arb
       blocked_class[q] = '0;
       for (int s = 0; s < STREAMS; s++) begin
         logic live;
-        logic running;
         logic shared_ok;
         logic shared_wait;
         logic [ACC_CLASS_W-1:0] acc_class;
         acc_class = head_class[q][s];
         live = head_valid[q][s] && !head_dead[q][s];
-        running = has_credit[q] || (!head_offer[q][s].first && row_shared[q][s] && claim_valid);
         shared_ok = share_gate[q] && cand_ok[acc_class];
         shared_wait = share_gate[q] && cand_pending[acc_class];
         claim_take[q][s] = share_gate[q] && claim_valid && claim_empty && first_waiter[q]
             && claim_queue == QUEUE_BITS'(q) && waiting_stream[q] == STREAM_W'(s);
         // Keep the own fit, the latest input, at the last gate
-        ready[q][s] = live && running && !barred[q][head_offer[q][s].job] && rooms_ok[q][s]
+        ready[q][s] = live && !barred[q][head_offer[q][s].job] && rooms_ok[q][s]
             && (!needs_block[q][s] || shared_ok || claim_take[q][s] || own_fit[q][acc_class]);
         fits[q][s] = (ids_plenty || gather_bursts[q][s] <= BURSTS_W'(tags_free))
             && (slots_plenty || gather_beats[q][s] <= BEATS_W'(slots_free));
         if (live) begin
           work[q] = 1'b1;
         end
-        if (live && has_credit[q] && !barred[q][head_offer[q][s].job] && needs_block[q][s]
+        if (live && !barred[q][head_offer[q][s].job] && needs_block[q][s]
             && rooms_ok[q][s] && !own_fit[q][acc_class] && !shared_ok && !shared_wait
             && !claim_take[q][s] && !blocked[q]) begin
           blocked[q] = 1'b1;
@@ -634,22 +621,6 @@ module hgm_fair_arb
   // Keep the grant port quiet while rst_n is low, the queue clears only at the first reset edge
   assign grant.valid  = (join_valid || queue_valid) && rst_n;
 
-  // Open row slices, and whether their block lies in the shared space
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      for (int s = 0; s < STREAMS; s++) begin
-        if (!rst_n || flush_release[q]) begin
-          row_base_valid[q][s] <= 1'b0;
-          row_shared[q][s] <= 1'b0;
-        end else if (granted[q][s] && needs_block[q][s]) begin
-          row_base_valid[q][s] <= 1'b1;
-          row_shared[q][s] <= !own_fit[q][head_class[q][s]];
-        end
-      end
-    end
-  end
-
-
   // Register the returns
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -819,9 +790,7 @@ module hgm_fair_arb
       .clk           (clk),
       .rst_n         (rst_n),
       .weight        (weight),
-      .active        (has_credit),
       .work          (work),
-      .enabled       (enabled),
       .taken_valid   (last_valid && last_shared),
       .taken_queue   (last_queue),
       .taken_class   (last_class),
@@ -917,6 +886,23 @@ module hgm_fair_arb
         end
       end
       abort.drained[DRAIN_ARB][q] = !busy;
+    end
+  end
+
+  // Report queues that still hold resources here. The release pulse counts as well, because
+  // its sweep only starts in the next cycle, and the counts trail the free map by a cycle.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic busy;
+      busy = abort.release_q[q] || sweep_busy[q] != '0 || shared_held[q] != '0
+          || (last_valid && last_queue == QUEUE_BITS'(q));
+      for (int r = 0; r < RESOURCES; r++) begin
+        busy = busy || count[q][r] != '0;
+      end
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        busy = busy || pending[q][j] != '0;
+      end
+      abort.holding[q] <= rst_n && busy;
     end
   end
 

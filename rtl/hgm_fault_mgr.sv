@@ -22,6 +22,7 @@ module hgm_fault_mgr
     PHASE_NONE,
     PHASE_HOLD,
     PHASE_RELEASE,
+    PHASE_SWEEP,
     PHASE_WAIT_OLDER,
     PHASE_REQUEST,
     PHASE_WAIT_DONE
@@ -226,7 +227,7 @@ module hgm_fault_mgr
               if (dispatch) begin
                 mask <= mask | dispatch_bit;
                 hold <= '0;
-                if (phase == PHASE_WAIT_OLDER) begin
+                if (phase == PHASE_WAIT_OLDER || phase == PHASE_SWEEP) begin
                   phase <= PHASE_HOLD;
                 end
               end
@@ -245,10 +246,8 @@ module hgm_fault_mgr
                   if (dispatch) begin
                     phase <= PHASE_HOLD;
                   end else if (state == QSTATE_RESETTING) begin
-                    state <= QSTATE_DISABLED;
-                    phase <= PHASE_NONE;
+                    phase <= PHASE_SWEEP;
                     flush <= 1'b0;
-                    rearm <= 1'b1;
                     live  <= '0;
                   end else if (owed) begin
                     phase <= PHASE_WAIT_OLDER;
@@ -257,6 +256,14 @@ module hgm_fault_mgr
                     state <= QSTATE_FAULTED;
                     phase <= PHASE_NONE;
                     live  <= '0;
+                  end
+                end
+                // Wait for the arbiter's sweep and the slots still in the ring
+                PHASE_SWEEP: begin
+                  if (!dispatch && !abort.holding[q]) begin
+                    state <= QSTATE_DISABLED;
+                    phase <= PHASE_NONE;
+                    rearm <= 1'b1;
                   end
                 end
                 PHASE_WAIT_OLDER: begin

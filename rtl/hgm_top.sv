@@ -193,7 +193,7 @@ module hgm_top
       .req  (req.arb),
       .grant(grant.arb),
       .free (free.arb),
-      .abort(abort.unit)
+      .abort(abort.arb)
   );
 
   // Gather address and AR channel

@@ -16,13 +16,9 @@ module hgm_arb_credit_scan
     input logic [QUANTUM_W-1:0] quantum[NUM_QUEUES],
     input logic [   COST_W-1:0] largest[NUM_QUEUES][JOB_SLOTS],
 
-    output logic [  CREDIT_W-1:0] credit    [NUM_QUEUES],
-    output logic [ DEFICIT_W-1:0] limit     [NUM_QUEUES],
-    output logic [NUM_QUEUES-1:0] has_credit
+    output logic [ CREDIT_W-1:0] credit[NUM_QUEUES],
+    output logic [DEFICIT_W-1:0] limit [NUM_QUEUES]
 );
-
-  // A paused queue finishes its row slices in the shared space at this credit
-  localparam int PAUSED_CREDIT = 8;
 
   // Settings as last read, and queues whose register has moved since
   logic [WEIGHT_W-1:0] seen_weight[NUM_QUEUES];
@@ -132,13 +128,10 @@ module hgm_arb_credit_scan
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n) begin
         credit[q] <= '0;
-        limit[q] <= '0;
-        has_credit[q] <= 1'b0;
+        limit[q]  <= '0;
       end else if (product_visit[q]) begin
-        credit[q] <= (product == '0) ? CREDIT_W'(PAUSED_CREDIT) : product;
-        limit[q] <= ((product == '0) ? DEFICIT_W'(PAUSED_CREDIT) : DEFICIT_W'(product))
-            + DEFICIT_W'(product_largest);
-        has_credit[q] <= product != '0;
+        credit[q] <= product;
+        limit[q]  <= DEFICIT_W'(product) + DEFICIT_W'(product_largest);
       end
     end
   end

@@ -14,10 +14,8 @@ module hgm_arb_share
     input logic clk,
     input logic rst_n,
 
-    input logic [  WEIGHT_W-1:0] weight [NUM_QUEUES],
-    input logic [NUM_QUEUES-1:0] active,
+    input logic [  WEIGHT_W-1:0] weight[NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] work,
-    input logic [NUM_QUEUES-1:0] enabled,
 
     // Shared block granted in the cycle before
     input logic                   taken_valid,
@@ -101,15 +99,15 @@ module hgm_arb_share
     end
   end
 
-  // Sum the weights of the queues with work that are not paused, four queues at a time and
-  // then the four partial sums, so that the sum trails the work by two cycles
+  // Sum the weights of the queues with work, four queues at a time and then the four partial
+  // sums, so that the sum trails the work by two cycles
   always_ff @(posedge clk) begin
     for (int g = 0; g < SUM_GROUPS; g++) begin
       logic [WEIGHT_SUM_W-1:0] pair[2];
       for (int h = 0; h < 2; h++) begin
         pair[h] = '0;
         for (int k = 0; k < 2; k++) begin
-          if (4 * g + 2 * h + k < NUM_QUEUES && work[4*g+2*h+k] && active[4*g+2*h+k]) begin
+          if (4 * g + 2 * h + k < NUM_QUEUES && work[4*g+2*h+k]) begin
             pair[h] = pair[h] + WEIGHT_SUM_W'(weight[4*g+2*h+k]);
           end
         end
@@ -187,10 +185,8 @@ module hgm_arb_share
       .take_stream   (take_stream),
       .abort_jobs    (abort_jobs),
       .abort_flush   (abort_flush),
-      .enabled       (enabled),
       .head_fits     (head_fits),
       .barred        (barred),
-      .has_credit    (active),
       .under         (under),
       .waiting       (waiting),
       .waiting_stream(waiting_stream),

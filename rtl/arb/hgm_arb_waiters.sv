@@ -22,12 +22,10 @@ module hgm_arb_waiters
     input logic [  STREAM_W-1:0] take_stream,
     input logic [ JOB_SLOTS-1:0] abort_jobs [NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] abort_flush,
-    input logic [NUM_QUEUES-1:0] enabled,
 
     // Eligibility of the waiting request
     input logic [   STREAMS-1:0] head_fits[NUM_QUEUES],
     input logic [ JOB_SLOTS-1:0] barred   [NUM_QUEUES],
-    input logic [NUM_QUEUES-1:0] has_credit,
     input logic [NUM_QUEUES-1:0] under,
 
     output logic [ NUM_QUEUES-1:0] waiting,
@@ -52,13 +50,13 @@ module hgm_arb_waiters
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       leave[q] = (take_valid && take_queue == QUEUE_BITS'(q) && take_stream == waiting_stream[q])
-          || abort_jobs[q][waiting_job[q]] || abort_flush[q] || !enabled[q];
+          || abort_jobs[q][waiting_job[q]] || abort_flush[q];
     end
   end
 
   // A join and a leave in one cycle leave the queue out. The leave is kept off the age
   // matrix, which a later join rewrites anyway.
-  assign joining = enter & enabled & ~waiting;
+  assign joining = enter & ~waiting;
 
   // Order simultaneous joins by their distance from enter_start
   always_comb begin
@@ -71,13 +69,12 @@ module hgm_arb_waiters
     end
   end
 
-  // Eligible while the request fits its caps, the queue runs and the job is not aborted. The
-  // gate on over-share queues takes the eligibility of the cycle before, to keep the caps and
-  // the register inputs off the grant path.
+  // Eligible while the request fits its caps and the job is not aborted. The gate on
+  // over-share queues takes the eligibility of the cycle before, to keep the caps off the
+  // grant path.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      eligible[q] = waiting[q] && enabled[q] && has_credit[q] && !barred[q][waiting_job[q]]
-          && head_fits[q][waiting_stream[q]];
+      eligible[q] = waiting[q] && !barred[q][waiting_job[q]] && head_fits[q][waiting_stream[q]];
     end
   end
 

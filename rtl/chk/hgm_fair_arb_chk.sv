@@ -61,12 +61,13 @@ module hgm_fair_arb_chk
     input logic [NUM_QUEUES-1:0] abort_flush,
     input logic [NUM_QUEUES-1:0] abort_release,
     input logic [NUM_QUEUES-1:0] abort_drained,
+    input qstate_e abort_state[NUM_QUEUES],
+    input logic [JOB_SLOTS-1:0] sweep_busy[NUM_QUEUES],
 
     input logic                   commit,
     input logic [ QUEUE_BITS-1:0] commit_queue,
     input logic                   commit_needs_block,
     input logic [   ACC_BITS-1:0] commit_block,
-    input logic [    STREAMS-1:0] row_base_valid    [NUM_QUEUES],
     input logic                   swept_valid,
     input logic [   ACC_BITS-1:0] swept_base,
     input logic [ACC_CLASS_W-1:0] swept_class,
@@ -89,9 +90,6 @@ module hgm_fair_arb_chk
     input logic [    ACC_BITS-1:0] claim_base,
     input logic [ ACC_CLASS_W-1:0] claim_class
 );
-
-  // Credit of a paused queue, for the row slices it still finishes
-  localparam int PAUSED_CREDIT = 8;
 
   localparam int EXPECT_DEPTH = 8;
 
@@ -153,13 +151,6 @@ module hgm_fair_arb_chk
     return (elems * ((out_fmt == OUT_BF16) ? 2 : 4) + 31 + 31) / 32;
   endfunction
 
-  function automatic int credit_of(input logic [WEIGHT_W-1:0] weight,
-                                   input logic [QUANTUM_W-1:0] quantum);
-    int product;
-    product = int'(weight) * int'(quantum);
-    return (product == 0) ? PAUSED_CREDIT : product;
-  endfunction
-
   function automatic int floor_of(input int values[JOB_SLOTS]);
     int result;
     result = 0;
@@ -171,27 +162,26 @@ module hgm_fair_arb_chk
     return result;
   endfunction
 
-  // Lowest cap the arbiter may still see
-  function automatic int cap_low(input int seen[4], input int floor_value);
+  // Highest or lowest cap the arbiter may still see, a write takes up to three cycles to act
+  function automatic int cap_of(input int seen[4], input int floor_value, input bit lowest = 1'b0);
     int result;
     result = seen[0];
     for (int i = 1; i < 4; i++) begin
-      result = (seen[i] < result) ? seen[i] : result;
+      result = ((seen[i] < result) == lowest) ? seen[i] : result;
     end
     return (result > floor_value) ? result : floor_value;
   endfunction
 
-  // Cap as the arbiter may still see it, a write takes up to three cycles to act
-  function automatic int cap_of(input int seen[4], input int floor_value);
-    int result;
-    result = floor_value;
-    for (int i = 0; i < 4; i++) begin
-      if (seen[i] > result) begin
-        result = seen[i];
-      end
-    end
-    return result;
-  endfunction
+  // Row slice that holds a block on each stream, by job, row and slice
+  logic [NUM_OFFERS-1:0] slice_open;
+  logic [JSLOT_W+ROW_W+SLICE_W-1:0] slice_key[NUM_OFFERS];
+  logic [JSLOT_W+ROW_W+SLICE_W-1:0] taken_key;
+  logic [JSLOT_W-1:0] slice_job[NUM_OFFERS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the row and slice are compared
+  payload_t taken_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_QUEUES-1:0] resetting_before;
 
   // Weight and quantum changes. The first cycle out of reset counts as a change of every queue.
   logic out_of_reset;
@@ -230,7 +220,6 @@ module hgm_fair_arb_chk
   logic [NUM_QUEUES-1:0] under_before;
   longint arrival_before[NUM_QUEUES];
   int since_release[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] paused_settled;
   logic [NUM_QUEUES-1:0] beat_back;
   logic [NUM_QUEUES-1:0] slot_back;
 
@@ -267,6 +256,23 @@ module hgm_fair_arb_chk
       if (req_take[i]) begin
         taken = shadow[i][0];
         taken_index = i;
+      end
+    end
+  end
+
+  assign taken_payload = stored[taken_index][taken.slot];
+  assign taken_key = {taken.job, taken_payload.row, taken_payload.slice};
+
+  // Open a slice at the take of its first request and close it at its last, or at an abort
+  // of its job
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_OFFERS; i++) begin
+      if (req_take[i] && !taken.empty) begin
+        slice_open[i] <= rst_n && (taken.first || slice_open[i]) && !taken.last;
+        slice_key[i]  <= taken.first ? taken_key : slice_key[i];
+        slice_job[i]  <= taken.first ? taken.job : slice_job[i];
+      end else if (!rst_n || abort_flush[i/STREAMS] || abort_jobs[i/STREAMS][slice_job[i]]) begin
+        slice_open[i] <= 1'b0;
       end
     end
   end
@@ -370,11 +376,7 @@ module hgm_fair_arb_chk
     share_settled = since_any > CREDIT_SETTLE + NUM_QUEUES + 2 && setting_changed == '0;
     weight_sum_expected = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic [ WEIGHT_W-1:0] weight_before;
-      logic [QUANTUM_W-1:0] quantum_before;
-      {weight_before, quantum_before} = setting_before[q];
-      weight_sum_expected += (work_before[1][q] && weight_before != '0 && quantum_before != '0)
-          ? int'(weight_before) : 0;
+      weight_sum_expected += work_before[1][q] ? int'(setting_before[q][QUANTUM_W+:WEIGHT_W]) : 0;
     end
   end
 
@@ -396,13 +398,14 @@ module hgm_fair_arb_chk
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       beat_back[q] <= free_beat_valid && int'(free_beat_queue) == q;
+      resetting_before[q] <= rst_n && abort_state[q] == QSTATE_RESETTING;
       slot_back[q] <= free_slot_valid && int'(free_slot_queue) == q;
       since_release[q] <= (!rst_n || abort_release[q]) ? 0
           : (since_release[q] < AGE_MAX) ? since_release[q] + 1 : since_release[q];
     end
   end
 
-  // Waiters whose request surely fits the caps, of a running queue whose job is not aborted
+  // Waiters whose request surely fits the caps, of a job that is not aborted
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [OFFER_BITS-1:0] index;
@@ -415,14 +418,12 @@ module hgm_fair_arb_chk
       beats = head[index].empty ? 0 : int'(head[index].beats);
       floor_beats = floor_of(job_beats[q]);
       beats_fit = beats_out[q] + int'(beat_back[q]) + beats <=
-          cap_low(cap_beats_seen[q], floor_beats);
+          cap_of(cap_beats_seen[q], floor_beats, 1'b1);
       slots_fit = slots_held[q] + int'(slot_back[q]) + beats <=
-          cap_low(cap_slots_seen[q], floor_beats);
+          cap_of(cap_slots_seen[q], floor_beats, 1'b1);
       vectors_fit = acc_held[q] + returned_before[q][0] + returned_before[q][1]
-          + (1 << head[index].acc_class) <= cap_low(cap_acc_seen[q], floor_of(job_vectors[q]));
-      paused_settled[q] = (qcfg[q].weight == '0 || qcfg[q].quantum == '0) && settled;
-      sure_eligible[q] = waiting[q] && qcfg[q].enable && qcfg[q].weight != '0
-          && qcfg[q].quantum != '0 && settled && shadow_count[index] > 0
+          + (1 << head[index].acc_class) <= cap_of(cap_acc_seen[q], floor_of(job_vectors[q]), 1'b1);
+      sure_eligible[q] = waiting[q] && settled && shadow_count[index] > 0
           && abort_jobs[q] == '0 && jobs_seen[q] == '0 && !abort_flush[q] && !flush_seen[q]
           && since_release[q] > ACC_VECTORS + 4 && beats_fit && slots_fit && vectors_fit;
     end
@@ -450,10 +451,13 @@ module hgm_fair_arb_chk
     end
   end
 
+  // Waiter and abort state of the previous cycle
   always_ff @(posedge clk) begin
     sure_before <= rst_n ? sure_eligible : '0;
     under_before <= under;
     arrival_before <= arrival;
+    jobs_seen <= abort_jobs;
+    flush_seen <= abort_flush;
   end
 
   // Update the shadow offer registers
@@ -573,19 +577,13 @@ module hgm_fair_arb_chk
     end
   end
 
-  // Abort state of the previous cycle
-  always_ff @(posedge clk) begin
-    jobs_seen  <= abort_jobs;
-    flush_seen <= abort_flush;
-  end
-
   // Largest credit of every queue since reset
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (!rst_n) begin
         credit_max[q] <= 0;
-      end else if (credit_of(qcfg[q].weight, qcfg[q].quantum) > credit_max[q]) begin
-        credit_max[q] <= credit_of(qcfg[q].weight, qcfg[q].quantum);
+      end else if (int'(qcfg[q].weight) * int'(qcfg[q].quantum) > credit_max[q]) begin
+        credit_max[q] <= int'(qcfg[q].weight) * int'(qcfg[q].quantum);
       end
     end
   end
@@ -695,10 +693,14 @@ module hgm_fair_arb_chk
           && owner_class[free_acc_base[ACC_BITS-1:0]] == int'(free_acc_class));
   a_sweep_owned :
   assert property (@(posedge clk) disable iff (!rst_n) swept_valid |-> owned[swept_base]);
-  a_row_base_known :
+
+  // A later request of a row slice is taken only while that slice holds its block, and a
+  // stream opens a slice only once its previous one has ended
+  a_slice_owns_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && !taken.first && !taken.empty
-      |-> row_base_valid[commit_queue][taken_index%STREAMS]);
+      commit && !taken.empty
+      |-> (taken.first != slice_open[taken_index])
+          && (taken.first || slice_key[taken_index] == taken_key));
 
   // The shared count equals the grants less the frees of shared blocks
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_share
@@ -713,7 +715,7 @@ module hgm_fair_arb_chk
             && shared_taken_at[q] < share_met_before[q] - 1);
   end
 
-  // The weight sum covers the queues with work that are not paused
+  // The weight sum covers the queues with work
   a_weight_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       share_settled |-> int'(weight_sum) == weight_sum_expected);
@@ -738,11 +740,6 @@ module hgm_fair_arb_chk
         sure_before[w] && waiting[w]
         |-> (first_waiter != '0 || (waiting_before & ~waiting) != '0) && !outranked[w]);
   end
-
-  // A paused queue starts no row slice
-  a_paused_no_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit && paused_settled[commit_queue] |-> !taken.first);
 
   for (genvar i = 0; i < NUM_OFFERS; i++) begin : g_offer
     localparam int Queue = i / STREAMS;
@@ -789,6 +786,14 @@ module hgm_fair_arb_chk
         taken_here && taken.first && !taken.empty
         |-> acc_held[q] + (1 << taken.acc_class) <= acc_cap);
 
+    // A queue leaves RESETTING only once it holds no block, shared vector or slot here and
+    // has no beat in flight, so no gather ID and no queued grant, and its sweep has ended
+    a_reset_end_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resetting_before[q] && abort_state[q] != QSTATE_RESETTING
+        |-> acc_held[q] == 0 && shared_held[q] == '0 && slots_held[q] == 0 && beats_out[q] == 0
+            && sweep_busy[q] == '0);
+
     // Returns never exceed what was granted
     a_beats_returned :
     assert property (@(posedge clk) disable iff (!rst_n) beats_out[q] >= 0 && slots_held[q] >= 0);
@@ -808,7 +813,7 @@ module hgm_fair_arb_chk
     // Credit equal to the product of the current weight and quantum, within CREDIT_LATENCY
     // cycles of a change that came alone, and within CREDIT_SETTLE cycles of the last change
     int product;
-    assign product = credit_of(qcfg[q].weight, qcfg[q].quantum);
+    assign product = int'(qcfg[q].weight) * int'(qcfg[q].quantum);
 
     a_credit_prompt :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -825,8 +830,7 @@ module hgm_fair_arb_chk
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         waited <= 0;
-      end else if (ready[q] == '0 || qcfg[q].weight == '0 || qcfg[q].quantum == '0
-          || taken_here) begin
+      end else if (ready[q] == '0 || credit[q] == '0 || taken_here) begin
         waited <= 0;
       end else if (commit) begin
         waited <= waited + 1;
@@ -892,11 +896,12 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .abort_flush       (abort.flush[NUM_QUEUES-1:0]),
     .abort_release     (abort.release_q[NUM_QUEUES-1:0]),
     .abort_drained     (abort.drained[DRAIN_ARB][NUM_QUEUES-1:0]),
+    .abort_state       (abort.state[0:NUM_QUEUES-1]),
+    .sweep_busy        (sweep_busy),
     .commit            (commit),
     .commit_queue      (commit_queue),
     .commit_needs_block(commit_needs_block),
     .commit_block      (commit_block),
-    .row_base_valid    (row_base_valid),
     .swept_valid       (swept_valid),
     .swept_base        (swept_base),
     .swept_class       (swept_class),

@@ -14,6 +14,7 @@ module hgm_fault_mgr_chk
     input logic    [NUM_QUEUES-1:0] release_q,
     input qstate_e                  state        [ NUM_QUEUES],
     input logic    [NUM_QUEUES-1:0] drained      [DRAIN_UNITS],
+    input logic    [NUM_QUEUES-1:0] holding,
     input logic                     fault_valid,
     input logic                     fault_ready,
     input record_t                  fault_record,
@@ -72,6 +73,8 @@ module hgm_fault_mgr_chk
     logic flush_before;
     logic release_before;
     logic record_before;
+    logic resetting_before;
+    logic holding_before;
 
     assign queue_jobs = jobs[q];
 
@@ -92,12 +95,16 @@ module hgm_fault_mgr_chk
         flush_before <= 1'b0;
         release_before <= 1'b0;
         record_before <= 1'b0;
+        resetting_before <= 1'b0;
+        holding_before <= 1'b0;
       end else begin
         all_drained_before <= all_drained;
         jobs_before <= queue_jobs;
         flush_before <= flush[q];
         release_before <= release_q[q];
         record_before <= fault_valid && fault_record.qid == QUEUE_W'(q);
+        resetting_before <= state[q] == QSTATE_RESETTING;
+        holding_before <= holding[q];
       end
     end
 
@@ -113,6 +120,11 @@ module hgm_fault_mgr_chk
     a_flush_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         flush_before && !flush[q] |-> release_before);
+
+    // A queue reset ends after its release, and only once the arbiter holds nothing of the queue
+    a_reset_end_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resetting_before && state[q] != QSTATE_RESETTING |-> !holding_before && !flush[q]);
 
     // No record for a queue reset, and none ahead of an older running job
     a_no_record_in_flush :
@@ -156,6 +168,7 @@ bind hgm_fault_mgr hgm_fault_mgr_chk #(
     .release_q    (abort.release_q),
     .state        (abort.state),
     .drained      (abort.drained),
+    .holding      (abort.holding),
     .fault_valid  (record.fault_valid),
     .fault_ready  (record.fault_ready),
     .fault_record (record.fault_record),

@@ -25,8 +25,13 @@ interface hgm_abort_if #(
   // its own element with a continuous assignment
   logic [NUM_QUEUES-1:0] drained[DRAIN_UNITS];
 
-  modport mgr(output jobs, flush, release_q, state, input drained);
+  // Arbiter: still holds a block, shared vector, slot, beat or grant of the queue, or
+  // sweeps its blocks. A queue reset ends only once this is low.
+  logic [NUM_QUEUES-1:0] holding;
+
+  modport mgr(output jobs, flush, release_q, state, input drained, holding);
   modport unit(input jobs, flush, release_q, state, output drained);
+  modport arb(input jobs, flush, release_q, state, output drained, holding);
   modport ret(input jobs, flush, release_q, state, output drained, fence);
   modport fetch(input jobs, flush, release_q, state, fence, output drained);
   modport watch(input jobs, flush, release_q, state);

@@ -20,6 +20,8 @@ module tb_fair_arb_env
   localparam int JOB_DIM = 256;
   localparam int LEAK_HOLD = 1_000_000;
   localparam int STAGED_DEPTH = PAYLOAD_SLOTS - OFFER_DEPTH;
+  localparam int RESET_TAIL = 6;
+  localparam int RESET_LIMIT = 20000;
 
   logic rst_n;
 
@@ -43,7 +45,7 @@ module tb_fair_arb_env
       .req  (req.arb),
       .grant(grant.arb),
       .free (free.arb),
-      .abort(abort.unit)
+      .abort(abort.arb)
   );
 
   // Streamer profile of a queue
@@ -132,12 +134,7 @@ module tb_fair_arb_env
 
   typedef struct {
     int queue;
-    int stream;
-    int at;
-    int cost;
     bit first;
-    bit shared;
-    bit claimed;
   } take_event_t;
 
   // Test controls
@@ -220,6 +217,8 @@ module tb_fair_arb_env
   real claim_ratio_max;
   longint claim_limit_max;
   int first_wait_max;
+  int returned_at[NUM_QUEUES];
+  int reset_span_max;
   longint grant_cycles;
   logic [WEIGHT_W+QUANTUM_W-1:0] setting_seen[NUM_QUEUES];
   int setting_seen_at[NUM_QUEUES];
@@ -327,6 +326,7 @@ module tb_fair_arb_env
       slots_peak[q] = 0;
       acc_held[q]   = 0;
       releasing[q]  = 1'b0;
+      returned_at[q] = 0;
     end
     dispatch_queue.delete();
     dispatch_slot.delete();
@@ -963,10 +963,7 @@ module tb_fair_arb_env
             cost = offer.empty ? int'(offer.write_beats) : int'(offer.beats);
             share_beats[q] += cost;
             if (log_takes) begin
-              take_log.push_back('{queue: q, stream: s, at: now, cost: (cost == 0) ? 1 : cost,
-                                   first: offer.first,
-                                   shared: row_base[q][s] >= 0 && row_base[q][s] < SHARED_VECTORS,
-                                   claimed: u_dut.claim_valid});
+              take_log.push_back('{queue: q, first: offer.first});
             end
             grants_total++;
             if (offer.first) begin
@@ -1154,6 +1151,7 @@ module tb_fair_arb_env
           flights[pick].returned++;
           free.beat_valid <= 1'b1;
           free.beat_queue <= QUEUE_W'(flights[pick].queue);
+          returned_at[flights[pick].queue] = now;
           beats_out[flights[pick].queue]--;
           if (slot_burst_end[slot]) begin
             free.tag_valid <= 1'b1;
@@ -1172,6 +1170,7 @@ module tb_fair_arb_env
       if (slot_busy[slot_release] && slot_filled[slot_release] && !chance(slot_stall_pct)) begin
         free.slot_valid <= 1'b1;
         free.slot_queue <= QUEUE_W'(slot_owner[slot_release]);
+        returned_at[slot_owner[slot_release]] = now;
         slots_held[slot_owner[slot_release]]--;
         slots_out--;
         slot_busy[slot_release] = 1'b0;
@@ -1276,8 +1275,12 @@ module tb_fair_arb_env
   // Abort a queue's jobs, or reset the queue, and release once the arbiter has drained
   task automatic abort_queue(input int q, input logic [JOB_SLOTS-1:0] mask, input bit flush);
     int waited;
+    int released;
     abort.jobs[q]  <= mask;
     abort.flush[q] <= flush;
+    if (flush) begin
+      abort.state[q] <= QSTATE_RESETTING;
+    end
     $display("[%s] cycle %0d: abort of queue %0d jobs %b flush %0d", NAME, now, q, mask, flush);
     for (int j = 0; j < JOB_SLOTS; j++) begin
       if (mask[j]) begin
@@ -1312,6 +1315,7 @@ module tb_fair_arb_env
     repeat (2) @(posedge clk);
     abort.release_q[q] <= 1'b1;
     @(posedge clk);
+    released = now;
     abort.release_q[q] <= 1'b0;
     abort.jobs[q] <= '0;
     abort.flush[q] <= 1'b0;
@@ -1324,6 +1328,9 @@ module tb_fair_arb_env
       end
     end
     releasing[q] = 1'b0;
+    if (flush) begin
+      finish_reset(q, released);
+    end
     for (int j = 0; j < JOB_SLOTS; j++) begin
       if (mask[j]) begin
         job_aborted[q][j] = 1'b0;
@@ -1333,6 +1340,36 @@ module tb_fair_arb_env
         end
       end
     end
+  endtask
+
+  // A reset queue stays RESETTING while the arbiter holds it. That must last through the
+  // sweep, and end within RESET_TAIL cycles of the sweep's end or of the queue's last beat or
+  // slot return, whichever is later. The checker asserts that nothing of the queue is left.
+  task automatic finish_reset(input int q, input int released);
+    int span;
+    int bound;
+    @(posedge clk);
+    while (abort.holding[q] && now - released < RESET_LIMIT) begin
+      @(posedge clk);
+    end
+    span = now - released;
+    bound = ACC_VECTORS + RESET_TAIL;
+    if (returned_at[q] + RESET_TAIL - released > bound) begin
+      bound = returned_at[q] + RESET_TAIL - released;
+    end
+    if (abort.holding[q] || span > bound) begin
+      fail($sformatf("queue %0d held %0d cycles after its reset's release, bound %0d", q, span,
+                     bound));
+    end else if (span < ACC_VECTORS) begin
+      fail($sformatf("queue %0d let go %0d cycles after its reset's release, before its sweep ended",
+                     q, span));
+    end
+    $display("[%s] cycle %0d: queue %0d reset ends %0d cycles after its release (%0d after its last return)",
+             NAME, now, q, span, now - returned_at[q]);
+    reset_span_max = (span > reset_span_max) ? span : reset_span_max;
+    abort.state[q] <= QSTATE_DISABLED;
+    @(posedge clk);
+    abort.state[q] <= QSTATE_ACTIVE;
   endtask
 
   // Fill the whole accumulator with largest blocks to find leaks. Every request is a whole
@@ -1394,6 +1431,7 @@ module tb_fair_arb_env
     errors = 0;
     dispatch_at_release = 1'b0;
     log_takes = 1'b0;
+    reset_span_max = 0;
     now = 0;
     rst_n = 1'b0;
     cfg.quiesce = 1'b0;

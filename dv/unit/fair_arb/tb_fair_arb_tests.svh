@@ -4,10 +4,8 @@ localparam int RATE_WINDOW = 4000;
 localparam real MIN_GRANT_RATE = 0.95;
 localparam int FIRST_WAIT_PRESSURE = 50;
 localparam int CLAIMS_SERVED_MIN = 3;
-localparam int PAUSE_DRAIN_LIMIT = 40000;
 
-// A weight or quantum change reaches the queue's credit within 4 cycles, and a queue that holds a
-// ready request alone is taken in the cycle the credit arrives
+// A weight or quantum change reaches the queue's credit within 4 cycles
 localparam int CREDIT_LATENCY = 4;
 localparam int SETTING_TRIALS = 32;
 localparam int SETTING_WATCH = 40;
@@ -287,100 +285,68 @@ task automatic test_min_caps();
   end_test("min_caps", errors_before);
 endtask
 
-// Weight 0 is never served until raised
-task automatic test_weight_zero();
+// A queue cut to weight 1 while its rows hold and wait for blocks goes on at that weight, and
+// so does a queue whose ENABLE is cleared. Neither setting pauses a queue here.
+task automatic test_weight_cut();
   int errors_before;
-  longint beats_before;
+  int weights[NUM_QUEUES];
+  int waited;
+  int firsts;
   errors_before = errors;
-  begin_test("weight_zero");
-  set_queue(1, 0, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
-  enable_all(NUM_QUEUES);
-  repeat (20) @(posedge clk);
-  beats_before = share_beats[1];
-  repeat (5000) @(posedge clk);
-  if (share_beats[1] != beats_before) begin
-    fail("queue with weight 0 was granted");
-  end
-  set_queue(1, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
-  repeat (3000) @(posedge clk);
-  if (share_beats[1] == beats_before) begin
-    fail("queue not served after its weight was raised");
-  end
-  drain(40000);
-
-  // Pause queue 1 while it holds shared space. Only its row slices in the shared space go on,
-  // and only while a claim is in force. The other queues keep the shared space short, so
-  // claims come and those slices run to their end. Its slices in its own reservation wait.
+  begin_test("weight_cut");
   for (int q = 0; q < NUM_QUEUES; q++) begin
-    profile[q].nnz_min = 20;
-    profile[q].nnz_max = 40;
+    weights[q] = 4;
+    set_queue(q, weights[q], DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+    profile[q].nnz_min = 4;
+    profile[q].nnz_max = 20;
     profile[q].class_max = 3;
-    profile[q].empty_pct = 0;
     profile[q].enable = 1'b1;
   end
-  begin
-    int waited;
-    int late_first;
-    int late_reserved;
-    int continued;
-    waited = 0;
-    while ((int'(u_dut.shared_held[1]) == 0 || !queue_holds(1)) && waited < 20000) begin
-      @(posedge clk);
-      waited++;
-    end
-    $display("[%s] weight_zero: queue 1 holds %0d shared vectors at its pause", NAME,
-             u_dut.shared_held[1]);
-    set_queue(1, 0, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
-    repeat (2 * NUM_QUEUES + 8) @(posedge clk);
-    take_log.delete();
-    log_takes = 1'b1;
-    waited = 0;
-    while (u_dut.shared_held[1] != 0 && waited < PAUSE_DRAIN_LIMIT) begin
-      @(posedge clk);
-      waited++;
-    end
-    repeat (1000) @(posedge clk);
-    log_takes = 1'b0;
-    late_first = 0;
-    late_reserved = 0;
-    continued = 0;
-    foreach (take_log[i]) begin
-      if (take_log[i].queue == 1) begin
-        if (take_log[i].first) begin
-          late_first++;
-        end else if (!take_log[i].shared || !take_log[i].claimed) begin
-          late_reserved++;
-        end else begin
-          continued++;
-        end
-      end
-    end
-    $display("[%s] weight_zero: paused queue 1 took %0d requests of shared row slices under a claim in %0d cycles, %0d first, %0d otherwise, holds %0d shared vectors after",
-             NAME, continued, waited, late_first, late_reserved, u_dut.shared_held[1]);
-    if (late_first != 0 || late_reserved != 0) begin
-      fail("paused queue started a row slice, or went on in its reservation or without a claim");
-    end
-    if (u_dut.shared_held[1] != 0) begin
-      fail("paused queue still holds shared space");
+  waited = 0;
+  while ((u_dut.shared_held[1] == '0 || !u_dut.waiting[1]) && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("[%s] weight_cut: queue 1 holds %0d shared vectors and %s at the cut", NAME,
+           u_dut.shared_held[1], u_dut.waiting[1] ? "waits for a block" : "does not wait");
+  if (!u_dut.waiting[1]) begin
+    fail("queue 1 never waited for a block while it held shared space");
+  end
+
+  // Cut queue 1 to weight 1 and clear its ENABLE
+  weights[1] = 1;
+  set_queue(1, weights[1], DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  cfg.qcfg[1].enable <= 1'b0;
+  repeat (3000) @(posedge clk);
+  take_log.delete();
+  log_takes = 1'b1;
+  measure_shares("weight_cut", 3, 20000, weights, 0.05);
+  log_takes = 1'b0;
+  firsts = 0;
+  foreach (take_log[i]) begin
+    if (take_log[i].queue == 1 && take_log[i].first) begin
+      firsts++;
     end
   end
-  set_queue(1, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
-  drain(100000);
-  end_test("weight_zero", errors_before);
+  $display("[%s] weight_cut: queue 1 started %0d row slices at weight 1 with ENABLE clear", NAME,
+           firsts);
+  if (firsts == 0) begin
+    fail("queue 1 started no row slice after its cut");
+  end
+  cfg.qcfg[1].enable <= 1'b1;
+  drain(40000);
+  end_test("weight_cut", errors_before);
 endtask
 
-// Start and stop one queue at a time by its weight or quantum, at random phases. Every other
-// queue holds requests at weight 0. Every credit covers any request, so a started queue needs
-// no second round to build its deficit.
+// Move one queue at a time between the lowest setting (weight and quantum 1) and a higher one,
+// at random phases. The new credit must be in force within CREDIT_LATENCY cycles of the
+// change.
 task automatic test_weight_latency();
   int errors_before;
-  int largest;
-  int first_min;
-  int first_max;
-  int late_max;
+  int delay_min;
+  int delay_max;
   errors_before = errors;
   begin_test("weight_latency");
-  late_max = 0;
   grant_ready_pct = 100;
   slot_stall_pct = 0;
   latency_min = 8;
@@ -394,92 +360,44 @@ task automatic test_weight_latency();
     profile[q].nnz_max = 60;
     profile[q].class_max = 0;
     profile[q].enable = 1'b1;
-    set_queue(q, 0, 1, 16'hffff, 16'hffff, 16'hffff);
-  end
-
-  // Largest request of a job, from the output row rule for an empty slice at FP32
-  largest = ((JOB_DIM < SLICE_ELEMS ? JOB_DIM : SLICE_ELEMS) * 4 + 62) / 32;
-  if (profile[0].beats_max > largest) begin
-    largest = profile[0].beats_max;
+    set_queue(q, 1, 1, 16'hffff, 16'hffff, 16'hffff);
   end
   repeat (200) @(posedge clk);
-  first_min = SETTING_WATCH;
-  first_max = 0;
+  delay_min = SETTING_WATCH;
+  delay_max = 0;
 
-  for (int trial = 0; trial < SETTING_TRIALS; trial++) begin
+  for (int trial = 0; trial < 2 * SETTING_TRIALS; trial++) begin
     int q;
     int weight;
     int quantum;
-    bit by_quantum;
-    int first;
-    int late;
+    int delay;
     q = urange(0, NUM_QUEUES - 1);
-    weight = urange(1, 4);
-    quantum = urange(4, 8);
-    by_quantum = chance(50);
-    set_queue(q, by_quantum ? weight : 0, by_quantum ? 0 : quantum, 16'hffff, 16'hffff, 16'hffff);
-    repeat (100) @(posedge clk);
-    if (!queue_holds(q)) begin
-      fail($sformatf("queue %0d holds no request before its start", q));
+    if (cfg.qcfg[q].weight == 1 && cfg.qcfg[q].quantum == 1) begin
+      weight  = urange(1, 4);
+      quantum = urange(2, 8);
+    end else begin
+      weight  = 1;
+      quantum = 1;
     end
-
-    // Start the queue at a random phase and time its first take
     repeat (urange(0, 2 * NUM_QUEUES + 8)) @(posedge clk);
-    take_log.delete();
-    log_takes = 1'b1;
     set_queue(q, weight, quantum, 16'hffff, 16'hffff, 16'hffff);
-    repeat (SETTING_WATCH) @(posedge clk);
-    first = SETTING_WATCH;
-    foreach (take_log[i]) begin
-      if (take_log[i].queue == q && take_log[i].at < setting_seen_at[q]) begin
-        fail($sformatf("queue %0d was taken while it had no credit", q));
-      end else if (take_log[i].queue == q && take_log[i].at - setting_seen_at[q] < first) begin
-        first = take_log[i].at - setting_seen_at[q];
-      end
+    repeat (2) @(posedge clk);
+    while (int'(u_dut.credit[q]) != weight * quantum && now - setting_seen_at[q] < SETTING_WATCH)
+    begin
+      @(posedge clk);
     end
-    if (first > CREDIT_LATENCY) begin
-      fail($sformatf(
-           "queue %0d started by its %s took its first request %0d cycles after the change, bound %0d",
-           q,
-           by_quantum ? "quantum" : "weight",
-           first,
-           CREDIT_LATENCY
-           ));
+    delay = now - setting_seen_at[q];
+    if (delay > CREDIT_LATENCY) begin
+      fail($sformatf("queue %0d credit %0d reached %0d only %0d cycles after the change, bound %0d",
+                     q, u_dut.credit[q], weight * quantum, delay, CREDIT_LATENCY));
     end
-    first_min = (first < first_min) ? first : first_min;
-    first_max = (first > first_max) ? first : first_max;
-
-    // Stop it again, after which only its deficit is left to spend, besides the row slices
-    // that hold shared space
+    delay_min = (delay < delay_min) ? delay : delay_min;
+    delay_max = (delay > delay_max) ? delay : delay_max;
     repeat (urange(0, 40)) @(posedge clk);
-    by_quantum = chance(50);
-    take_log.delete();
-    set_queue(q, by_quantum ? weight : 0, by_quantum ? 0 : quantum, 16'hffff, 16'hffff, 16'hffff);
-    repeat (SETTING_WATCH) @(posedge clk);
-    log_takes = 1'b0;
-    late = 0;
-    foreach (take_log[i]) begin
-      if (take_log[i].queue == q && take_log[i].at - setting_seen_at[q] >= CREDIT_LATENCY
-          && !(take_log[i].shared && !take_log[i].first)) begin
-        late += take_log[i].cost;
-      end
-    end
-    if (late > weight * quantum + largest) begin
-      fail($sformatf(
-           "queue %0d stopped by its %s took %0d beats after its credit fell to zero, bound %0d",
-           q,
-           by_quantum ? "quantum" : "weight",
-           late,
-           weight * quantum + largest
-           ));
-    end
-    late_max = (late > late_max) ? late : late_max;
   end
-  $display(
-      "[%s] weight_latency: %0d starts, first take %0d to %0d cycles after the change (bound %0d), at most %0d beats after a stop",
-      NAME, SETTING_TRIALS, first_min, first_max, CREDIT_LATENCY, late_max);
+  $display("[%s] weight_latency: %0d changes, credit in force %0d to %0d cycles after the change (bound %0d)",
+           NAME, 2 * SETTING_TRIALS, delay_min, delay_max, CREDIT_LATENCY);
 
-  // Restore the weights so that every queue drains
   for (int q = 0; q < NUM_QUEUES; q++) begin
     set_queue(q, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
   end
@@ -510,6 +428,7 @@ task automatic test_abort();
     abort_queue(q, mask, mode == 2);
   end
   repeat (1000) @(posedge clk);
+  $display("[%s] abort: longest queue reset %0d cycles from its release", NAME, reset_span_max);
   drain(40000);
   leak_check();
   end_test("abort", errors_before);
@@ -719,8 +638,8 @@ task automatic run_tests();
     if (selected("min_caps")) begin
       test_min_caps();
     end
-    if (selected("weight_zero")) begin
-      test_weight_zero();
+    if (selected("weight_cut")) begin
+      test_weight_cut();
     end
     if (selected("weight_latency")) begin
       test_weight_latency();

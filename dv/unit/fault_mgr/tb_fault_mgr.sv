@@ -137,6 +137,38 @@ module tb_fault_mgr;
     end
   end
 
+  // Arbiter role: holds a queue from its release pulse through a sweep of random length, and
+  // while slots are left in the ring
+
+  int sweep_length[NQ];
+  int sweep_left[NQ];
+  bit slots_left[NQ];
+  int released_at[NQ];
+  int holding_low_at[NQ];
+  int reset_end_at[NQ];
+  logic [NQ-1:0] holding_before;
+  qstate_e state_before[NQ];
+
+  always @(posedge clk) begin
+    for (int q = 0; q < NQ; q++) begin
+      if (!rst_n) begin
+        sweep_left[q] <= 0;
+        abort.holding[q] <= 1'b0;
+      end else begin
+        sweep_left[q] <= abort.release_q[q] ? sweep_length[q]
+            : (sweep_left[q] != 0) ? sweep_left[q] - 1 : 0;
+        abort.holding[q] <= abort.release_q[q] || sweep_left[q] != 0 || slots_left[q];
+      end
+      if (abort.release_q[q]) released_at[q] <= cycle;
+      if (holding_before[q] && !abort.holding[q]) holding_low_at[q] <= cycle;
+      if (state_before[q] == QSTATE_RESETTING && abort.state[q] != QSTATE_RESETTING) begin
+        reset_end_at[q] <= cycle;
+      end
+      holding_before[q] <= abort.holding[q];
+      state_before[q] <= abort.state[q];
+    end
+  end
+
   // Output writer role: takes records and answers with done
 
   record_t records_seen[NQ][$];
@@ -416,11 +448,52 @@ module tb_fault_mgr;
     if (!abort.flush[q]) fail({what, ": flush not asserted"});
     drain_stuck[q] = 0;
     wait (releases[q] == release_count + 1);
-    repeat (3) @(posedge clk);
-    expect_state(q, QSTATE_DISABLED, what);
+    finish_reset(q, what);
     if (abort.flush[q]) fail({what, ": flush still asserted"});
     if (records_seen[q].size() != 0) fail({what, ": a record was requested"});
     if (fault_events[q] != events) fail({what, ": fault event"});
+    rearm_queue(q, what);
+  endtask
+
+  // The reset ends in the second cycle after the arbiter lets go of the queue, never before
+  task automatic finish_reset(int q, string what);
+    int start = cycle;
+    while (abort.state[q] == QSTATE_RESETTING || abort.holding[q]) begin
+      @(posedge clk);
+      if (cycle - start > 2000) begin
+        fail($sformatf("%s: queue %0d still RESETTING", what, q));
+        return;
+      end
+    end
+    repeat (3) @(posedge clk);
+    expect_state(q, QSTATE_DISABLED, what);
+    if (reset_end_at[q] - released_at[q] <= sweep_length[q]) begin
+      fail($sformatf("%s: reset ended %0d cycles after the release, within the sweep of %0d", what,
+                     reset_end_at[q] - released_at[q], sweep_length[q]));
+    end
+    if (reset_end_at[q] - holding_low_at[q] > 1) begin
+      fail($sformatf("%s: reset ended %0d cycles after the arbiter let go", what,
+                     reset_end_at[q] - holding_low_at[q]));
+    end
+    $display("tb: %s ended %0d cycles after the release, sweep %0d", what,
+             reset_end_at[q] - released_at[q], sweep_length[q]);
+    sweep_length[q] = $urandom_range(0, 300);
+  endtask
+
+  // A reset waits for slots that are still in the ring after its sweep
+  task automatic reset_with_slots(int q);
+    string what = "queue reset with slots left in the ring";
+    int release_count = releases[q];
+    $display("tb: %s, queue %0d", what, q);
+    dispatch(q, 0, 95);
+    slots_left[q] = 1;
+    pulse_reset(q);
+    wait (releases[q] == release_count + 1);
+    repeat (sweep_length[q] + 100) @(posedge clk);
+    expect_state(q, QSTATE_RESETTING, what);
+    @(negedge clk);
+    slots_left[q] = 0;
+    finish_reset(q, what);
     rearm_queue(q, what);
   endtask
 
@@ -471,8 +544,7 @@ module tb_fault_mgr;
     wait (fault_dones[q] == dones + 1);
     drain_stuck[q] = 0;
     wait (releases[q] == release_count + 1);
-    repeat (3) @(posedge clk);
-    expect_state(q, QSTATE_DISABLED, what);
+    finish_reset(q, what);
     if (fault_events[q] != events + 1) begin
       fail($sformatf("%s: %0d fault events for one record", what, fault_events[q] - events));
     end
@@ -494,8 +566,7 @@ module tb_fault_mgr;
     @(negedge clk);
     queue_reset[q] = 1'b0;
     wait (releases[q] == release_count + 1);
-    repeat (50) @(posedge clk);
-    expect_state(q, QSTATE_DISABLED, what);
+    finish_reset(q, what);
     if (records_seen[q].size() != 0) fail({what, ": a record was requested"});
     if (fault_events[q] != events) fail({what, ": fault event"});
     rearm_queue(q, what);
@@ -536,6 +607,8 @@ module tb_fault_mgr;
     queue_reset = '0;
     for (int q = 0; q < NQ; q++) begin
       drain_stuck[q] = 0;
+      slots_left[q] = 0;
+      sweep_length[q] = (q == 2) ? 0 : 1 + 40 * q;
       for (int u = 0; u < DRAIN_UNITS; u++) drain_delay[u][q] = 5 + 7 * u;
     end
 
@@ -574,6 +647,7 @@ module tb_fault_mgr;
     reset_after_record(1, 0);
     reset_after_record(2, 1);
     reset_at_request(0);
+    reset_with_slots(3);
 
     reset_mid_abort(3);
     reset_mid_abort(1);
