@@ -564,12 +564,13 @@ void test_acc_passed_over(Harness& h) {
 }
 
 // One long one-vector row in the top shared region, the others held by slow eight-vector rows, an eight-vector
-// waiter, and a pause of the one-vector row's queue while it waits
+// waiter, and a weight change of the one-vector row's queue while it waits
 void test_acc_claim_bound(Harness& h) {
   if (HGM_NUM_QUEUES != 4) h.fail("this test is written for the reduced build");
   const unsigned waiter = 0, spread = 1, lower = 2, upper = 3;
   const uint32_t lower_nnz = 16, upper_nnz = 16, long_nnz = 30, first_nnz = 8, reserve_nnz = 24;
-  const uint64_t pause_delay = 1500, step_limit = 60000;
+  const uint64_t weight_delay = 1500, step_limit = 60000;
+  const uint32_t spread_weight = 4;
 
   // A queue stages one row that is longer than its CSR chunks at a time, and the reduced build has 16 chunks, so
   // every holding row is staged in full and the one-vector row may hold 2 chunks. The rows last because the
@@ -621,7 +622,7 @@ void test_acc_claim_bound(Harness& h) {
 
   // Queue 1's long one-vector row starts at the top of the free space, region 3
   int long_row = watch.add("b_long", spread, 1, 0, 64, long_nnz);
-  int reserve = reserve_then(spread, 0, first_nnz, 1, {}, 5);
+  reserve_then(spread, 0, first_nnz, 1, {}, 5);
 
   // Hold queue 1 to 4 beats in flight from its next job on, so that its one-beat bursts leave gather IDs for
   // the other queues
@@ -630,7 +631,7 @@ void test_acc_claim_bound(Harness& h) {
   set_acc_cap(h, spread, 9);
   wait_for(h, [&] { return held(spread) == 1; }, step_limit, "the one-vector row of queue 1 to start");
 
-  // Rows of queue 1 that wait for a stream or a block, to show what a paused queue starts
+  // Rows of queue 1 that wait for a stream or a block, and run on beside the waiter
   std::vector<int> short_rows;
   for (uint32_t i = 0; i < 6; ++i) short_rows.push_back(watch.add(format("s%u", i), spread, 1, 64 + 32 * i, 32, 2));
   add_rows(h, watch, spread, 1, short_rows, 7);
@@ -656,42 +657,39 @@ void test_acc_claim_bound(Harness& h) {
   std::vector<bool> busy(4);
   for (unsigned q = 0; q < 4; ++q) busy[q] = !h.all_done(static_cast<int>(q));
 
-  // Pause queue 1 while queue 0 waits
-  h.run(pause_delay);
+  // Raise the weight of queue 1 while queue 0 waits, which changes W and every share
+  h.run(weight_delay);
   if (watch.row(next).requests != 0) h.fail("queue 0 was granted a block while every region was in use");
-  h.write_reg(HGM_Q(spread, HGM_Q_WEIGHT), 0);
-  uint64_t pause = h.cycle;
-  uint64_t reserve_at_pause = watch.row(reserve).requests;
-  std::vector<int> unstarted;
-  for (int row : short_rows) {
-    if (watch.row(row).requests == 0) unstarted.push_back(row);
+  uint32_t weight_before = h.queue(spread).weight;
+  if (h.write_reg(HGM_Q(spread, HGM_Q_WEIGHT), spread_weight) != kRespOkay) h.fail("WEIGHT write refused");
+  uint64_t weight_write = h.cycle;
+  uint32_t weight_read = h.read_reg(HGM_Q(spread, HGM_Q_WEIGHT)) & 0xFF;
+  if (weight_read != spread_weight) {
+    h.fail(format("WEIGHT of queue 1 reads %u after a write of %u", weight_read, spread_weight));
   }
-  if (unstarted.empty()) h.fail("queue 1 had no row left to start when it was paused");
-  auto none_started = [&] {
-    for (int row : unstarted) {
-      if (watch.row(row).requests != 0) return false;
-    }
-    return true;
-  };
-  h.note(format("queue 0 waiting for an eight-vector block since cycle %" PRIu64 ", WEIGHT of queue 1 written 0 at "
-                "cycle %" PRIu64 " with %zu of its rows not started",
-                wait_start, pause, unstarted.size()));
+  h.note(format("queue 0 waiting for an eight-vector block since cycle %" PRIu64 ", WEIGHT of queue 1 written %u at "
+                "cycle %" PRIu64 " with %" PRIu64 " requests of its one-vector row left",
+                wait_start, spread_weight, weight_write, long_nnz - watch.row(long_row).requests));
 
-  // Terms of the stated bound. Credits are WEIGHT x QUANTUM, or 8 for the paused queue, and every queue's largest
-  // request is the empty-slice write of 33 beats of its dimension-256 window
-  std::vector<uint64_t> credit{8, 8, 8, 8};
+  // Terms of the stated bound. Credits are WEIGHT x QUANTUM, and every queue's largest request is the empty-slice
+  // write of 33 beats of its dimension-256 window. The credit of queue 1 changes during the wait, so its rounds take
+  // the smaller credit and the sums take the larger, which gives each term its largest value over the wait
+  std::vector<uint64_t> credit(4), credit_most(4);
   std::vector<uint64_t> largest(4);
   for (unsigned q = 0; q < 4; ++q) {
+    credit[q] = credit_most[q] = static_cast<uint64_t>(h.queue(q).weight) * h.queue(q).quantum;
     largest[q] = 0;
     for (const hgm_model::Window& window : h.queue(q).windows) {
       if (window.valid) largest[q] = std::max<uint64_t>(largest[q], largest_request(window));
     }
   }
+  credit[spread] = static_cast<uint64_t>(std::min(weight_before, spread_weight)) * h.queue(spread).quantum;
+  credit_most[spread] = static_cast<uint64_t>(std::max(weight_before, spread_weight)) * h.queue(spread).quantum;
   uint64_t credit_sum = 0, deficit_sum = 0;
   for (unsigned q = 0; q < 4; ++q) {
     if (!busy[q]) continue;
-    credit_sum += credit[q];
-    deficit_sum += credit[q] + largest[q];
+    credit_sum += credit_most[q];
+    deficit_sum += credit_most[q] + largest[q];
   }
   // M covers output writes too. The memory answers a write at most write_latency_max after its last W beat, and
   // the longest output burst here is 32 beats (1 KB of FP32 outputs) taken one a cycle
@@ -718,18 +716,18 @@ void test_acc_claim_bound(Harness& h) {
            held_by_caps(most_remaining) + 2 * round_trip();
   };
 
-  // One request of the paused queue's shared row slice, by the same terms
+  // One request of queue 1's shared row slice, by the same terms
   auto grant_gap = [&] {
     uint64_t rounds = rounds_for(1);
     return beat_cycles() * (rounds * credit_sum + 2 * deficit_sum) + rounds + held_by_caps(1) + 2 * round_trip();
   };
 
-  // Follow queue 1 until queue 0 is granted and the paused queue has finished its shared row
+  // Follow queue 1's one-vector row until it ends and queue 0 is granted
   uint64_t last_total = watch.row(long_row).requests;
   uint64_t last_grant = h.cycle;
   uint64_t wait_end = 0;
   uint64_t worst_gap = 0;
-  while (wait_end == 0 || held(spread) != 0 || watch.row(long_row).requests != long_nnz) {
+  while (wait_end == 0 || watch.row(long_row).requests != long_nnz) {
     h.run(16);
     if (wait_end == 0 && watch.row(next).requests > 0) wait_end = watch.row(next).first_ar;
     if (wait_end == 0 && h.cycle - wait_start > wait_bound()) {
@@ -740,43 +738,23 @@ void test_acc_claim_bound(Harness& h) {
     if (total != last_total) {
       last_total = total;
       last_grant = h.cycle;
-    } else if (held(spread) != 0 && total != long_nnz) {
+    } else if (total != long_nnz) {
       worst_gap = std::max(worst_gap, h.cycle - last_grant);
       if (h.cycle - last_grant > grant_gap()) {
-        h.fail(format("paused queue 1 holds %u shared vectors and its row got no grant for %" PRIu64
-                      " cycles, bound %" PRIu64,
-                      held(spread), h.cycle - last_grant, grant_gap()));
+        h.fail(format("the one-vector row of queue 1 got no grant for %" PRIu64 " cycles, bound %" PRIu64,
+                      h.cycle - last_grant, grant_gap()));
       }
     }
-    if (!none_started()) h.fail("paused queue 1 started a new row slice");
   }
   uint64_t long_end = watch.row(long_row).last_ar;
-  uint64_t reserve_late = watch.row(reserve).requests - reserve_at_pause;
-  h.note(format("paused queue 1 finished its one-vector row (last request at cycle %" PRIu64 "), freed its shared "
-                "vector, issued %" PRIu64 " requests of its reservation row after the pause and started no new row "
-                "slice; longest gap between its grants %" PRIu64 " cycles (bound %" PRIu64 ")",
-                long_end, reserve_late, worst_gap, grant_gap()));
-
-  // The reservation row waits, except for what its deficit allowed. It may have ended before the pause
-  uint64_t reserve_left = watch.row(reserve).nnz - reserve_at_pause;
-  if (reserve_left == 0) {
-    h.note("the reservation row of queue 1 had ended before the pause, so its wait while paused is not shown here");
-  } else {
-    uint64_t reserve_beats = hgm_model::request_beats(h.queue(spread).windows[0], 384);
-    uint64_t deficit_requests = (credit[spread] + largest[spread]) / reserve_beats;
-    h.note(format("the reservation row of queue 1 had %" PRIu64 " requests left at the pause and issued %" PRIu64
-                  " while paused, its deficit allowing %" PRIu64,
-                  reserve_left, reserve_late, deficit_requests));
-    if (reserve_late > deficit_requests) {
-      h.fail(format("paused queue 1 issued %" PRIu64 " requests of its reservation row, its deficit allows %" PRIu64,
-                    reserve_late, deficit_requests));
-    }
-  }
+  h.note(format("queue 1 finished its one-vector row at WEIGHT %u (last request at cycle %" PRIu64 "), longest gap "
+                "between its grants %" PRIu64 " cycles (bound %" PRIu64 ")",
+                spread_weight, long_end, worst_gap, grant_gap()));
 
   // The claim is the top region, the one with a single vector in use, made as the wait began
   uint64_t claim_start = probe.first_claim[waiter];
   if (claim_start == 0 || claim_start > wait_end) h.fail("queue 0 waited without holding the claim");
-  if (claim_start > wait_start + pause_delay) {
+  if (claim_start > wait_start + weight_delay) {
     h.fail(format("queue 0 claimed its region only %" PRIu64 " cycles into its wait, so it was not waiting as the "
                   "first waiter before",
                   claim_start - wait_start));
@@ -821,14 +799,10 @@ void test_acc_claim_bound(Harness& h) {
     }
   }
 
-  // Hold the pause a little longer, then raise the weight and let everything finish
-  h.run(3000);
-  if (!none_started()) h.fail("paused queue 1 started a new row slice");
-  h.write_reg(HGM_Q(spread, HGM_Q_WEIGHT), 1);
-  h.note(format("queue 1 started none of its %zu waiting rows while paused; WEIGHT raised to 1", unstarted.size()));
+  // Let everything finish, the rows of queue 1 at its new weight
   h.wait_done(-1, true, 1000000);
   for (int row : short_rows) {
-    if (watch.row(row).requests != watch.row(row).nnz) h.fail("a short row of queue 1 did not run after the raise");
+    if (watch.row(row).requests != watch.row(row).nnz) h.fail("a short row of queue 1 did not run");
   }
   for (unsigned q = 0; q < 4; ++q) h.check_counters(q);
   h.note("every queue finished and every job matched the model");

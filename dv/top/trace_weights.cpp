@@ -11,194 +11,326 @@
 
 namespace {
 
-// First-burst latencies after a start, and late bursts after a stop
-struct LatencyStats {
-  std::vector<uint64_t> raise;
-  uint64_t worst_late = 0;
+struct Burst {
+  unsigned queue;
+  uint64_t cycle;
+};
+
+// Consecutive bursts of one queue with no burst of another watched queue between them
+struct Run {
+  size_t first;
+  size_t length;
+};
+
+// Gather bursts of the watched queues in AR order, and the bursts outstanding at once
+class BurstLog {
+ public:
+  BurstLog(Harness& h, unsigned watched) : h_(h), watched_(watched) {
+    h_.on_gather_address = [this](uint32_t, uint64_t addr, uint64_t when) {
+      ++open_;
+      most_open_ = std::max(most_open_, open_);
+      int owner = h_.table_owner(addr);
+      if (owner >= 0 && static_cast<unsigned>(owner) < watched_) bursts_.push_back({static_cast<unsigned>(owner), when});
+    };
+    h_.on_gather_done = [this](uint32_t, uint64_t) { --open_; };
+  }
+
+  ~BurstLog() {
+    h_.on_gather_address = nullptr;
+    h_.on_gather_done = nullptr;
+  }
+
+  size_t size() const { return bursts_.size(); }
+  const Burst& at(size_t i) const { return bursts_[i]; }
+  unsigned most_open() const { return most_open_; }
+  void restart_open() { most_open_ = open_; }
+
+  // Index of the first burst later than a cycle
+  size_t after(uint64_t cycle) const {
+    return static_cast<size_t>(std::upper_bound(bursts_.begin(), bursts_.end(), cycle,
+                                                [](uint64_t when, const Burst& b) { return when < b.cycle; }) -
+                               bursts_.begin());
+  }
+
+  // Cycles from the write to the first burst of a run, less the cycles just before it in which no burst was issued.
+  // A turn that has begun is held while its request waits for IDs, slots or room in the grant path, so its first
+  // burst can come later than the turn began
+  uint64_t begun(const Run& run, uint64_t start) const {
+    uint64_t first = bursts_[run.first].cycle;
+    uint64_t idle = run.first > 0 && bursts_[run.first - 1].cycle > start ? first - bursts_[run.first - 1].cycle - 1
+                                                                           : first - start - 1;
+    return first - start - std::min(idle, first - start);
+  }
+
+  // Length of the run of another queue that follows a run, or 0 while it is still open
+  size_t next_run(const Run& run) const {
+    size_t first = run.first + run.length;
+    size_t end = first;
+    while (end < bursts_.size() && bursts_[end].queue == bursts_[first].queue) ++end;
+    return end < bursts_.size() ? end - first : 0;
+  }
+
+  // Runs of a queue that start at or after a burst index
+  std::vector<Run> runs(unsigned q, size_t from) const {
+    std::vector<Run> list;
+    size_t i = from;
+    while (i < bursts_.size() && i > 0 && bursts_[i].queue == q && bursts_[i - 1].queue == q) ++i;
+    for (; i < bursts_.size(); ++i) {
+      if (bursts_[i].queue != q) continue;
+      if (!list.empty() && list.back().first + list.back().length == i) {
+        ++list.back().length;
+      } else {
+        list.push_back({i, 1});
+      }
+    }
+    return list;
+  }
+
+ private:
+  Harness& h_;
+  unsigned watched_;
+  std::vector<Burst> bursts_;
+  unsigned open_ = 0;
+  unsigned most_open_ = 0;
+};
+
+// Spread of one measured figure
+struct Spread {
+  std::vector<uint64_t> values;
+  void add(uint64_t value) { values.push_back(value); }
+  uint64_t low() const { return values.empty() ? 0 : *std::min_element(values.begin(), values.end()); }
+  uint64_t high() const { return values.empty() ? 0 : *std::max_element(values.begin(), values.end()); }
+  double mean() const {
+    double sum = 0;
+    for (uint64_t value : values) sum += static_cast<double>(value);
+    return values.empty() ? 0.0 : sum / static_cast<double>(values.size());
+  }
+};
+
+struct TrialStats {
+  Spread first_new;   // write to the first burst that only the new credit allows
+  Spread new_turn;    // write to the first burst of its turn
+  Spread new_begun;   // the same, less the idle cycles before it
+  Spread last_old;    // write to the first burst of the last turn at credit 1
+  Spread new_run;     // bursts in the first turn at the new credit
+  Spread last_high;   // write to the first burst of the last turn at the new credit, after lowering
+  uint64_t settled_run = 0;
+  unsigned most_open = 0;
+  unsigned passed = 0;
   uint64_t worst_response = 0;
   unsigned over = 0;
   std::string first_over;
 };
 
-class WeightProbe {
- public:
-  explicit WeightProbe(Harness& h) : h_(h) {
-    h_.on_gather_address = [this](uint32_t, uint64_t addr, uint64_t when) {
-      int owner = h_.table_owner(addr);
-      if (owner >= 0 && owner < 2) arrivals_[owner].push_back(when);
-    };
-  }
-
-  ~WeightProbe() { h_.on_gather_address = nullptr; }
-
-  size_t count(unsigned q) const { return arrivals_[q].size(); }
-  uint64_t at(unsigned q, size_t i) const { return arrivals_[q][i]; }
-
-  size_t count_after(unsigned q, uint64_t cycle) const {
-    return static_cast<size_t>(std::count_if(arrivals_[q].begin(), arrivals_[q].end(),
-                                             [&](uint64_t when) { return when > cycle; }));
-  }
-
-  size_t count_between(unsigned q, uint64_t from, uint64_t to) const {
-    return static_cast<size_t>(std::count_if(arrivals_[q].begin(), arrivals_[q].end(),
-                                             [&](uint64_t when) { return when >= from && when < to; }));
-  }
-
- private:
-  Harness& h_;
-  std::vector<uint64_t> arrivals_[2];
-};
-
-// Short gather latency, so IDs come back within a few cycles
-void quick_gather(Harness& h) {
+// Short latencies, so that IDs come back within a few cycles and CSR chunks keep every stream fed
+void quick_memory(Harness& h) {
   fast_memory(h);
-  PortConfig& c = h.gather->config();
-  c.read_latency_min = 4;
-  c.read_latency_max = 16;
-  c.ar_ready = 1.0;
-  c.r_gap = 0.0;
+  PortConfig& gather = h.gather->config();
+  gather.read_latency_min = 2;
+  gather.read_latency_max = 6;
+  gather.ar_ready = 1.0;
+  gather.r_gap = 0.0;
+  PortConfig& mem = h.mem_port->config();
+  mem.read_latency_min = 4;
+  mem.read_latency_max = 12;
+  mem.ar_ready = mem.aw_ready = mem.w_ready = 1.0;
+  mem.r_gap = 0.0;
 }
 
-CsrSpec long_job(uint16_t tag) {
-  CsrSpec spec = csr(32, 16, 16, tag);
+// Long jobs with BF16 outputs, so that the largest request of a one-beat window is 2 beats
+CsrSpec long_job(uint16_t tag, unsigned window) {
+  CsrSpec spec = csr(128, 32, 32, tag);
   spec.weighted = false;
+  spec.out_bf16 = true;
+  spec.window = window;
   return spec;
 }
 
-void keep_busy(Harness& h, unsigned q) {
-  top_up_queue(h, q, 4, [&] { return long_job(static_cast<uint16_t>(h.queue(q).tail)); });
-}
-
-// Wait until the queue has issued no burst for a while
-void wait_quiet(Harness& h, const WeightProbe& probe, unsigned q, uint64_t quiet, const std::string& what) {
-  uint64_t start = h.cycle;
-  size_t seen = probe.count(q);
-  uint64_t last = h.cycle;
-  while (h.cycle - last < quiet) {
-    h.run(8);
-    if (probe.count(q) != seen) {
-      seen = probe.count(q);
-      last = h.cycle;
-    }
-    if (h.cycle - start > 20000) h.fail("queue 1 kept issuing after " + what);
+// Keep both queues backlogged, queue 0 from the chosen window
+void keep_busy(Harness& h, unsigned window = 0) {
+  for (unsigned q = 0; q < 2; ++q) {
+    top_up_queue(h, q, 4, [&] { return long_job(static_cast<uint16_t>(h.queue(q).tail), q == 0 ? window : 0); });
   }
 }
 
-// Stop queue 1 by the register, then start it again at a random phase and time its first burst
-void run_trials(Harness& h, WeightProbe& probe, uint32_t reg, uint32_t on, bool busy, unsigned trials, uint64_t bound,
-                LatencyStats& stats) {
+void over_bound(TrialStats& stats, const std::string& what) {
+  if (stats.over++ == 0) stats.first_over = what;
+}
+
+// Raise queue 1 from credit 1 to 8 and lower it back, trials times, beside a backlogged queue 0. A turn at credit
+// 1 holds at most old_turn grants (the credit plus the largest request) and one at credit 8 at least 8 while the
+// queue has ready requests. While queue 0 has a ready request whenever a turn of queue 1 ends, every run of queue 1
+// is one turn, so a run of more than old_turn bursts is a turn that began at credit 8, and a shorter one a turn
+// that began at credit 1. When queue 0 has none, the pointer passes it and adds its credit, so its next run is
+// longer than its usual turn of usual_turn grants. Such a run of queue 1 can be several turns and shows nothing.
+void run_trials(Harness& h, BurstLog& log, uint32_t reg, unsigned busy_window, uint64_t usual_turn, unsigned trials,
+                uint64_t bound, uint64_t old_turn, TrialStats& stats) {
   const char* name = reg == HGM_Q_WEIGHT ? "WEIGHT" : "QUANTUM";
+  const uint32_t high = 8;
+  const uint64_t settle = 200, hold = 200;
+  auto several_turns = [&](const Run& run) { return log.next_run(run) > usual_turn; };
 
-  // A queue's deficit stays within one round of credit plus its largest request, at weight 1 and quantum 1
-  const uint64_t credit = 1 + hgm_model::max_request_beats(h.queue(1).windows[0]);
+  // A finished run longer than a turn at credit 1 allows that did not pass over queue 0
+  auto long_turn = [&](const Run& run) {
+    if (run.length <= old_turn || log.next_run(run) == 0) return false;
+    if (!several_turns(run)) return true;
+    ++stats.passed;
+    return false;
+  };
+  log.restart_open();
+
   for (unsigned trial = 0; trial < trials; ++trial) {
-    keep_busy(h, 1);
-    if (busy) keep_busy(h, 0);
+    keep_busy(h, busy_window);
 
-    // Stop queue 1, and count its bursts after the bound
-    uint64_t posted = h.cycle;
-    h.write_reg(HGM_Q(1, reg), 0);
-    stats.worst_response = std::max(stats.worst_response, h.cycle - posted);
-    wait_quiet(h, probe, 1, 300, std::string(name) + " 0");
-    uint64_t late = probe.count_after(1, posted + bound);
-    stats.worst_late = std::max(stats.worst_late, late);
+    // Settle at credit 1 and check that queue 0 takes its turn whenever one of queue 1 ends
+    uint64_t calm = h.cycle;
+    h.run(settle + h.rng() % 41);
+    for (const Run& run : log.runs(1, log.after(calm))) {
+      stats.settled_run = std::max<uint64_t>(stats.settled_run, run.length);
+      if (!long_turn(run)) continue;
+      over_bound(stats, format("queue 1 had a run of %zu bursts at credit 1 from cycle %" PRIu64 ", and queue 0 was "
+                               "not passed",
+                               run.length, log.at(run.first).cycle));
+      break;
+    }
 
-    // Write credit back at a random phase of the arbiter's credit walk
-    h.run(h.rng() % 41);
-    size_t before = probe.count(1);
+    // Raise the setting and wait for the first turn at the new credit
     uint64_t start = h.cycle;
-    h.write_reg(HGM_Q(1, reg), on);
+    h.write_reg(HGM_Q(1, reg), high);
     stats.worst_response = std::max(stats.worst_response, h.cycle - start);
-    h.wait_until([&] { return probe.count(1) > before; }, 5000, std::string("a burst of queue 1 after ") + name);
-    uint64_t first = probe.at(1, before);
-    uint64_t latency = first - start;
+    size_t from = log.after(start);
+    Run witness{0, 0};
+    h.wait_until(
+        [&] {
+          for (const Run& run : log.runs(1, from)) {
+            if (run.length > old_turn && log.next_run(run) != 0 && !several_turns(run)) {
+              witness = run;
+              return true;
+            }
+          }
+          return false;
+        },
+        5000, std::string("a turn of queue 1 at the new ") + name);
+    stats.first_new.add(log.at(witness.first + old_turn).cycle - start);
+    stats.new_turn.add(log.at(witness.first).cycle - start);
+    stats.new_begun.add(log.begun(witness, start));
 
-    // Queue 0 may finish its turn first, one grant a cycle for at most its deficit
-    if (busy) {
-      if (probe.count_between(0, start - 64, start) == 0) h.fail("queue 0 issued nothing before the write");
-      uint64_t turn = std::min<uint64_t>(credit, probe.count_between(0, start + bound + 1, first));
-      latency -= std::min(latency, turn);
+    // No turn at credit 1 may begin later than the bound
+    uint64_t last_old = 0;
+    for (const Run& run : log.runs(1, from)) {
+      if (run.first == witness.first) break;
+      if (run.length > old_turn) {
+        ++stats.passed;
+        continue;
+      }
+      last_old = log.begun(run, start);
+      if (last_old > bound) {
+        over_bound(stats, format("%s %u written at cycle %" PRIu64 ": queue 1 began a turn at credit 1 (a run of %zu "
+                                 "bursts) with its first burst at cycle %" PRIu64 ", %" PRIu64 " cycles later less "
+                                 "the idle cycles before it, bound %" PRIu64,
+                                 name, high, start, run.length, log.at(run.first).cycle, last_old, bound));
+        break;
+      }
     }
-    stats.raise.push_back(latency);
+    stats.last_old.add(last_old);
 
-    // Keep the first case over a bound and go on, so the run gives the whole spread
-    std::string over;
-    if (late > credit) {
-      over = format("%s 0 written at cycle %" PRIu64 ": queue 1 issued %" PRIu64 " bursts more than %" PRIu64
-                    " cycles later, where its deficit allows %" PRIu64,
-                    name, posted, late, bound, credit);
-    } else if (latency > bound) {
-      over = format("%s %u written at cycle %" PRIu64 ": first burst of queue 1 at cycle %" PRIu64 ", %" PRIu64
-                    " cycles later with %zu bursts of queue 0 in between, bound %" PRIu64,
-                    name, on, start, first, first - start, probe.count_between(0, start, first), bound);
+    // Hold the new credit a while, then lower it back
+    h.run(hold);
+    for (const Run& run : log.runs(1, witness.first)) {
+      if (run.first == witness.first) stats.new_run.add(run.length);
     }
-    if (!over.empty()) {
-      if (stats.over++ == 0) stats.first_over = over;
+    keep_busy(h, busy_window);
+    uint64_t lower = h.cycle;
+    h.write_reg(HGM_Q(1, reg), 1);
+    stats.worst_response = std::max(stats.worst_response, h.cycle - lower);
+    h.run(settle);
+
+    // No turn at credit 8 may begin later than the bound
+    uint64_t last_high = 0;
+    for (const Run& run : log.runs(1, log.after(lower))) {
+      if (!long_turn(run)) continue;
+      last_high = log.begun(run, lower);
+      if (last_high > bound) {
+        over_bound(stats, format("%s 1 written at cycle %" PRIu64 ": queue 1 began a run of %zu bursts with its first "
+                                 "burst at cycle %" PRIu64 ", %" PRIu64 " cycles later less the idle cycles before it, "
+                                 "where credit 1 allows %" PRIu64 ", bound %" PRIu64,
+                                 name, lower, run.length, log.at(run.first).cycle, last_high, old_turn, bound));
+        break;
+      }
     }
+    stats.last_high.add(last_high);
   }
+  stats.most_open = log.most_open();
 }
 
-void report(Harness& h, const char* what, const LatencyStats& stats) {
-  uint64_t low = *std::min_element(stats.raise.begin(), stats.raise.end());
-  uint64_t high = *std::max_element(stats.raise.begin(), stats.raise.end());
-  uint64_t sum = 0;
-  for (uint64_t value : stats.raise) sum += value;
-  h.note(format("%s: %zu writes, first burst %" PRIu64 " to %" PRIu64 " cycles after the write (mean %.1f), at most %" PRIu64
-                " bursts late after a stop, write response within %" PRIu64 " cycles, %u over a bound",
-                what, stats.raise.size(), low, high, static_cast<double>(sum) / stats.raise.size(), stats.worst_late,
-                stats.worst_response, stats.over));
+void report(Harness& h, const std::string& what, const TrialStats& stats) {
+  h.note(format("%s: %zu raises to 8, first burst that only the new credit allows %" PRIu64 " to %" PRIu64
+                " cycles after the write (mean %.1f), the first burst of its turn %" PRIu64 " to %" PRIu64
+                " (mean %.1f, %" PRIu64 " to %" PRIu64 " less idle cycles), that turn %" PRIu64 " to %" PRIu64
+                " bursts long, the last turn at credit 1 begun %" PRIu64 " to %" PRIu64 " cycles after the write",
+                what.c_str(), stats.first_new.values.size(), stats.first_new.low(), stats.first_new.high(),
+                stats.first_new.mean(), stats.new_turn.low(), stats.new_turn.high(), stats.new_turn.mean(),
+                stats.new_begun.low(), stats.new_begun.high(), stats.new_run.low(), stats.new_run.high(),
+                stats.last_old.low(), stats.last_old.high()));
+  h.note(format("%s: after each write back to 1, the last turn at credit 8 begun %" PRIu64 " to %" PRIu64
+                " cycles after the write; runs at credit 1 at most %" PRIu64 " bursts; %u long runs of queue 1 passed "
+                "over queue 0 and were not counted; write responses within %" PRIu64 " cycles; at most %u of %u "
+                "gather IDs in use",
+                what.c_str(), stats.last_high.low(), stats.last_high.high(), stats.settled_run, stats.passed,
+                stats.worst_response, stats.most_open, HGM_NUM_TAGS));
 }
 
 }  // namespace
 
-// A write that gives a backlogged queue credit must show at m_gather AR within 20 cycles
+// A write that changes a backlogged queue's credit must show at m_gather AR within 20 cycles
 void test_trace_weight_latency(Harness& h) {
   const uint64_t bound = 20;
   const unsigned trials = 40;
-  quick_gather(h);
+  quick_memory(h);
   h.set_register_random(false);
   h.log_records = false;
 
-  // Set up one-beat rows on two queues, quantum 1 so that a turn is one grant
+  // Set up one-beat rows on two queues at weight 1 and quantum 1, and two-vector rows of two beats for queue 0
   for (unsigned q = 0; q < 2; ++q) {
     h.make_table(q, 0, table(4096, 16, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
+  }
+  h.make_table(0, 1, table(4096, 64, HGM_FMT_BF16, Values::kNormal, 0));
+  for (unsigned q = 0; q < 2; ++q) {
     h.configure_queue(q, 4);
     h.write_reg(HGM_Q(q, HGM_Q_QUANTUM), 1);
   }
-  h.write_reg(HGM_Q(0, HGM_Q_WEIGHT), 0);
-  h.write_reg(HGM_Q(1, HGM_Q_WEIGHT), 0);
-  WeightProbe probe(h);
+  BurstLog log(h, 2);
 
-  // Give queue 1 dispatched work while it has no credit
+  // A turn at credit 1 holds at most the credit plus the largest request, which is the larger of max_beats and the
+  // write_beats of an empty slice with BF16 outputs
+  const hgm_model::Window& window = h.queue(1).windows[0];
+  uint64_t largest = std::max<uint64_t>(hgm_model::max_request_beats(window), (window.dim * 2 + 62) / 32);
+  uint64_t old_turn = 1 + largest;
+  h.note(format("one-beat rows, largest request %" PRIu64 " beats, so a turn at credit 1 holds at most %" PRIu64
+                " grants",
+                largest, old_turn));
+  keep_busy(h);
+  h.run(2000);
+
+  // Raise queue 1 by its weight, then by its quantum, beside queue 0 at credit 1
+  TrialStats weight;
+  run_trials(h, log, HGM_Q_WEIGHT, 0, 1, trials, bound, old_turn, weight);
+  report(h, "WEIGHT 1 to 8 beside queue 0", weight);
+  TrialStats quantum;
+  run_trials(h, log, HGM_Q_QUANTUM, 0, 1, trials, bound, old_turn, quantum);
+  report(h, "QUANTUM 1 to 8 beside queue 0", quantum);
+
+  // Raise it by its weight beside queue 0 at credit 4 with two-beat rows, whose turns take several grants. Rows of
+  // two vectors keep each of queue 0's rows 8 vectors apart in its turns, so the reduction does not slow the port
+  h.wait_done(0, true, 200000);
+  h.write_reg(HGM_Q(0, HGM_Q_WEIGHT), 4);
   keep_busy(h, 1);
   h.run(3000);
-  if (probe.count(1) != 0) h.fail("queue 1 issued bursts at weight 0");
-  h.note("queue 1 holds dispatched jobs at weight 0 and has issued nothing");
-
-  // Start queue 1 alone by its weight
-  LatencyStats alone;
-  run_trials(h, probe, HGM_Q_WEIGHT, 1, false, trials, bound, alone);
-  report(h, "WEIGHT 0 to 1, queue 1 alone", alone);
-
-  // Start it by its quantum
-  h.write_reg(HGM_Q(1, HGM_Q_WEIGHT), 1);
-  LatencyStats quantum;
-  run_trials(h, probe, HGM_Q_QUANTUM, 1, false, trials, bound, quantum);
-  report(h, "QUANTUM 0 to 1, queue 1 alone", quantum);
-
-  // Start it by its weight beside a backlogged queue 0. Hold queue 0 to 4 beats outstanding, because in the
-  // reduced build it would otherwise take all 16 IDs and queue 1 would wait for an ID rather than for credit.
-  h.write_reg(HGM_Q(1, HGM_Q_QUANTUM), 1);
-  h.set_caps(0, hgm_model::Caps{4, 0xFFFF, 0xFFFF, 0xFFFF});
-  h.write_reg(HGM_Q(0, HGM_Q_WEIGHT), 1);
-  keep_busy(h, 0);
-  h.run(2000);
-  LatencyStats beside;
-  run_trials(h, probe, HGM_Q_WEIGHT, 1, true, trials, bound, beside);
-  report(h, "WEIGHT 0 to 1, beside queue 0", beside);
+  TrialStats beside;
+  run_trials(h, log, HGM_Q_WEIGHT, 1, 2, trials, bound, old_turn, beside);
+  report(h, "WEIGHT 1 to 8 beside queue 0 at weight 4", beside);
 
   // Drain and check every job
-  h.set_caps(0, hgm_model::Caps{0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF});
   for (unsigned q = 0; q < 2; ++q) {
     h.write_reg(HGM_Q(q, HGM_Q_WEIGHT), 1);
     h.write_reg(HGM_Q(q, HGM_Q_QUANTUM), 8);
@@ -206,17 +338,20 @@ void test_trace_weight_latency(Harness& h) {
   h.wait_done(-1, true, 400000);
   h.check_counters(0);
   h.check_counters(1);
-  uint64_t worst = 0;
+  uint64_t worst = 0, worst_new = 0;
   unsigned over = 0;
   std::string first_over;
-  for (const LatencyStats* stats : {&alone, &quantum, &beside}) {
-    worst = std::max(worst, *std::max_element(stats->raise.begin(), stats->raise.end()));
+  for (const TrialStats* stats : {&weight, &quantum, &beside}) {
+    worst = std::max({worst, stats->last_old.high(), stats->last_high.high()});
+    worst_new = std::max(worst_new, stats->new_turn.high());
     if (stats->over && over == 0) first_over = stats->first_over;
     over += stats->over;
   }
-  h.note(format("weight and quantum writes: worst first burst %" PRIu64 " cycles after the write (bound %" PRIu64 ")", worst,
-                bound));
-  if (over) h.fail(format("%u of %u writes over a bound, first: %s", over, 3 * trials, first_over.c_str()));
+  h.note(format("weight and quantum writes: the last turn at the old credit began at most %" PRIu64 " cycles after the "
+                "write (bound %" PRIu64 "), and the first turn at the new credit showed its first burst at most %" PRIu64
+                " cycles after it",
+                worst, bound, worst_new));
+  if (over) h.fail(format("%u of %u writes over a bound, first: %s", over, 6 * trials, first_over.c_str()));
 }
 
 // Beat shares of backlogged queues at weights 1 to 4, against their weight shares
