@@ -768,6 +768,14 @@ void test_acc_claim_bound(Harness& h) {
                   probe.first_base[waiter], probe.first_class[waiter], kShared - 8));
   }
 
+  // Queue 0 holds no shared vector and stays eligible, so it stays the first waiter whatever W becomes
+  for (unsigned q = 0; q < 4; ++q) {
+    if (q != waiter && probe.last_claim[q] >= claim_start && probe.last_claim[q] < wait_end) {
+      h.fail(format("the claim moved to queue %u at cycle %" PRIu64 " while queue 0 waited under its share",
+                    q, probe.last_claim[q]));
+    }
+  }
+
   // Wait against its bound
   uint64_t waited = wait_end - wait_start;
   uint64_t rounds = rounds_for(most_remaining);

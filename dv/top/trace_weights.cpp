@@ -137,20 +137,14 @@ void quick_memory(Harness& h) {
   mem.r_gap = 0.0;
 }
 
-// Long jobs with BF16 outputs, so that the largest request of a one-beat window is 2 beats
-CsrSpec long_job(uint16_t tag, unsigned window) {
-  CsrSpec spec = csr(128, 32, 32, tag);
+// One long job with BF16 outputs, so that the largest request of a one-beat window is 2 beats. A queue between
+// jobs can be left without a ready request for a few cycles, so each queue runs one job through a whole phase
+void submit_long(Harness& h, unsigned q, unsigned window, uint32_t rows) {
+  CsrSpec spec = csr(rows, 32, 32, static_cast<uint16_t>(h.queue(q).tail));
   spec.weighted = false;
   spec.out_bf16 = true;
   spec.window = window;
-  return spec;
-}
-
-// Keep both queues backlogged, queue 0 from the chosen window
-void keep_busy(Harness& h, unsigned window = 0) {
-  for (unsigned q = 0; q < 2; ++q) {
-    top_up_queue(h, q, 4, [&] { return long_job(static_cast<uint16_t>(h.queue(q).tail), q == 0 ? window : 0); });
-  }
+  h.submit(q, spec);
 }
 
 void over_bound(TrialStats& stats, const std::string& what) {
@@ -163,8 +157,8 @@ void over_bound(TrialStats& stats, const std::string& what) {
 // is one turn, so a run of more than old_turn bursts is a turn that began at credit 8, and a shorter one a turn
 // that began at credit 1. When queue 0 has none, the pointer passes it and adds its credit, so its next run is
 // longer than its usual turn of usual_turn grants. Such a run of queue 1 can be several turns and shows nothing.
-void run_trials(Harness& h, BurstLog& log, uint32_t reg, unsigned busy_window, uint64_t usual_turn, unsigned trials,
-                uint64_t bound, uint64_t old_turn, TrialStats& stats) {
+void run_trials(Harness& h, BurstLog& log, uint32_t reg, uint64_t usual_turn, unsigned trials, uint64_t bound,
+                uint64_t old_turn, TrialStats& stats) {
   const char* name = reg == HGM_Q_WEIGHT ? "WEIGHT" : "QUANTUM";
   const uint32_t high = 8;
   const uint64_t settle = 200, hold = 200;
@@ -180,7 +174,7 @@ void run_trials(Harness& h, BurstLog& log, uint32_t reg, unsigned busy_window, u
   log.restart_open();
 
   for (unsigned trial = 0; trial < trials; ++trial) {
-    keep_busy(h, busy_window);
+    if (h.all_done(0) || h.all_done(1)) h.fail("test error: a queue ran out of work");
 
     // Settle at credit 1 and check that queue 0 takes its turn whenever one of queue 1 ends
     uint64_t calm = h.cycle;
@@ -239,7 +233,6 @@ void run_trials(Harness& h, BurstLog& log, uint32_t reg, unsigned busy_window, u
     for (const Run& run : log.runs(1, witness.first)) {
       if (run.first == witness.first) stats.new_run.add(run.length);
     }
-    keep_busy(h, busy_window);
     uint64_t lower = h.cycle;
     h.write_reg(HGM_Q(1, reg), 1);
     stats.worst_response = std::max(stats.worst_response, h.cycle - lower);
@@ -309,25 +302,26 @@ void test_trace_weight_latency(Harness& h) {
   h.note(format("one-beat rows, largest request %" PRIu64 " beats, so a turn at credit 1 holds at most %" PRIu64
                 " grants",
                 largest, old_turn));
-  keep_busy(h);
+  submit_long(h, 0, 0, 1024);
+  submit_long(h, 1, 0, 2048);
   h.run(2000);
 
   // Raise queue 1 by its weight, then by its quantum, beside queue 0 at credit 1
   TrialStats weight;
-  run_trials(h, log, HGM_Q_WEIGHT, 0, 1, trials, bound, old_turn, weight);
+  run_trials(h, log, HGM_Q_WEIGHT, 1, trials, bound, old_turn, weight);
   report(h, "WEIGHT 1 to 8 beside queue 0", weight);
   TrialStats quantum;
-  run_trials(h, log, HGM_Q_QUANTUM, 0, 1, trials, bound, old_turn, quantum);
+  run_trials(h, log, HGM_Q_QUANTUM, 1, trials, bound, old_turn, quantum);
   report(h, "QUANTUM 1 to 8 beside queue 0", quantum);
 
   // Raise it by its weight beside queue 0 at credit 4 with two-beat rows, whose turns take several grants. Rows of
   // two vectors keep each of queue 0's rows 8 vectors apart in its turns, so the reduction does not slow the port
   h.wait_done(0, true, 200000);
   h.write_reg(HGM_Q(0, HGM_Q_WEIGHT), 4);
-  keep_busy(h, 1);
+  submit_long(h, 0, 1, 1024);
   h.run(3000);
   TrialStats beside;
-  run_trials(h, log, HGM_Q_WEIGHT, 1, 2, trials, bound, old_turn, beside);
+  run_trials(h, log, HGM_Q_WEIGHT, 2, trials, bound, old_turn, beside);
   report(h, "WEIGHT 1 to 8 beside queue 0 at weight 4", beside);
 
   // Drain and check every job
