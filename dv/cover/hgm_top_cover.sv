@@ -451,7 +451,7 @@ module hgm_top_cover
   logic doorbell_with_head;
   logic [3:0] cap_changed;
   logic below_floor;
-  logic zero_weight_waits;
+  logic weight_to_floor;
 
   always_ff @(posedge clk) begin
     qcfg_prev <= qcfg;
@@ -464,7 +464,7 @@ module hgm_top_cover
     doorbell_with_head = 1'b0;
     cap_changed = '0;
     below_floor = 1'b0;
-    zero_weight_waits = 1'b0;
+    weight_to_floor = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [DESC_IDX_W:0] size;
       logic [DESC_IDX_W:0] span;
@@ -491,8 +491,10 @@ module hgm_top_cover
               || qcfg[q].cap_acc < CAP_W'(acc_class_vectors(jobs[q][j].max_acc_class));
         end
       end
-      zero_weight_waits |= qcfg[q].weight == '0 && req_pending[q] && grant_fire
-          && grant_info.qid != QUEUE_W'(q);
+      if (rst_n && rst_prev && busy[q]) begin
+        weight_to_floor |= (qcfg[q].weight == WEIGHT_W'(1) && qcfg_prev[q].weight > WEIGHT_W'(1))
+            || (qcfg[q].quantum == QUANTUM_W'(1) && qcfg_prev[q].quantum > QUANTUM_W'(1));
+      end
     end
   end
 
@@ -787,7 +789,7 @@ module hgm_top_cover
   cap_change_chunks: cover property (@(posedge clk) cap_changed[3]);
   cap_floor: cover property (@(posedge clk) rst_n && below_floor);
   min_caps: cover property (@(posedge clk) rst_n && caps_at_minimum);
-  weight_zero: cover property (@(posedge clk) rst_n && zero_weight_waits);
+  weight_floor: cover property (@(posedge clk) weight_to_floor);
 
   // Return order and resources
   reorder_depth_1: cover property (@(posedge clk)
