@@ -359,7 +359,8 @@ void test_reset_abort(Harness& h) {
   h.check_counters(1);
 }
 
-// A queue at weight 0 and one at quantum 0 get nothing until raised; faults and resets still complete
+// WEIGHT and QUANTUM written 0 hold 1. The queues go on at weight 1 beside a busy queue, and a fault and a
+// queue reset of a queue written 0 still complete
 void test_weight_zero(Harness& h) {
   fast_memory(h);
   const unsigned count = std::min(4u, queues());
@@ -367,10 +368,30 @@ void test_weight_zero(Harness& h) {
     h.make_table(q, 0, table(200, 64, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
     h.configure_queue(q, 4);
   }
-  h.write_reg(HGM_Q(1, HGM_Q_WEIGHT), 0);
-  h.write_reg(HGM_Q(2, HGM_Q_QUANTUM), 0);
-  h.write_reg(HGM_Q(3, HGM_Q_WEIGHT), 0);
 
+  // Write 0 to the field, once with the bits above it set, and after a value other than the reset value
+  struct ZeroWrite {
+    unsigned q;
+    uint32_t reg;
+    uint32_t before, data;
+  } const writes[] = {{1, HGM_Q_WEIGHT, 3, 0},
+                      {2, HGM_Q_QUANTUM, 8, 0},
+                      {3, HGM_Q_WEIGHT, 1, 0xFFFFFF00},
+                      {3, HGM_Q_QUANTUM, 20, 0xFFFFFF00}};
+  for (const ZeroWrite& write : writes) {
+    const char* name = write.reg == HGM_Q_WEIGHT ? "WEIGHT" : "QUANTUM";
+    h.write_reg(HGM_Q(write.q, write.reg), write.before);
+    h.expect_reg(HGM_Q(write.q, write.reg), write.before, ~0u, name);
+    h.write_reg(HGM_Q(write.q, write.reg), write.data);
+    h.expect_reg(HGM_Q(write.q, write.reg), 1, ~0u, format("%s of queue %u after a write of %#x", name, write.q,
+                                                           write.data));
+    h.note(format("queue %u: %s %u, then %#x written, reads 1", write.q, name, write.before, write.data));
+
+    // Watch the queue at the value it holds
+    (write.reg == HGM_Q_WEIGHT ? h.queue(write.q).weight : h.queue(write.q).quantum) = 1;
+  }
+
+  // Run queue 0 busy beside the queues written 0, and a bad descriptor on queue 3
   for (int j = 0; j < 6; ++j) h.add_job(0, h.make_descriptor(0, csr(8, 4, 12, static_cast<uint16_t>(j))));
   h.ring_doorbell(0);
   for (unsigned q = 1; q < 3; ++q) {
@@ -381,34 +402,28 @@ void test_weight_zero(Harness& h) {
   desc.control |= HGM_DESC_MODE_MASK;
   uint64_t bad = h.add_job(3, desc);
   h.ring_doorbell(3);
-  h.note("queue 0 at weight 1; queue 1 at weight 0, queue 2 at quantum 0, queue 3 at weight 0 with a bad descriptor");
 
-  // Queue 0 finishes while queues 1 and 2 hold dispatched jobs and get no beat
-  h.wait_done(0, true, 200000);
+  // Queues 1 and 2 finish with the model's outputs, and queue 3 faults
+  for (unsigned q = 1; q < 3; ++q) h.wait_done(static_cast<int>(q), true, 200000);
+  uint64_t busy_left = h.queue(0).outstanding.size();
   expect_fault(h, 3, bad, HGM_FAULT_DESC_MODE);
+  h.note(format("queues 1 and 2 finished with queue 0 holding %" PRIu64 " of its 6 jobs, queue 3 faulted",
+                busy_left));
   for (unsigned q = 1; q < 3; ++q) {
-    if (h.queue(q).head != 0 || h.queue(q).beats != 0) {
-      h.fail(format("queue %u got %" PRIu64 " gather beats and %u records with no credit", q, h.queue(q).beats,
-                    h.queue(q).head));
-    }
-    h.expect_reg(HGM_Q(q, HGM_Q_CNT_BEATS), 0, ~0u, "CNT_BEATS of a queue without credit");
-    h.expect_reg(HGM_Q(q, HGM_Q_FETCH), 2, 0xFFFF, "FETCH of a queue without credit");
+    if (h.queue(q).beats == 0) h.fail(format("queue %u finished its jobs without a gather beat", q));
   }
-  h.note("queues 1 and 2 fetched two descriptors each and were granted nothing");
 
-  // A queue reset at weight 0 completes with jobs dispatched
+  // Reset queue 3 with jobs dispatched, then run it again
   h.resume(3);
   for (int j = 0; j < 2; ++j) h.add_job(3, h.make_descriptor(3, csr(3, 2, 6, static_cast<uint16_t>(31 + j))));
   h.ring_doorbell(3);
   h.wait_until([&] { return (h.read_reg(HGM_Q(3, HGM_Q_FETCH)) & 0xFFFF) == 3; }, 20000, "queue 3 fetch");
-  h.run(500);
-  if (h.queue(3).beats != 0) h.fail("queue 3 was granted at weight 0");
   reset_queue_from(h, 3, HGM_QSTATE_ACTIVE);
-
-  // Raised, both queues run to completion
-  h.write_reg(HGM_Q(1, HGM_Q_WEIGHT), 2);
-  h.write_reg(HGM_Q(2, HGM_Q_QUANTUM), 8);
+  h.expect_reg(HGM_Q(3, HGM_Q_QUANTUM), 1, ~0u, "QUANTUM kept over a queue reset");
+  h.configure_queue(3, 4);
+  for (int j = 0; j < 2; ++j) h.submit(3, csr(3, 2, 6, static_cast<uint16_t>(33 + j)));
   h.wait_done(-1, true, 200000);
+  h.note(format("queue 3 ran %" PRIu64 " gather beats at weight 1 and quantum 1", h.queue(3).beats));
   for (unsigned q = 0; q < count; ++q) h.check_counters(q);
 }
 

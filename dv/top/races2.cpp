@@ -1,4 +1,4 @@
-// Requests that meet a queue reset's end, a quiesce or a weight cut
+// Requests that meet a queue reset's end or a quiesce
 
 #include <algorithm>
 #include <cinttypes>
@@ -183,84 +183,6 @@ void test_race_quiesce_fetch(Harness& h) {
   if (left.size() < 3) h.fail("QUIESCE never met the fetch at different points");
   h.check_counters(0);
 }
-
-namespace {
-
-// WEIGHT or QUANTUM cut to 0 on the first stopped queues while their rows are half granted, then jobs on the
-// next runners queues, which must finish before the cut queues are raised again. A chunk cap of 0 leaves
-// CAP_CHUNKS at its reset value
-void weight_cut(Harness& h, unsigned stopped, unsigned runners, uint32_t chunk_cap) {
-  target_memory(h);
-  for (unsigned q = 0; q < stopped + runners; ++q) {
-    h.make_table(q, 0, table(400, 256, HGM_FMT_FP32, Values::kNormal, static_cast<int>(q)));
-    h.configure_queue(q, 4);
-    if (q < stopped && chunk_cap != 0) h.write_reg(HGM_Q(q, HGM_Q_CAP_CHUNKS), chunk_cap);
-  }
-
-  // Count each cut queue's bursts issued more than 20 cycles after its write
-  std::vector<uint64_t> stop_cycle(stopped, ~0ull);
-  std::vector<unsigned> late(stopped, 0);
-  h.on_gather_address = [&](uint32_t, uint64_t addr, uint64_t cycle) {
-    int owner = h.table_owner(addr);
-    if (owner >= 0 && static_cast<unsigned>(owner) < stopped && cycle > stop_cycle[owner] + 20) ++late[owner];
-  };
-
-  uint16_t tag = 1;
-  for (unsigned round = 0; round < 4; ++round) {
-    uint32_t reg = round % 2 == 0 ? HGM_Q_WEIGHT : HGM_Q_QUANTUM;
-    for (unsigned q = 0; q < stopped; ++q) {
-      for (int j = 0; j < 2; ++j) h.submit(q, csr(40, 4, 6, tag++));
-    }
-
-    // Cut the queues while their rows are being granted
-    h.wait_until([&] { return h.gather->beats_outstanding() > 0; }, 20000, "gather traffic");
-    h.run(400 + 150 * round);
-    uint64_t outstanding = h.gather->beats_outstanding();
-    if (outstanding == 0) h.fail("no gather beat outstanding at the cut");
-    for (unsigned q = 0; q < stopped; ++q) {
-      h.write_reg(HGM_Q(q, reg), 0);
-      stop_cycle[q] = h.cycle;
-      late[q] = 0;
-    }
-    h.run(1000);
-
-    // The other queues finish beside the cut ones
-    uint64_t start = h.cycle;
-    for (unsigned q = stopped; q < stopped + runners; ++q) {
-      for (int j = 0; j < 2; ++j) h.submit(q, csr(8, 3, 5, tag++));
-    }
-    for (unsigned q = stopped; q < stopped + runners; ++q) h.wait_done(static_cast<int>(q), true, 200000);
-    unsigned open = 0;
-    for (unsigned q = 0; q < stopped; ++q) {
-      if (late[q] > 4) h.fail(format("queue %u issued %u bursts more than 20 cycles after its cut", q, late[q]));
-      open += !h.all_done(static_cast<int>(q));
-    }
-    h.note(format("round %u: %s 0 on %u queues with %" PRIu64 " beats outstanding, %u of them still hold jobs, the "
-                  "other %u queues finished in %" PRIu64 " cycles", round, reg == HGM_Q_WEIGHT ? "WEIGHT" : "QUANTUM",
-                  stopped, outstanding, open, runners, h.cycle - start));
-    if (open == 0) h.fail("no cut queue was left holding a job");
-
-    // Raise them again and let them finish
-    for (unsigned q = 0; q < stopped; ++q) {
-      stop_cycle[q] = ~0ull;
-      h.write_reg(HGM_Q(q, reg), reg == HGM_Q_WEIGHT ? 1 : 8);
-    }
-    h.wait_done(-1, true, 400000);
-  }
-  h.on_gather_address = nullptr;
-  for (unsigned q = 0; q < stopped + runners; ++q) h.check_counters(q);
-}
-
-}  // namespace
-
-// A weight cut on a quarter of the queues, whose half-granted rows can hold the whole shared accumulator.
-// Their chunk cap keeps most of the staging pool for the other queues
-void test_race_weight_acc(Harness& h) {
-  weight_cut(h, queues() / 4, std::min(4u, queues() - queues() / 4), HGM_CSR_CHUNKS / queues());
-}
-
-// A weight cut on half of the queues at the reset chunk cap, so their staged nonzeros can fill the pool
-void test_race_weight_chunks(Harness& h) { weight_cut(h, queues() / 2, std::min(4u, queues() / 2), 0); }
 
 // Queue resets swept in single cycles across the fault of a bad descriptor, whose record B comes late
 void test_race_reset_fault(Harness& h) {

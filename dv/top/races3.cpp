@@ -99,10 +99,11 @@ void test_race_int_enable_fault(Harness& h) {
   h.check_counters(0);
 }
 
-// CAP_ACC lowered while rows of the queue hold grants. Every row has its own columns, so each gather burst
-// names its row
+// CAP_ACC lowered while rows of the queue hold their blocks. Rows that hold a block go on, and no new block is
+// taken beyond the new cap from settle cycles after the write's B
 void test_race_cap_acc(Harness& h) {
   const uint64_t settle = 32;
+  const uint64_t step_cycles = 3000;
   const uint32_t row_vectors = 2;
   const uint32_t rows = 24, nnz = 12;
   target_memory(h);
@@ -110,7 +111,7 @@ void test_race_cap_acc(Harness& h) {
   const uint64_t stride = 256;
   h.configure_queue(0, 4);
 
-  // Submit jobs whose rows read disjoint table rows
+  // Submit jobs whose rows read disjoint table rows. The two jobs in the queue alternate between two column ranges
   auto job_spec = [&](uint16_t tag) {
     CsrSpec spec = csr(rows, nnz, nnz, tag);
     uint32_t first = (tag % 2) * rows * nnz;
@@ -120,36 +121,51 @@ void test_race_cap_acc(Harness& h) {
   uint16_t tag = 0;
   for (int j = 0; j < 2; ++j) h.submit(0, job_spec(tag++));
 
-  // Track rows with bursts in flight, and check each burst issued after a write
+  // Every nonzero reads a table row of its own, so a burst's address names its output row. A row of dim 64 is
+  // one slice, and its 256 aligned bytes are one burst that never crosses 4 KB, so each nonzero is one burst. The
+  // first burst seen of a row that holds nothing is its slice's first request, which takes the block. The row
+  // holds the block at least until the last beat of its last nonzero lands, so counting it that long never counts
+  // a block that is already free. One queue's bursts leave in grant order, so every row counted at a first burst
+  // held its block at that burst's grant
+  struct Row {
+    unsigned issued = 0;
+    unsigned landed = 0;
+  };
+  std::map<uint64_t, Row> holding;
   std::map<uint32_t, uint64_t> burst_row;
-  std::map<uint64_t, unsigned> in_flight;
   struct Watch {
     uint64_t from = ~0ull;
     uint32_t limit = 0xFFFF;
-    uint64_t checked = 0;
+    uint64_t new_blocks = 0;
+    uint64_t held_bursts = 0;
     uint64_t early = 0;
   } watch;
   h.on_gather_address = [&](uint32_t id, uint64_t addr, uint64_t cycle) {
     uint64_t row = (addr - base) / stride / nnz;
-    bool first = in_flight.count(row) == 0;
+    bool first = holding.count(row) == 0;
+    size_t before = holding.size();
+    ++holding[row].issued;
     burst_row[id] = row;
-    ++in_flight[row];
-    if (cycle < watch.from) return;
+    if (watch.from == ~0ull) return;
     if (cycle - watch.from <= settle) {
       ++watch.early;
       return;
     }
-    ++watch.checked;
-    if (in_flight.size() * row_vectors > watch.limit) {
-      h.fail(format("burst issued %" PRIu64 " cycles after the CAP_ACC write's B with %zu rows in flight, cap %u, "
-                    "for a row %s", cycle - watch.from, in_flight.size(), watch.limit,
-                    first ? "with no burst in flight" : "already in flight"));
+    if (!first) {
+      ++watch.held_bursts;
+      return;
+    }
+    ++watch.new_blocks;
+    if ((before + 1) * row_vectors > watch.limit) {
+      h.fail(format("new block taken %" PRIu64 " cycles after the CAP_ACC write's B with %zu rows holding %zu "
+                    "vectors, cap %u", cycle - watch.from, before, before * row_vectors, watch.limit));
     }
   };
   h.on_gather_done = [&](uint32_t id, uint64_t) {
     auto found = burst_row.find(id);
     if (found == burst_row.end()) h.fail("gather burst finished without an address");
-    if (--in_flight[found->second] == 0) in_flight.erase(found->second);
+    Row& row = holding.at(found->second);
+    if (++row.landed == nnz) holding.erase(found->second);
     burst_row.erase(found);
   };
 
@@ -157,29 +173,48 @@ void test_race_cap_acc(Harness& h) {
   const uint32_t values[] = {2, 4, 3, 5, 2, 6};
   size_t peak_before = 0;
   unsigned over = 0;
+  uint64_t slowest_fall = 0, new_blocks = 0, held_bursts = 0;
   for (int step = 0; step < 12; ++step) {
     uint32_t value = values[step % 6];
     uint32_t limit = std::max(value, row_vectors);
     h.run(200 + h.rng() % 97);
-    size_t before = in_flight.size();
-    peak_before = std::max(peak_before, before);
-    if (before * row_vectors > limit) ++over;
-    watch.checked = watch.early = 0;
+    watch.new_blocks = watch.held_bursts = watch.early = 0;
     h.write_reg(HGM_Q(0, HGM_Q_CAP_ACC), value);
     watch.from = h.cycle;
     watch.limit = limit;
-    h.run(1500);
-    h.note(format("CAP_ACC %u written with %zu rows in flight: %" PRIu64 " bursts checked, %" PRIu64
-                  " in the first %" PRIu64 " cycles", value, before, watch.checked, watch.early, settle));
-    if (watch.checked == 0) h.fail("the queue issued nothing under the lowered cap");
+    size_t before = holding.size();
+    peak_before = std::max(peak_before, before);
+    if (before * row_vectors > limit) ++over;
+
+    // Wait for the rows that held blocks at the B to finish, and the held vectors to fall to the cap
+    uint64_t fall = 0;
+    while (h.cycle - watch.from < step_cycles) {
+      if (fall == 0 && holding.size() * row_vectors <= limit) fall = h.cycle - watch.from;
+      h.tick();
+    }
+    if (fall == 0 && holding.size() * row_vectors > limit) {
+      h.fail(format("CAP_ACC %u: %zu rows still hold %zu vectors %" PRIu64 " cycles after the write's B", value,
+                    holding.size(), holding.size() * row_vectors, step_cycles));
+    }
+    slowest_fall = std::max(slowest_fall, fall);
+    new_blocks += watch.new_blocks;
+    held_bursts += watch.held_bursts;
+    h.note(format("CAP_ACC %u written with %zu rows holding %zu vectors: down to the cap %" PRIu64 " cycles after "
+                  "the B, then %" PRIu64 " new blocks within the cap, %" PRIu64 " bursts of rows holding blocks, %" PRIu64
+                  " bursts in the first %" PRIu64 " cycles", value, before, before * row_vectors, fall,
+                  watch.new_blocks, watch.held_bursts, watch.early, settle));
+    if (watch.new_blocks == 0) h.fail(format("the queue took no new block in %" PRIu64 " cycles at CAP_ACC %u",
+                                             step_cycles, value));
 
     // Raise the cap and refill
     watch.from = ~0ull;
     h.write_reg(HGM_Q(0, HGM_Q_CAP_ACC), 0xFFFF);
     top_up_queue(h, 0, 2, [&] { return job_spec(tag++); });
   }
-  h.note(format("up to %zu rows in flight before a write, %u writes cut below the rows in flight", peak_before, over));
-  if (over == 0) h.fail("no write lowered CAP_ACC below the rows in flight");
+  h.note(format("up to %zu rows holding blocks at a write, %u writes cut below them, slowest fall to the cap %" PRIu64
+                " cycles, %" PRIu64 " new blocks and %" PRIu64 " bursts of rows holding blocks checked", peak_before,
+                over, slowest_fall, new_blocks, held_bursts));
+  if (over == 0) h.fail("no write lowered CAP_ACC below the vectors held");
 
   // Finish every job
   h.wait_done(0);

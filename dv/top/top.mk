@@ -9,7 +9,7 @@ TOP_DIR := $(BUILD)/top$(SIM_SUFFIX)
 TOP_SOURCES := dv/top/tests.cpp dv/top/random.cpp dv/top/gaps.cpp dv/top/util_sweep.cpp dv/top/corners.cpp dv/top/harness.cpp \
   dv/top/fault_count.cpp dv/top/reset_traffic.cpp dv/top/short_rows.cpp dv/top/id_reuse.cpp dv/top/axi_slave.cpp \
   dv/model/hgm_model.cpp
-TOP_SOURCES += dv/top/races.cpp dv/top/races2.cpp dv/top/races4.cpp
+TOP_SOURCES += dv/top/races.cpp dv/top/races2.cpp dv/top/races4.cpp dv/top/weight_cuts.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h) dv/model/hgm_model.h sw/hgm_regs.h
 TOP_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
 TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7
