@@ -13,7 +13,6 @@
 
 namespace {
 
-constexpr uint32_t kStartWeight = 2;
 constexpr uint32_t kQuantum = 8;
 constexpr unsigned kRounds = 4;
 constexpr unsigned kDepth = 3;
@@ -135,8 +134,7 @@ void WeightCut::cut(uint32_t reg) {
     h_.write_reg(HGM_Q(q, reg), 0);
     cut_cycle_[q] = h_.cycle;
     after_cut_[q] = 0;
-    uint64_t credit = reg == HGM_Q_WEIGHT ? kQuantum : kStartWeight;
-    credits_.set(q, h_.cycle, credit);
+    credits_.set(q, h_.cycle, reg == HGM_Q_WEIGHT ? kQuantum : 1);
   }
   for (unsigned q = 0; q < stopped_; ++q) {
     uint32_t value = h_.read_reg(HGM_Q(q, reg));
@@ -258,8 +256,10 @@ void WeightCut::check_job_times() {
 }
 
 // Cut WEIGHT or QUANTUM to 0 on the first stopped_ queues while their rows are half granted, then run jobs on the
-// other queues. The cut queues start each round at weight 2, so the cut shows in their credit. A chunk cap of 0
-// leaves CAP_CHUNKS at its reset value
+// other queues. The cut queues start each round at twice the other queues' WEIGHT or QUANTUM, whichever the round
+// cuts, and every queue has the same setting after the cut. The Interface promises shares by weight only at equal
+// quanta, so the other queues run at QUANTUM 1 in the QUANTUM rounds. A chunk cap of 0 leaves CAP_CHUNKS at its
+// reset value
 void WeightCut::run() {
   target_memory(h_);
   for (unsigned q = 0; q < count_; ++q) {
@@ -283,9 +283,11 @@ void WeightCut::run() {
   for (unsigned round = 0; round < kRounds; ++round) {
     uint32_t reg = round % 2 == 0 ? HGM_Q_WEIGHT : HGM_Q_QUANTUM;
     const char* name = reg == HGM_Q_WEIGHT ? "WEIGHT" : "QUANTUM";
+    uint32_t quantum = reg == HGM_Q_WEIGHT ? kQuantum : 1;
+    for (unsigned q = stopped_; q < count_; ++q) set_credit(q, 1, quantum);
     for (unsigned q = 0; q < stopped_; ++q) {
       cut_cycle_[q] = ~0ull;
-      set_credit(q, kStartWeight, kQuantum);
+      set_credit(q, reg == HGM_Q_WEIGHT ? 2 : 1, reg == HGM_Q_WEIGHT ? quantum : 2 * quantum);
       add_jobs(q, 2);
     }
 
