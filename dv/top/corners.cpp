@@ -386,9 +386,6 @@ void test_weight_zero(Harness& h) {
     h.expect_reg(HGM_Q(write.q, write.reg), 1, ~0u, format("%s of queue %u after a write of %#x", name, write.q,
                                                            write.data));
     h.note(format("queue %u: %s %u, then %#x written, reads 1", write.q, name, write.before, write.data));
-
-    // Watch the queue at the value it holds
-    (write.reg == HGM_Q_WEIGHT ? h.queue(write.q).weight : h.queue(write.q).quantum) = 1;
   }
 
   // Run queue 0 busy beside the queues written 0, and a bad descriptor on queue 3

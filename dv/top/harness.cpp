@@ -458,7 +458,7 @@ void Harness::tick() {
 // A queue is watched while it is enabled, can be granted, and holds a job whose doorbell has been written
 bool Harness::queue_waiting(unsigned q) const {
   const QueueSoft& soft = queues_[q];
-  if (!rst_n_ || quiesce_ || !soft.enabled || soft.faulted || soft.weight == 0 || soft.quantum == 0) return false;
+  if (!rst_n_ || quiesce_ || !soft.enabled || soft.faulted) return false;
   auto oldest = soft.outstanding.find(soft.head);
   return oldest != soft.outstanding.end() && jobs_.at(oldest->second).submitted;
 }
@@ -519,10 +519,10 @@ void Harness::snoop_write(uint32_t addr, uint32_t data, uint32_t strb) {
       soft.enabled = (data & HGM_Q_CTRL_ENABLE) && !(data & HGM_Q_CTRL_RESET);
       break;
     case HGM_Q_WEIGHT:
-      soft.weight = data & 0xFF;
+      soft.weight = std::max<uint32_t>(data & 0xFF, 1);
       break;
     case HGM_Q_QUANTUM:
-      soft.quantum = data & 0xFF;
+      soft.quantum = std::max<uint32_t>(data & 0xFF, 1);
       break;
     default:
       break;

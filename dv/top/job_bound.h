@@ -10,6 +10,11 @@
 #include "harness.h"
 #include "test_common.h"
 
+constexpr uint64_t kFixedRounds = 6;
+constexpr uint64_t kRoundOverhead = 64;
+constexpr uint64_t kQueueingCycles = HGM_RB_SLOTS * 10 / 7;
+constexpr uint32_t kChunkCapLimited = 8;
+
 // Settings in force over a job's span. Caps are the lowest in force, credits the highest sum of WEIGHT * QUANTUM
 // over the queues with work, own the lowest WEIGHT * QUANTUM of the job's queue
 struct JobBoundInputs {
@@ -27,10 +32,6 @@ struct JobBoundInputs {
 // into one round trip each, and a queue with a small credit also waits for the others' turns
 inline uint64_t job_time_bound(const Harness& h, const hgm_model::Window& window, const Job& job,
                                const JobBoundInputs& in, std::string* terms = nullptr) {
-  constexpr uint64_t kFixedRounds = 6;
-  constexpr uint64_t kRoundOverhead = 64;
-  constexpr uint64_t kQueueingCycles = HGM_RB_SLOTS * 10 / 7;
-  constexpr uint32_t kChunkCapLimited = 8;
   const hgm_model::Caps& caps = in.caps;
   uint32_t slices = hgm_model::slice_count(window.dim);
 

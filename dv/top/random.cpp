@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "job_bound.h"
 #include "test_common.h"
 
 namespace {
@@ -95,10 +96,6 @@ constexpr uint64_t kFeltMinimum = 200;
 
 // Job time bound. A request can find a full return buffer ahead of it, drained at the memory model's slowest
 // R rate of 0.7 beats a cycle
-constexpr uint64_t kFixedRounds = 6;
-constexpr uint64_t kRoundOverhead = 64;
-constexpr uint64_t kQueueingCycles = HGM_RB_SLOTS * 10 / 7;
-constexpr uint32_t kChunkCapLimited = 8;
 constexpr uint64_t kAbortLimit = 2000;
 constexpr double kStrayRate = 0.002;
 
@@ -616,87 +613,29 @@ uint64_t RandomTest::quiesced(uint64_t start, uint64_t end) const {
   return cycles;
 }
 
-// Longest time a job should take once it is at the front of its queue. Caps below two requests, two blocks or a
-// few chunks turn its requests, row slices or chunk reads into one round trip each. A queue with a small credit
-// also waits for the others' turns
+// Longest time a job should take once it is at the front of its queue, under the lowest caps and the credits
+// in force over its span. A younger job of the queue takes the streams that have run out of this job's rows.
+// Only the queue's 8 reserved vectors are promised, because under "Accumulator space" in the Interface's
+// "Resource sharing" a queue that waits gets its shared block only as the first waiter, within the T of "Wait
+// for shared space", which is more than the round trips charged here
 uint64_t RandomTest::job_bound(const Lane& lane, const Job& job, uint64_t start, uint64_t end,
                                std::string* terms) const {
   const Window& window = lane.windows[(job.desc.control >> HGM_DESC_WINDOW_SHIFT) & HGM_DESC_WINDOW_MASK];
-  uint32_t slices = hgm_model::slice_count(window.dim);
-
-  // Serialized rounds under the lowest caps of the span, the shared slots and IDs, the queue's reserved
-  // accumulator vectors and the job's share of the chunk pool
-  Caps caps = lowest_caps(lane, start, end);
-  uint64_t credits = 0, active = 0;
+  JobBoundInputs in;
+  in.caps = lowest_caps(lane, start, end);
+  in.credits = 0;
+  in.active = 0;
   for (const Lane& other : lanes_) {
-    credits += other.used ? other.weight * other.quantum : 0;
-    active += other.used;
+    in.credits += other.used ? other.weight * other.quantum : 0;
+    in.active += other.used;
   }
-  uint32_t beats = hgm_model::max_request_beats(window);
-  uint32_t block = hgm_model::max_acc_vectors(window);
-  uint32_t gather_cap = std::min<uint32_t>(std::max(std::min(caps.beats, caps.slots), beats), HGM_RB_SLOTS);
-  uint32_t chunk_cap = std::min<uint32_t>(caps.chunks, std::max<uint32_t>((HGM_CSR_CHUNKS - active) / active, 2));
-  uint64_t in_flight = std::max<uint32_t>(1, std::min<uint32_t>(gather_cap / beats, HGM_NUM_TAGS / 2));
-
-  // Count requests, row slices, the rounds for which each row slice holds its block and the requests of each
-  // stream
-  uint64_t requests = 0, row_slices = 0, empty_slices = 0, block_rounds = 0;
-  uint64_t stream_requests[4] = {};
-  uint32_t pointer = h_.memory.read32(job.desc.rowptr_addr);
-  for (uint32_t r = 0; r < job.desc.rows; ++r) {
-    uint32_t next = h_.memory.read32(job.desc.rowptr_addr + 4ull * (r + 1));
-    uint64_t nnz = next - pointer;
-    requests += nnz * slices;
-    stream_requests[r % 4] += nnz * slices;
-    (nnz == 0 ? empty_slices : row_slices) += slices;
-    block_rounds += (nnz + in_flight - 1) / in_flight * slices;
-    pointer = next;
-  }
-
-  // A younger job of the queue takes the streams that have run out of this job's rows, and the four streams are
-  // served in rotation, so this job's busiest stream gets at least one grant in four. Its grants then fit in four
-  // times that stream's requests, and the younger job's requests can be the queue's largest
-  uint64_t gather_grants = requests;
-  uint64_t gather_in_flight = in_flight;
-  bool younger = false;
   for (uint64_t other : lane.jobs) {
-    younger |= other > job.id && h_.job(other).submitted && h_.job(other).submit_cycle < end;
+    in.younger |= other > job.id && h_.job(other).submitted && h_.job(other).submit_cycle < end;
   }
-  if (younger) {
-    gather_grants = std::max(requests, 4 * *std::max_element(stream_requests, stream_requests + 4));
-    uint32_t queue_cap = std::min<uint32_t>(std::max(std::min(caps.beats, caps.slots), lane.max_beats), HGM_RB_SLOTS);
-    gather_in_flight = std::max<uint32_t>(1, std::min<uint32_t>(queue_cap / lane.max_beats, HGM_NUM_TAGS / 2));
-  }
-
-  // Count only the blocks of the queue's 8 reserved vectors. Under "Accumulator space" in the Interface's
-  // "Resource sharing", a queue over its share takes no shared block while an under-share waiter waits, and a
-  // queue that waits is promised its block only as the first waiter, within the T of "Wait for shared space".
-  // T is at least 2 * Trt, more than two of the round trips charged here, so only the reservation is promised
-  // without that wait
-  uint32_t acc_cap = std::min<uint32_t>(std::max(caps.acc, block), 8);
-  uint64_t blocks = std::max<uint32_t>(1, acc_cap / block);
-  uint64_t gather_rounds = (gather_grants + gather_in_flight - 1) / gather_in_flight;
-  uint64_t acc_rounds = (block_rounds + blocks - 1) / blocks;
-  uint64_t rounds = std::max(gather_rounds, acc_rounds);
-  uint64_t chunk_rounds = 0;
-  if (chunk_cap <= kChunkCapLimited) {
-    uint64_t chunks = std::max<uint32_t>(1, std::max<uint32_t>(chunk_cap, 2) - 2);
-    chunk_rounds = (row_slices + empty_slices + chunks - 1) / chunks;
-    rounds = std::max(rounds, chunk_rounds);
-  }
-
-  // Add the wait for other queues' turns, whose beats move at half a beat a cycle or one per ID and round trip
-  uint64_t trip = round_trip(start, end);
-  uint64_t own = std::max<uint64_t>(1, lane.weight * lane.quantum);
-  uint64_t cycles_per_beat = std::max<uint64_t>(2, (trip + HGM_NUM_TAGS - 1) / HGM_NUM_TAGS);
-  if (terms) {
-    *terms = format("dim %u, %u rows, %" PRIu64 " requests%s, %" PRIu64 " row slices of %u vectors, rounds %" PRIu64
-                    " gather, %" PRIu64 " accumulator, %" PRIu64 " chunks, round trip %" PRIu64 ", %" PRIu64
-                    " gather beats at %" PRIu64 " of %" PRIu64 " credit",
-                    window.dim, job.desc.rows, requests, younger ? " beside a younger job" : "", row_slices, block,
-                    gather_rounds, acc_rounds, chunk_rounds, trip, job.gather_beats, own, credits);
-  }
-  return (kFixedRounds + rounds) * trip + job.gather_beats * credits * cycles_per_beat / own;
+  in.queue_max_beats = lane.max_beats;
+  in.own = lane.weight * lane.quantum;
+  in.latency = static_cast<uint32_t>(round_trip(start, end) - kQueueingCycles - kRoundOverhead);
+  return job_time_bound(h_, window, job, in, terms);
 }
 
 // Time each completed job from the later of its doorbell and the previous record of its queue, less quiesced

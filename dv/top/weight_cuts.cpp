@@ -139,9 +139,6 @@ void WeightCut::cut(uint32_t reg) {
   for (unsigned q = 0; q < stopped_; ++q) {
     uint32_t value = h_.read_reg(HGM_Q(q, reg));
     if (value != 1) h_.fail(format("queue %u %s reads %#x after a write of 0, expected 1", q, name, value));
-
-    // Watch the queue at the value it holds
-    (reg == HGM_Q_WEIGHT ? h_.queue(q).weight : h_.queue(q).quantum) = 1;
   }
 }
 
