@@ -15,6 +15,9 @@ void test_trace_weight_latency(Harness& h);
 void test_trace_weighted_shares(Harness& h);
 void test_trace_instance_strap(Harness& h);
 void test_trace_dim_limits(Harness& h);
+void test_race_disable_waiters(Harness& h);
+void test_race_long_row_share(Harness& h);
+void test_race_reset_done_access(Harness& h);
 
 namespace {
 
@@ -1100,6 +1103,9 @@ const TestEntry kTests[] = {
     {"acc_passed_over", test_acc_passed_over, 600000},
     {"acc_claim_bound", test_acc_claim_bound, 1500000},
     {"acc_equal_shares", test_acc_equal_shares, 600000},
+    {"race_disable_waiters", test_race_disable_waiters, 600000},
+    {"race_long_row_share", test_race_long_row_share, 1500000},
+    {"race_reset_done_access", test_race_reset_done_access, 1500000},
 };
 
 uint64_t seed_of(const std::string& name) {

@@ -52,6 +52,11 @@ TOP_SOURCES += dv/top/acc_waiters.cpp
 TOP_PROBES += dv/top/hgm_waiter_probe.sv
 TOP_FULL_TESTS += acc_equal_shares
 TOP_REDUCED_TESTS += acc_passed_over acc_claim_bound
+# Pause, long-row share and reset-end races, with their own arbiter probe
+TOP_SOURCES += dv/top/races_pause.cpp
+TOP_PROBES += dv/top/hgm_pause_probe.sv
+TOP_FULL_TESTS += race_disable_waiters race_long_row_share race_reset_done_access
+TOP_REDUCED_TESTS += race_disable_waiters race_long_row_share race_reset_done_access
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
