@@ -532,7 +532,7 @@ void test_race_reset_done_access(Harness& h) {
     h.drop_jobs(reset);
     uint64_t reset_job = h.add_job(reset, h.make_descriptor(reset, csr(8, 3, 4, static_cast<uint16_t>(10 + round))));
     uint64_t whole_job =
-        h.add_job(whole, h.make_descriptor(whole, csr(6 * (kShared / 8 + 1), 1, 1, static_cast<uint16_t>(20 + round))));
+        h.add_job(whole, h.make_descriptor(whole, csr(16 * (kShared / 8 + 1), 1, 1, static_cast<uint16_t>(20 + round))));
     peak_reset = peak_whole = 0;
     first_accesses(h, watch, reset, reset_job, whole);
     h.note(format("phase 1 round %u: RESET written with %u shared vectors held by queue %u and %" PRIu64 " gather beats "
