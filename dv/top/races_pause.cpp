@@ -587,22 +587,36 @@ void test_race_reset_done_access(Harness& h) {
   const unsigned rounds = 4;
   unsigned first_waiter = 0;
   for (unsigned round = 0; round < rounds; ++round) {
-    std::vector<int> list = next.second;
     auto without = [&] {
       int count = 0;
-      for (int row : list) count += rows.requests(row) == 0;
+      for (int row : next.second) count += rows.requests(row) == 0;
       return count;
     };
-    wait_for(h, [&] { return held(reset) >= 8 && without() == 1; }, 60000,
-             "the reset queue to hold a shared block with its third row waiting", keep_users);
-    uint64_t ready = h.cycle;
-    for (uint64_t end = h.cycle + 2000; h.cycle < end && !(claimed_by(reset) && without() == 1 && held(reset) >= 8);) {
-      keep_users();
-      h.tick();
+    auto holding = [&] { return held(reset) >= 8 && without() == 1; };
+
+    // Give the third row up to 2,000 cycles to become the first waiter. An attempt whose rows ended first is
+    // repeated with a new job
+    uint64_t ready = 0;
+    bool armed = false;
+    for (unsigned attempt = 0; attempt < 4 && !armed; ++attempt) {
+      if (attempt > 0) {
+        wait_for(h, [&] { return h.job(next.first).done; }, 200000, "the reset queue's job", keep_users);
+        next = long_job();
+        h.ring_doorbell(reset);
+      }
+      wait_for(h, [&] { return holding() || without() == 0 || h.job(next.first).done; }, 60000,
+               "the reset queue to hold a shared block with its third row waiting", keep_users);
+      if (!holding()) continue;
+      ready = h.cycle;
+      for (uint64_t end = h.cycle + 2000; h.cycle < end && holding() && !claimed_by(reset);) {
+        keep_users();
+        h.tick();
+      }
+      armed = holding();
     }
+    if (!armed) h.fail("the reset queue never held a shared block with its third row waiting at a reset in 4 attempts");
     bool claimed = claimed_by(reset);
     first_waiter += claimed;
-    if (held(reset) < 8) h.fail("the reset queue gave up its shared block before the reset");
     uint32_t at_write = held(reset);
     h.start_queue_reset(reset);
     uint64_t written = h.cycle;
