@@ -162,8 +162,8 @@ module tb_csr_stream #(
   int nnz_max = 80;
   int jobs_left = 0;
   int cap_value = 16'hffff;
-  // Per-queue cap cuts: the cap drops to 0, 1 or 2 at a random cycle of a busy
-  // queue and comes back once the queue is idle
+  // Per-queue cap cuts. The cap of a busy queue drops to 0, 1 or 2 at a random
+  // cycle and is lifted again when a job of the queue finishes.
   bit cap_cut = 1'b0;
   int cap_queue[NQ];
   longint unsigned cut_at[NQ];
