@@ -15,6 +15,9 @@ void test_trace_weight_latency(Harness& h);
 void test_trace_weighted_shares(Harness& h);
 void test_trace_instance_strap(Harness& h);
 void test_trace_dim_limits(Harness& h);
+void test_race_cap_chunks_walker(Harness& h);
+void test_race_cap_chunks_floor(Harness& h);
+void test_race_slice_chunks(Harness& h);
 
 namespace {
 
@@ -1086,6 +1089,11 @@ const TestEntry kTests[] = {
     {"race_reset_fault", test_race_reset_fault, 600000},
     {"race_cap_dispatch", test_race_cap_dispatch, 600000},
     {"race_cap_chunks_held", test_race_cap_chunks_held, 3000000},
+    {"race_cap_chunks_held_s<N>", test_race_cap_chunks_held, 3000000},
+    {"race_cap_chunks_walker", test_race_cap_chunks_walker, 3000000},
+    {"race_cap_chunks_walker_s<N>", test_race_cap_chunks_walker, 3000000},
+    {"race_cap_chunks_floor", test_race_cap_chunks_floor, 3000000},
+    {"race_slice_chunks_s<N>", test_race_slice_chunks, 3000000},
     {"race_int_enable_fault", test_race_int_enable_fault, 600000},
     {"race_cap_acc", test_race_cap_acc, 1500000},
     {"stream_lag", test_stream_lag, 3000000},

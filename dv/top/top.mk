@@ -36,6 +36,12 @@ TOP_REDUCED_TESTS += race_doorbell_wrap race_output_overlap race_reset_end race_
 TOP_SOURCES += dv/top/races3.cpp
 TOP_FULL_TESTS += race_int_enable_fault race_cap_acc
 TOP_REDUCED_TESTS += race_int_enable_fault race_cap_acc
+# Chunk cap and accumulator block races, two seeds of each seeded test
+TOP_SOURCES += dv/top/races_chunks.cpp
+TOP_CHUNK_TESTS := race_cap_chunks_walker race_cap_chunks_walker_s1 race_cap_chunks_walker_s2 \
+  race_cap_chunks_held_s1 race_cap_chunks_held_s2 race_cap_chunks_floor race_slice_chunks_s1 race_slice_chunks_s2
+TOP_FULL_TESTS += $(TOP_CHUNK_TESTS)
+TOP_REDUCED_TESTS += $(TOP_CHUNK_TESTS)
 TOP_SOURCES += dv/top/stream_stress.cpp
 TOP_FULL_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_churn
 TOP_REDUCED_TESTS += stream_lag stream_lag_faults stream_lag_reset stream_short_churn
