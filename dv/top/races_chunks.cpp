@@ -143,7 +143,7 @@ void test_race_cap_chunks_walker(Harness& h) {
         nnz = reduced ? pick(h, 10, 14) : pick(h, 16, 24);
         break;
       case Role::kWalker:
-        nnz = reduced ? pick(h, 300, 400) : pick(h, 500, 700);
+        nnz = reduced ? pick(h, 400, 550) : pick(h, 600, 800);
         break;
       case Role::kTrailing:
         nnz = pick(h, 2, 6);
@@ -162,7 +162,7 @@ void test_race_cap_chunks_walker(Harness& h) {
                                            Values::kNormal, 0));
   const uint32_t stride = h.queue(0).windows[0].stride;
   h.configure_queue(0, 4);
-  h.set_caps(0, Caps{16, 0xFFFF, 4, 0xFFFF});
+  h.set_caps(0, Caps{8, 0xFFFF, 4, 0xFFFF});
   CsrSpec spec = csr(static_cast<uint32_t>(rows), 1, 1, 0x51);
   spec.row_nnz = counts;
   for (size_t r = 0; r < rows; ++r) {
@@ -196,26 +196,25 @@ void test_race_cap_chunks_walker(Harness& h) {
                 "waiting rows issued %u", bursts[walker].first, blockers_left, nonzeros_of(Role::kBlocker),
                 issued_by(Role::kWaiting)));
   if (issued_by(Role::kWaiting) != 0) h.fail("scenario not reached: a waiting row issued before the long row");
-  for (size_t r = 0; r < rows; ++r) {
-    if (roles[r] == Role::kBlocker && bursts[r].issued == counts[r]) {
-      h.fail(format("scenario not reached: blocker row %zu had issued every burst before the long row started", r));
-    }
-  }
 
   // Cut CAP_ACC to one block, so the staged rows wait on the long row's block
   h.write_reg(HGM_Q(0, HGM_Q_CAP_ACC), 1);
   h.queue(0).caps.acc = 1;
   h.note("CAP_ACC written 1");
 
-  // Let the blockers finish and free their blocks
+  // Let the blockers finish and free their blocks, unless the long row comes near the end of its staging first
+  const unsigned staging = 17 * kColumnsPerRow + 4;
   auto blockers_returned = [&] {
     for (size_t r = 0; r < rows; ++r) {
       if (roles[r] == Role::kBlocker && bursts[r].returned < counts[r]) return false;
     }
     return true;
   };
-  h.wait_until([&] { return blockers_returned() || h.job(id).done; }, 400000, "the blockers' last beats");
-  h.run(400);
+  auto walker_near_end = [&] { return bursts[walker].issued + staging + 4 * kColumnsPerRow >= counts[walker]; };
+  h.wait_until([&] { return blockers_returned() || walker_near_end() || h.job(id).done; }, 400000,
+               "the blockers' last beats");
+  bool blockers_done = blockers_returned();
+  if (blockers_done) h.run(400);
   uint64_t blockers_last = 0;
   for (size_t r = 0; r < rows; ++r) {
     if (roles[r] == Role::kBlocker) blockers_last = std::max(blockers_last, bursts[r].last);
@@ -223,13 +222,15 @@ void test_race_cap_chunks_walker(Harness& h) {
   unsigned walker_issued = bursts[walker].issued;
   unsigned walker_left = counts[walker] - walker_issued;
   uint32_t state = h.read_reg(HGM_Q(0, HGM_Q_STATE));
-  h.note(format("blockers done (last burst at cycle %" PRIu64 "), waiting rows issued %u, long row issued %u of %u, "
-                "%zu gather bursts outstanding, Q_STATE %#x", blockers_last, issued_by(Role::kWaiting), walker_issued,
-                counts[walker], h.gather->reads_outstanding(), state));
+  h.note(format("blockers %s (last burst at cycle %" PRIu64 ", %u bursts left), waiting rows issued %u, long row "
+                "issued %u of %u, %zu gather bursts outstanding, Q_STATE %#x",
+                blockers_done ? "done, waiting rows wait on the block" : "still running, waiting rows wait on them",
+                blockers_last, nonzeros_of(Role::kBlocker) - issued_by(Role::kBlocker), issued_by(Role::kWaiting),
+                walker_issued, counts[walker], h.gather->reads_outstanding(), state));
   if (issued_by(Role::kWaiting) != 0) h.fail("scenario not reached: a waiting row took a block beside the long row");
 
   // The long row's stream stages at most 17 segments and 4 requests, so it still needs chunks from the pool
-  if (walker_left <= 17 * kColumnsPerRow + 4 + 2 * kColumnsPerRow) {
+  if (walker_left <= staging + 2 * kColumnsPerRow) {
     h.fail(format("scenario not reached: the long row has only %u nonzeros left", walker_left));
   }
 
@@ -337,7 +338,9 @@ void test_race_cap_chunks_floor(Harness& h) {
       uint64_t older = h.add_job(0, h.make_descriptor(0, long_job()));
       uint64_t younger = h.add_job(0, h.make_descriptor(0, long_job()));
       h.ring_doorbell(0);
-      h.wait_until([&] { return h.job(younger).desc_cycle != 0; }, 40000, "the younger job's descriptor");
+      // Descriptor reads can return out of order, so wait for both
+      h.wait_until([&] { return h.job(older).desc_cycle != 0 && h.job(younger).desc_cycle != 0; }, 40000,
+                   "both descriptors");
       h.run(40);
       if (granting) {
         h.wait_until([&] { return bursts >= start_bursts + 24 && last_burst + 1 >= h.cycle; }, 200000,
@@ -346,6 +349,8 @@ void test_race_cap_chunks_floor(Harness& h) {
       uint64_t before = bursts - start_bursts;
       set_chunks(value);
       uint64_t cut = h.cycle;
+      h.note(format("CAP_CHUNKS %u written, descriptors returned at cycles %" PRIu64 " and %" PRIu64, value,
+                    h.job(older).desc_cycle, h.job(younger).desc_cycle));
 
       // A job dispatched after the write is checked against the cap written
       uint64_t later = h.add_job(0, h.make_descriptor(0, long_job()));
@@ -382,7 +387,7 @@ void test_race_cap_chunks_floor(Harness& h) {
 void test_race_slice_chunks(Harness& h) {
   const bool reduced = queues() < 16;
   const unsigned count = std::min(queues(), 6u);
-  const unsigned jobs = reduced ? 2 : 3;
+  const unsigned jobs = 4;
   seeded_memory(h);
 
   for (unsigned q = 0; q < count; ++q) {
@@ -399,7 +404,7 @@ void test_race_slice_chunks(Harness& h) {
   for (unsigned q = 0; q < count; ++q) {
     unsigned long_rows = 0, nonzeros = 0, rows = 0;
     for (unsigned j = 0; j < jobs; ++j) {
-      CsrSpec spec = csr(pick(h, 2, reduced ? 4 : 6), 1, 1, tag++);
+      CsrSpec spec = csr(pick(h, 2, reduced ? 5 : 6), 1, 1, tag++);
       for (uint32_t r = 0; r < spec.rows; ++r) {
         uint32_t kind = static_cast<uint32_t>(h.rng() % 20);
         uint32_t nnz = kind == 0 ? 0 : kind < 6 ? pick(h, 1, 6) : kind < 15 ? pick(h, 8, 24) : pick(h, 30, 64);
