@@ -35,6 +35,7 @@ class RowBursts {
       if (row.issued++ == 0) row.first = cycle;
       row.last = cycle;
       owner_[id] = r;
+      if (on_burst) on_burst(static_cast<size_t>(r), cycle);
     };
     h_.on_gather_done = [this](uint32_t id, uint64_t) {
       auto found = owner_.find(id);
@@ -49,6 +50,7 @@ class RowBursts {
   }
 
   const Row& operator[](size_t r) const { return rows_[r]; }
+  std::function<void(size_t row, uint64_t cycle)> on_burst;
 
  private:
   int row_of(uint64_t addr) const {
@@ -200,7 +202,30 @@ void test_race_cap_chunks_walker(Harness& h) {
   // Cut CAP_ACC to one block, so the staged rows wait on the long row's block
   h.write_reg(HGM_Q(0, HGM_Q_CAP_ACC), 1);
   h.queue(0).caps.acc = 1;
-  h.note("CAP_ACC written 1");
+  const uint64_t acc_cut = h.cycle;
+  std::vector<size_t> holders;
+  std::string held;
+  for (size_t r = 0; r < rows; ++r) {
+    if (roles[r] != Role::kBlocker) continue;
+    held += format(" %zu:%u/%u", r, bursts[r].issued, counts[r]);
+    if (bursts[r].issued > 0) holders.push_back(r);
+  }
+  h.note(format("CAP_ACC written 1, blocker bursts issued (row:issued/nonzeros):%s", held.c_str()));
+
+  // Count the long row's grants in a row while blockers that hold a block have requests left. Those requests
+  // take no accumulator space, and the queue's streams are served in rotation, so the run stays short
+  const unsigned run_limit = 32;
+  unsigned run = 0, longest_run = 0;
+  bursts.on_burst = [&](size_t r, uint64_t cycle) {
+    if (cycle <= acc_cut + 32) return;
+    if (roles[r] == Role::kBlocker) {
+      run = 0;
+      return;
+    }
+    bool pending = false;
+    for (size_t holder : holders) pending |= bursts[holder].issued < counts[holder];
+    if (r == walker && pending) longest_run = std::max(longest_run, ++run);
+  };
 
   // Let the blockers finish and free their blocks, unless the long row comes near the end of its staging first
   const unsigned staging = 17 * kColumnsPerRow + 4;
@@ -253,6 +278,9 @@ void test_race_cap_chunks_walker(Harness& h) {
   h.note(format("long row issued %u bursts after the cut, last at cycle %" PRIu64 ", job record at cycle %" PRIu64,
                 bursts[walker].issued - walker_issued, bursts[walker].last, h.job(id).record_cycle));
   if (bursts[walker].issued != counts[walker]) h.fail("the long row did not issue every nonzero");
+  h.note(format("longest run of long-row bursts while blockers holding a block had requests left: %u (limit %u)",
+                longest_run, run_limit));
+  if (longest_run > run_limit) h.fail("blocker rows that hold a block stopped issuing after CAP_ACC was lowered");
 
   // The waiting rows start only once the long row's block is free
   for (size_t r = 0; r < rows; ++r) {
