@@ -1460,9 +1460,9 @@ Arbitration and caps
    * - ``CAP_CHUNKS`` written below the chunks the queue holds
      - The queue takes no new chunk until it holds fewer than the cap, except
        the kept-back chunk for the row slice that owns a block, so that row
-       slice goes on and the queue holds at most one chunk more than at the
-       write. The chunks it holds are freed as their nonzeros are granted,
-       and every job of the queue runs to its end (see `CSR staging`_)
+       slice goes on. The chunks it holds are freed as their nonzeros are
+       granted, and every job of the queue runs to its end (see `CSR
+       staging`_)
    * - Weight or quantum written while jobs run
      - Takes effect within 20 cycles of the write. A round that starts later
        gives the queue the new credit. A write that comes within 16 cycles
@@ -1660,7 +1660,8 @@ A queue therefore holds at most one chunk beyond its cap.
 When you write a cap below the chunks a queue holds, those chunks are freed as
 their nonzeros are granted, and meanwhile the queue takes no chunk except the
 kept-back one. The row slice that owns a block therefore goes on, and until the
-queue is back under its cap it holds at most one chunk more than at the write.
+queue is back under its cap it holds at most one chunk more than the fewest it
+has held since the write.
 A row slice that owns a block and needs a chunk is given one within the bound
 below.
 
