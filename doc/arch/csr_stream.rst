@@ -613,9 +613,10 @@ manager would), random aborts and queue resets, a reset
 under traffic, and the minimum chunk cap of two with one block per queue
 on mixed short and long rows. The checker module asserts the push credit of every
 stream, the chunk cap and reserve rules and the first-to-last order of the
-taken requests of every stream. At each chunk grant it asserts that a queue at
-or above its cap takes the chunk only for the row slice that owns a block, and
-that the queue then holds at most one chunk beyond its cap. The store checker keeps a shadow queue per
+taken requests of every stream. At each chunk grant it asserts that a chunk
+taken at or above the cap is the kept-back chunk of a row slice that owns a
+block, and that the queue holds at most one chunk beyond its cap, or beyond
+the fewest it has held since a lower cap was written. The store checker keeps a shadow queue per
 stream and asserts that entries come out in push order across drops, and the
 beat RAM checker asserts that every word fetch is served within one round of
 the queues.
