@@ -553,8 +553,9 @@ every step repeats the same timing and steps of one cycle cross the event.
        2,000-nonzero row of ``dim`` 1,024 at its beat-cap floor beside busy
        queues, whose beat shares must stay within 5% of their weight shares.
        The streamer checker asserts at each chunk grant that a queue at or
-       above its cap takes the chunk for the row slice that owns a block and
-       holds at most one chunk beyond its cap
+       above its cap takes the kept-back chunk for the row slice that owns a
+       block, and that it holds at most one chunk beyond its cap, or beyond
+       the fewest it has held since a lower cap was written
    * - Cap below the largest request of a dispatched job
      - ``cap_writes``, ``race_cap_grant``. ``race_cap_chunks_held``: a queue
        of rows with 60 to 120 nonzeros has ``CAP_CHUNKS`` cut to 0 to 3 right
