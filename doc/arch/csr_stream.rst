@@ -610,8 +610,9 @@ all eight word offsets within a beat with ``rowptr[0]`` never a multiple of 8,
 injected pointer, index and read faults (each aborted 0 to 16 cycles after its
 report together with any job of the queue dispatched meanwhile, as the fault
 manager would), random aborts and queue resets, a reset
-under traffic, and the minimum chunk cap of two with one block per queue
-on mixed short and long rows. The checker module asserts the push credit of every
+under traffic, the minimum chunk cap of two with one block per queue
+on mixed short and long rows, and the cap of busy queues cut to 0, 1 or 2
+under one block per queue. The checker module asserts the push credit of every
 stream, the chunk cap and reserve rules and the first-to-last order of the
 taken requests of every stream. At each chunk grant it asserts that a chunk
 taken at or above the cap is the kept-back chunk of a row slice that owns a
