@@ -382,9 +382,11 @@ the join stage or the grant queue. Killed entries that wait behind a live entry 
 drain back. At the release of a queue reset the arbiter clears the queue's
 deficit, its turn, its job floors, its row-slice bases and its waiter entry.
 For ``ACC_VECTORS`` cycles after any release, the job slots that were aborted
-are barred while the sweep runs. The fault manager ends a queue reset only after
-the sweep for it has ended, so ``RESET_DONE`` follows the free of the queue's
-last block.
+are barred while the sweep runs. From the release on, ``abort.holding[q]`` is
+high while the queue holds a block, a shared vector, a slot, a beat in flight
+or a queued grant, or is under sweep. The fault manager keeps a reset queue in
+RESETTING until it falls, so ``RESET_DONE`` follows the sweep and the last
+slot drop.
 
 Verification
 ^^^^^^^^^^^^
@@ -417,6 +419,10 @@ register and of the payload RAM from the ports and asserts:
   queue has had since reset;
 * every credit equals its queue's ``WEIGHT * QUANTUM`` within the first two
   bounds of the credit table in Deficit rule;
+* a later request of a row slice is taken only while that slice holds its
+  block;
+* a queue leaves RESETTING only once the arbiter has let go of it, and then
+  holds no block, shared vector, slot or beat and is not under sweep;
 * a queue that keeps a ready head and a credit is granted before other queues
   get ``(L + 2) * (1 + sum over the other queues of (credit + L'))`` grants,
   with ``L`` its largest request and ``L'`` theirs.
@@ -467,23 +473,23 @@ computed from the models, not from the design.
    * - ``min_caps``
      - Every cap zero from the start
      - Traffic completes on the floors alone
-   * - ``weight_zero``
-     - One queue at weight 0, then raised. Then the queue paused while it holds
-       shared space
-     - No grant at weight 0, grants after. Once paused, no first request, no
-       request of a slice in its reservation and none without a claim in force
-       is taken, and its shared space comes back
+   * - ``weight_cut``
+     - Reduced size, every queue at weight 4 with blocks of up to 8 vectors.
+       Once queue 1 holds shared space and waits for a block, it is cut to
+       weight 1 and its ``ENABLE`` is cleared
+     - Beat share within 5% of weight share in three windows of 20,000
+       cycles, and queue 1 starts new row slices with ``ENABLE`` clear
    * - ``weight_latency``
-     - Both sizes, every queue holding requests of 1 to 4 beats at weight 0.
-       One queue at a time is started and stopped 32 times by its weight or
-       its quantum, at random phases, with a credit of at least 4
-     - First take within 4 cycles of the change. After a stop, at most one
-       credit plus the largest request in beats from the cycle the credit
-       falls to zero
+     - Both sizes, every queue holding requests of 1 to 4 beats at weight and
+       quantum 1. One queue at a time is moved 64 times, at random phases,
+       between that setting and a weight of 1 to 4 with a quantum of 2 to 8
+     - New credit in force within 4 cycles of the change
    * - ``abort``
      - Sixteen aborts of one or both jobs and queue resets, at both sizes
      - No take a cycle or more into an abort, drops only of killed requests,
-       drain, every block back (leak check)
+       drain, every block back (leak check). A reset queue is held through
+       its sweep and let go within 6 cycles of the sweep's end or of its
+       last beat or slot return, whichever is later
    * - ``abort_slot_cap``
      - Reduced size, eight aborts of queue 1 with ``CAP_SLOTS`` at 12, memory
        latency 150 to 400 cycles and a slow ring head
@@ -529,20 +535,20 @@ computed from the models, not from the design.
      - 0.0621 to 0.0629
      - 0.0594 to 0.0656
    * - Longest wait from a claim to its grant, ``waiters`` (reduced, full)
-     - 3,173 and 2,088 cycles, at most 0.012 of the bound
+     - 3,173 and 1,801 cycles, at most 0.023 of the bound
      - the bound of the Interface (85,750 and 80,870 cycles for those claims)
    * - Claims made and ended in their owner's grant, ``waiters`` (reduced, full)
-     - 33 and 27, 164 and 91
+     - 33 and 27, 140 and 73
      - at least 3 served
    * - Most slots held by queue 1, ``abort_slot_cap``
      - 12
      - 12
-   * - First take after a start, ``weight_latency``, both sizes
-     - 3 to 4 cycles
+   * - New credit in force after a change, ``weight_latency``, both sizes
+     - 2 to 3 cycles
      - 4
-   * - Most beats taken after a stop, ``weight_latency``
-     - 24 (reduced), 17 (full)
-     - credit plus 33
+   * - Longest queue reset from its release, ``abort`` (reduced, full)
+     - 103 and 511 cycles
+     - the sweep's end or the last return, plus 6
 
 ``formal/fair_arb/drr_bound.sby`` proves with ``abc pdr``, without a depth
 bound, three properties of ``hgm_arb_drr`` alone with three queues of two
