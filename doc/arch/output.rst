@@ -301,10 +301,10 @@ record's ``done_valid`` arrives, ``status.fault_record[q]`` and
 ``status.fault_desc_index[q]`` are updated and the queue is FAULTED.
 
 A queue reset aborts both job slots and asserts ``abort.flush[q]``. No record
-is written. After the release the queue stays RESETTING until the arbiter's
-sweep of its blocks has ended and no return-buffer slot of it is left, and
-only then is DISABLED, so ``RESET_DONE`` comes when every resource of the
-queue is free. A queue reset that
+is written. After the release the queue stays RESETTING while
+``abort.holding[q]`` is high, that is until the arbiter's sweep of its blocks
+has ended and it holds no slot, beat or queued grant, and only then is
+DISABLED, so ``RESET_DONE`` comes when every resource of the queue is free. A queue reset that
 arrives while a fault record request is waiting takes effect once the request
 is taken.
 
@@ -365,6 +365,8 @@ Tests
        while n+1 issues, several faults on one queue, an older job faulting
        after the younger was released, a bad descriptor, queue reset with
        and without a pending abort, a unit that holds ``drained`` low, resume,
-       and a reset in mid-abort
+       a reset in mid-abort, and queue resets held by the arbiter through a
+       sweep of random length and by slots left in the ring. Each reset must
+       end in the second cycle after the arbiter lets go of the queue
 
 Both tests pass. The abort time bound is measured at the top level, not here.
