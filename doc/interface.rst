@@ -1464,11 +1464,11 @@ Arbitration and caps
        granted, and every job of the queue runs to its end (see `CSR
        staging`_)
    * - Weight or quantum written while jobs run
-     - Takes effect within 20 cycles of the write. A round that starts later
-       gives the queue the new credit. A write that comes within 16 cycles
-       of a weight or quantum change of another queue can take up to 15
-       cycles longer, because the arbiter works out one queue's credit per
-       cycle
+     - Takes effect within 20 cycles of the write. No turn of the queue that
+       begins later than that uses the old credit. A write that comes within
+       16 cycles of a weight or quantum change of another queue can take up
+       to 15 cycles longer, because the arbiter works out one queue's credit
+       per cycle
    * - ``WEIGHT`` or ``QUANTUM`` written 0 while rows of the queue are in
        progress, on any number of queues
      - The register stores 1, and the queue goes on at that setting. Its
