@@ -231,15 +231,16 @@ bursts and larger quanta that the tests use.
        row and nonzero, no record for an aborted younger job
    * - ``trace_weight_latency``
      - both
-     - One-beat FP32 rows on two queues at quantum 1 and a gather latency of
-       4 to 16 cycles. Queue 1 is stopped and started again 40 times by
-       ``WEIGHT`` alone, 40 times by ``QUANTUM`` alone, and 40 times by
-       ``WEIGHT`` beside a backlogged queue 0, each start at a random phase.
-       Queue 0 is held to 4 beats outstanding, so that IDs stay free
-     - The started queue's first burst on ``m_gather`` AR comes at most 20
-       cycles after the write is presented, less queue 0's turn of at most 3
-       grants. After a stop, at most 3 bursts come later than 20 cycles, that
-       is one round of credit and the largest request of 2 beats.
+     - One-beat FP32 rows with BF16 outputs on queues 0 and 1 at quantum 1,
+       so that a turn at credit 1 holds at most 3 grants, one long job per
+       queue and phase, a gather latency of 2 to 6 cycles. Queue 1 is raised
+       to 8 and lowered back to 1, 40 times by ``WEIGHT`` and 40 times by
+       ``QUANTUM`` beside queue 0 at credit 1, and 40 times by ``WEIGHT``
+       beside queue 0 at weight 4 with two-beat rows, each write at a random
+       phase
+     - No turn at the old credit begins more than 20 cycles after the write
+       is presented, less the idle cycles just before its first burst, and no
+       run of queue 1 at credit 1 before a raise is longer than one turn.
        Outputs against the model
    * - ``trace_weighted_shares``
      - both
@@ -302,15 +303,14 @@ bursts and larger quanta that the tests use.
        regions 0 to 2 with slow eight-vector rows, and a one-vector row of 30
        nonzeros of queue 1, held to 4 beats in flight, holds region 3 alone.
        Queue 0 holds its reservation with a slow row and then asks for an
-       eight-vector block, and ``WEIGHT`` of queue 1 is written 0 1,500 cycles
+       eight-vector block, and ``WEIGHT`` of queue 1 is written 4 1,500 cycles
        into the wait
-     - Queue 0 claims region 3 at once. Its wait is within the bound of the
-       Hingham-SpMM Interface, its claim stays in force for no more than that
-       bound plus 2 cycles, and the block comes only after the one-vector
-       row has ended and while regions 0 to 2 are still held. The paused queue
-       is granted its shared row at least once in the bound for one request,
-       issues no more of its reservation row than its deficit allows, and
-       starts none of its waiting rows until ``WEIGHT`` is raised
+     - The register reads 4. Queue 0 claims region 3 at once, and no other
+       queue holds the claim while it waits. Its wait is within the bound of
+       the Hingham-SpMM Interface, with every term at its largest value over
+       the wait, its claim stays in force for no more than that bound plus 2
+       cycles, and the block comes only after the one-vector row has ended
+       and while regions 0 to 2 are still held
    * - ``acc_equal_shares``
      - full
      - Sixteen queues at weight 1 with BF16 rows of ``dim`` 32 and one
@@ -947,8 +947,8 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        ``race_disable_waiters`` (the waiters of a disabled queue get their
        blocks), ``acc_equal_shares`` (sixteen equal shares within one block)
    * - Weight and quantum writes act within 20 cycles
-     - ``trace_weight_latency`` (16 to 18 cycles at the gather port in the
-       full build), ``unit-fair_arb`` (``weight_latency``)
+     - ``trace_weight_latency``, ``unit-fair_arb`` (``weight_latency``, the
+       new credit in force 2 to 3 cycles after the change)
    * - Per-queue caps on beats, slots, accumulator space and CSR chunks
      - ``cap_writes``, ``cap_mix``, ``race_cap_grant``,
        ``race_cap_dispatch``, ``race_cap_acc``, ``race_cap_chunks_held``,
