@@ -132,8 +132,9 @@ bursts and larger quanta that the tests use.
      - both
      - Caps swept to zero in mid-job, 40 cap rewrites with mixed block sizes,
        ``WEIGHT`` and ``QUANTUM`` written 0, sixteen busy queues
-     - Cap assertions, a write of 0 to ``WEIGHT`` or ``QUANTUM`` reads 1,
-       outputs
+     - Cap assertions, a write of 0 to ``WEIGHT`` or ``QUANTUM`` (also with
+       the upper bits set) reads 1, the queues written 0 finish beside a busy
+       queue, a fault and a queue reset on such a queue complete, outputs
    * - ``write_stall``, ``stall_bursts``, ``stray_ids``
      - both
      - Output writes held until the return ring fills on one-beat rows, stalls
@@ -536,8 +537,8 @@ every step repeats the same timing and steps of one cycle cross the event.
        in flight. From 32 cycles after the B, no burst may start a row whose
        block takes the queue beyond the new cap (and at least one block), at
        two vectors a row. Bursts of rows that already hold blocks are
-       allowed, and the queue's held vectors must fall to the cap as those
-       rows finish
+       allowed, and the queue's held vectors must fall to the cap within
+       3,000 cycles as those rows finish
    * - Weight or quantum written while jobs run
      - ``trace_weight_latency``
    * - ``CAP_CHUNKS`` written below the chunks the queue holds, and at or
