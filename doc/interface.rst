@@ -1464,11 +1464,14 @@ Arbitration and caps
        granted, and every job of the queue runs to its end (see `CSR
        staging`_)
    * - Weight or quantum written while jobs run
-     - Takes effect within 20 cycles of the write. No turn of the queue that
-       begins later than that uses the old credit. A write that comes within
-       16 cycles of a weight or quantum change of another queue can take up
-       to 15 cycles longer, because the arbiter works out one queue's credit
-       per cycle
+     - Takes effect within 20 cycles of the write, and every turn of the
+       queue that begins later gets the new credit. A turn begins at its
+       first burst on ``m_gather`` AR, or earlier by the cycles just before
+       that burst in which no burst is issued, because its first request can
+       wait for a gather ID, return buffer slots or room in the grant path. A
+       write that comes within 16 cycles of a weight or quantum change of
+       another queue can take up to 15 cycles longer, because the arbiter
+       works out one queue's credit per cycle
    * - ``WEIGHT`` or ``QUANTUM`` written 0 while rows of the queue are in
        progress, on any number of queues
      - The register stores 1, and the queue goes on at that setting. Its
