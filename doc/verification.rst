@@ -234,14 +234,14 @@ bursts and larger quanta that the tests use.
      - both
      - One-beat FP32 rows with BF16 outputs on queues 0 and 1 at quantum 1,
        so that a turn at credit 1 holds at most 3 grants, one long job per
-       queue and phase, a gather latency of 2 to 6 cycles. Queue 1 is raised
-       to 8 and lowered back to 1, 40 times by ``WEIGHT`` and 40 times by
+       queue and a gather latency of 2 to 6 cycles. Queue 1 is raised from
+       credit 1 to 8 and lowered back, 40 times by ``WEIGHT`` and 40 times by
        ``QUANTUM`` beside queue 0 at credit 1, and 40 times by ``WEIGHT``
        beside queue 0 at weight 4 with two-beat rows, each write at a random
        phase
-     - No turn at the old credit begins more than 20 cycles after the write
-       is presented, less the idle cycles just before its first burst, and no
-       run of queue 1 at credit 1 before a raise is longer than one turn.
+     - A run of queue 1 longer than 3 bursts is a turn at the new credit. No
+       turn at the old credit begins more than 20 cycles after the write is
+       presented, counted as the Interface counts the start of a turn.
        Outputs against the model
    * - ``trace_weighted_shares``
      - both
@@ -305,13 +305,14 @@ bursts and larger quanta that the tests use.
        nonzeros of queue 1, held to 4 beats in flight, holds region 3 alone.
        Queue 0 holds its reservation with a slow row and then asks for an
        eight-vector block, and ``WEIGHT`` of queue 1 is written 4 1,500 cycles
-       into the wait
+       into the wait, from 1
      - The register reads 4. Queue 0 claims region 3 at once, and no other
        queue holds the claim while it waits. Its wait is within the bound of
-       the Hingham-SpMM Interface, with every term at its largest value over
-       the wait, its claim stays in force for no more than that bound plus 2
-       cycles, and the block comes only after the one-vector row has ended
-       and while regions 0 to 2 are still held
+       the Hingham-SpMM Interface, with credits of ``WEIGHT * QUANTUM``, the
+       round terms taken at queue 1's smaller credit and ``Csum`` and
+       ``Dsum`` at its larger. Its claim stays in force for no more than that
+       bound plus 2 cycles, and the block comes only after the one-vector row
+       has ended and while regions 0 to 2 are still held
    * - ``acc_equal_shares``
      - full
      - Sixteen queues at weight 1 with BF16 rows of ``dim`` 32 and one
@@ -708,8 +709,9 @@ and ``make coverage`` fails on a point that is never hit.
      - A job is dispatched with ``CAP_BEATS`` and ``CAP_SLOTS`` equal to its
        ``max_beats``, ``CAP_ACC`` equal to its largest block and
        ``CAP_CHUNKS`` at 2 or below
-   * - ``weight_zero``
-     - Another queue is granted while a queue with weight 0 has an offer
+   * - ``weight_floor``
+     - ``WEIGHT`` or ``QUANTUM`` of a busy queue falls to its floor of 1 from
+       a larger value
    * - ``reorder_depth_1``, ``_8``, ``_64``
      - A gather burst completes after at least 1, 8 and 64 bursts issued after
        it have completed
@@ -944,12 +946,15 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
    * - Waits for shared accumulator space
      - ``acc_passed_over`` (waiters held by their own cap, by an abort and
        by a queue reset are passed over and leave), ``acc_claim_bound`` (the
-       wait of the first waiter against the Interface's bound),
+       wait of the first waiter against the Interface's bound, 5,826 cycles
+       against 22,839,950 in the reduced build),
        ``race_disable_waiters`` (the waiters of a disabled queue get their
        blocks), ``acc_equal_shares`` (sixteen equal shares within one block)
    * - Weight and quantum writes act within 20 cycles
-     - ``trace_weight_latency``, ``unit-fair_arb`` (``weight_latency``, the
-       new credit in force 2 to 3 cycles after the change)
+     - ``trace_weight_latency`` (turns at the old credit begin at most 16
+       cycles after the write in both builds), ``unit-fair_arb``
+       (``weight_latency``, the new credit in force 2 to 3 cycles after the
+       change)
    * - Per-queue caps on beats, slots, accumulator space and CSR chunks
      - ``cap_writes``, ``cap_mix``, ``race_cap_grant``,
        ``race_cap_dispatch``, ``race_cap_acc``, ``race_cap_chunks_held``,
