@@ -1296,8 +1296,13 @@ and fetch indices are then 0, the queue enters DISABLED and
 ``RESET_DONE`` is set, such as one of another queue's job that needs the whole
 shared space, finds every resource of the reset queue free.
 
-.. pending figure: queue reset length bound, from the integrator.
-.. State it here as "A queue reset ends within N cycles of ..." with its terms.
+``RESET_DONE`` is set at most ``ACC_VECTORS + 7`` cycles (263 in the full
+build, 71 in the reduced build) after the drain of the queue's jobs ends, or 5
+cycles after the return buffer drops the queue's last slot, whichever is
+later. The drain ends when no unit holds anything of the queue and no AXI
+transaction of it is outstanding, and no earlier than 4 cycles after the reset
+begins. The last slot is dropped when the ring head passes it, so it can wait
+for the beats of other queues ahead of it.
 
 The queue's registers, windows, caps, weight, fault registers and counters
 keep their values. A reset that meets an abort, a fault record, a doorbell or
@@ -1449,10 +1454,10 @@ Arbitration and caps
        that the queue issues more than 32 cycles after the B response fits
        the new cap
    * - ``CAP_ACC`` lowered while row slices of the queue hold blocks
-     - The cap acts on blocks taken after the write's B response. Row slices
-       that already hold a block issue their remaining requests, because
-       these take no accumulator space, so the queue's held vectors fall to
-       the new cap as those row slices finish. The first request of a row's
+     - The cap acts on every block taken from 2 cycles after the write's B
+       response. Row slices that already hold a block issue their remaining
+       requests, because these take no accumulator space, so the queue's held
+       vectors fall to the new cap as those row slices finish. The first request of a row's
        next slice takes a new block and obeys the cap. While
        ``m_gather_arready`` is high, no burst that the queue issues more than
        32 cycles after the B response starts a row slice whose block takes
