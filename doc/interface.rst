@@ -1670,11 +1670,10 @@ their nonzeros are granted, and meanwhile the queue takes no chunk except the
 kept-back one. The row slice that owns a block therefore goes on, and until the
 queue is back under its cap it holds at most one chunk more than the fewest it
 has held since the write.
-A row slice that owns a block and needs a chunk is given one within the bound
-below.
 
 .. pending figure: chunk grant bound, in cycles, from the integrator.
-.. State it here in the form "within N cycles of the request".
+.. State it here as "A row slice that owns a block and needs a chunk is
+.. given one within N cycles of its request."
 
 Descriptor and CSR reads on the memory port are not weighted. The two read
 clients share the port in round robin.
