@@ -276,8 +276,7 @@ block count against the new cap, but the walker's row slice still takes the
 kept-back chunk, and the chunk is free again once its nonzeros are granted.
 The walker closes a chunk before it asks for the next one, so a chunk whose
 nonzeros have all been used is freed at once. The pool grants one chunk
-operation every second cycle, and a row slice that owns a block gets its chunk
-within the bound of the Interface (CSR staging).
+operation every second cycle.
 
 Memory reads
 ^^^^^^^^^^^^
