@@ -1296,8 +1296,13 @@ and fetch indices are then 0, the queue enters DISABLED and
 ``RESET_DONE`` is set, such as one of another queue's job that needs the whole
 shared space, finds every resource of the reset queue free.
 
-.. pending figure: queue reset length bound, from the integrator.
-.. State it here as "A queue reset ends within N cycles of ..." with its terms.
+``RESET_DONE`` is set at most ``ACC_VECTORS + 7`` cycles (263 in the full
+build, 71 in the reduced build) after the drain of the queue's jobs ends, or 5
+cycles after the return buffer drops the queue's last slot, whichever is
+later. The drain ends when no unit holds anything of the queue and no AXI
+transaction of it is outstanding, and no earlier than 4 cycles after the reset
+begins. The last slot is dropped when the ring head passes it, so it can wait
+for the beats of other queues ahead of it.
 
 The queue's registers, windows, caps, weight, fault registers and counters
 keep their values. A reset that meets an abort, a fault record, a doorbell or
@@ -1449,10 +1454,10 @@ Arbitration and caps
        that the queue issues more than 32 cycles after the B response fits
        the new cap
    * - ``CAP_ACC`` lowered while row slices of the queue hold blocks
-     - The cap acts on blocks taken after the write's B response. Row slices
-       that already hold a block issue their remaining requests, because
-       these take no accumulator space, so the queue's held vectors fall to
-       the new cap as those row slices finish. The first request of a row's
+     - The cap acts on every block taken from 2 cycles after the write's B
+       response. Row slices that already hold a block issue their remaining
+       requests, because these take no accumulator space, so the queue's held
+       vectors fall to the new cap as those row slices finish. The first request of a row's
        next slice takes a new block and obeys the cap. While
        ``m_gather_arready`` is high, no burst that the queue issues more than
        32 cycles after the B response starts a row slice whose block takes
@@ -1460,15 +1465,18 @@ Arbitration and caps
    * - ``CAP_CHUNKS`` written below the chunks the queue holds
      - The queue takes no new chunk until it holds fewer than the cap, except
        the kept-back chunk for the row slice that owns a block, so that row
-       slice goes on and the queue holds at most one chunk more than at the
-       write. The chunks it holds are freed as their nonzeros are granted,
-       and every job of the queue runs to its end (see `CSR staging`_)
+       slice goes on. The chunks it holds are freed as their nonzeros are
+       granted, and every job of the queue runs to its end (see `CSR
+       staging`_)
    * - Weight or quantum written while jobs run
-     - Takes effect within 20 cycles of the write. A round that starts later
-       gives the queue the new credit. A write that comes within 16 cycles
-       of a weight or quantum change of another queue can take up to 15
-       cycles longer, because the arbiter works out one queue's credit per
-       cycle
+     - Takes effect within 20 cycles of the write, and every turn of the
+       queue that begins later gets the new credit. A turn begins at its
+       first burst on ``m_gather`` AR, or earlier by the cycles just before
+       that burst in which no burst is issued, because its first request can
+       wait for a gather ID, return buffer slots or room in the grant path. A
+       write that comes within 16 cycles of a weight or quantum change of
+       another queue can take up to 15 cycles longer, because the arbiter
+       works out one queue's credit per cycle
    * - ``WEIGHT`` or ``QUANTUM`` written 0 while rows of the queue are in
        progress, on any number of queues
      - The register stores 1, and the queue goes on at that setting. Its
@@ -1660,12 +1668,12 @@ A queue therefore holds at most one chunk beyond its cap.
 When you write a cap below the chunks a queue holds, those chunks are freed as
 their nonzeros are granted, and meanwhile the queue takes no chunk except the
 kept-back one. The row slice that owns a block therefore goes on, and until the
-queue is back under its cap it holds at most one chunk more than at the write.
-A row slice that owns a block and needs a chunk is given one within the bound
-below.
+queue is back under its cap it holds at most one chunk more than the fewest it
+has held since the write.
 
 .. pending figure: chunk grant bound, in cycles, from the integrator.
-.. State it here in the form "within N cycles of the request".
+.. State it here as "A row slice that owns a block and needs a chunk is
+.. given one within N cycles of its request."
 
 Descriptor and CSR reads on the memory port are not weighted. The two read
 clients share the port in round robin.

@@ -132,8 +132,9 @@ bursts and larger quanta that the tests use.
      - both
      - Caps swept to zero in mid-job, 40 cap rewrites with mixed block sizes,
        ``WEIGHT`` and ``QUANTUM`` written 0, sixteen busy queues
-     - Cap assertions, a write of 0 to ``WEIGHT`` or ``QUANTUM`` reads 1,
-       outputs
+     - Cap assertions, a write of 0 to ``WEIGHT`` or ``QUANTUM`` (also with
+       the upper bits set) reads 1, the queues written 0 finish beside a busy
+       queue, a fault and a queue reset on such a queue complete, outputs
    * - ``write_stall``, ``stall_bursts``, ``stray_ids``
      - both
      - Output writes held until the return ring fills on one-beat rows, stalls
@@ -231,15 +232,16 @@ bursts and larger quanta that the tests use.
        row and nonzero, no record for an aborted younger job
    * - ``trace_weight_latency``
      - both
-     - One-beat FP32 rows on two queues at quantum 1 and a gather latency of
-       4 to 16 cycles. Queue 1 is stopped and started again 40 times by
-       ``WEIGHT`` alone, 40 times by ``QUANTUM`` alone, and 40 times by
-       ``WEIGHT`` beside a backlogged queue 0, each start at a random phase.
-       Queue 0 is held to 4 beats outstanding, so that IDs stay free
-     - The started queue's first burst on ``m_gather`` AR comes at most 20
-       cycles after the write is presented, less queue 0's turn of at most 3
-       grants. After a stop, at most 3 bursts come later than 20 cycles, that
-       is one round of credit and the largest request of 2 beats.
+     - One-beat FP32 rows with BF16 outputs on queues 0 and 1 at quantum 1,
+       so that a turn at credit 1 holds at most 3 grants, one long job per
+       queue and a gather latency of 2 to 6 cycles. Queue 1 is raised from
+       credit 1 to 8 and lowered back, 40 times by ``WEIGHT`` and 40 times by
+       ``QUANTUM`` beside queue 0 at credit 1, and 40 times by ``WEIGHT``
+       beside queue 0 at weight 4 with two-beat rows, each write at a random
+       phase
+     - A run of queue 1 longer than 3 bursts is a turn at the new credit. No
+       turn at the old credit begins more than 20 cycles after the write is
+       presented, counted as the Interface counts the start of a turn.
        Outputs against the model
    * - ``trace_weighted_shares``
      - both
@@ -302,15 +304,15 @@ bursts and larger quanta that the tests use.
        regions 0 to 2 with slow eight-vector rows, and a one-vector row of 30
        nonzeros of queue 1, held to 4 beats in flight, holds region 3 alone.
        Queue 0 holds its reservation with a slow row and then asks for an
-       eight-vector block, and ``WEIGHT`` of queue 1 is written 0 1,500 cycles
-       into the wait
-     - Queue 0 claims region 3 at once. Its wait is within the bound of the
-       Hingham-SpMM Interface, its claim stays in force for no more than that
-       bound plus 2 cycles, and the block comes only after the one-vector
-       row has ended and while regions 0 to 2 are still held. The paused queue
-       is granted its shared row at least once in the bound for one request,
-       issues no more of its reservation row than its deficit allows, and
-       starts none of its waiting rows until ``WEIGHT`` is raised
+       eight-vector block, and ``WEIGHT`` of queue 1 is written 4 1,500 cycles
+       into the wait, from 1
+     - The register reads 4. Queue 0 claims region 3 at once, and no other
+       queue holds the claim while it waits. Its wait is within the bound of
+       the Hingham-SpMM Interface, with credits of ``WEIGHT * QUANTUM``, the
+       round terms taken at queue 1's smaller credit and ``Csum`` and
+       ``Dsum`` at its larger. Its claim stays in force for no more than that
+       bound plus 2 cycles, and the block comes only after the one-vector row
+       has ended and while regions 0 to 2 are still held
    * - ``acc_equal_shares``
      - full
      - Sixteen queues at weight 1 with BF16 rows of ``dim`` 32 and one
@@ -536,8 +538,8 @@ every step repeats the same timing and steps of one cycle cross the event.
        in flight. From 32 cycles after the B, no burst may start a row whose
        block takes the queue beyond the new cap (and at least one block), at
        two vectors a row. Bursts of rows that already hold blocks are
-       allowed, and the queue's held vectors must fall to the cap as those
-       rows finish
+       allowed, and the queue's held vectors must fall to the cap within
+       3,000 cycles as those rows finish
    * - Weight or quantum written while jobs run
      - ``trace_weight_latency``
    * - ``CAP_CHUNKS`` written below the chunks the queue holds, and at or
@@ -553,8 +555,9 @@ every step repeats the same timing and steps of one cycle cross the event.
        2,000-nonzero row of ``dim`` 1,024 at its beat-cap floor beside busy
        queues, whose beat shares must stay within 5% of their weight shares.
        The streamer checker asserts at each chunk grant that a queue at or
-       above its cap takes the chunk for the row slice that owns a block and
-       holds at most one chunk beyond its cap
+       above its cap takes the kept-back chunk for the row slice that owns a
+       block, and that it holds at most one chunk beyond its cap, or beyond
+       the fewest it has held since a lower cap was written
    * - Cap below the largest request of a dispatched job
      - ``cap_writes``, ``race_cap_grant``. ``race_cap_chunks_held``: a queue
        of rows with 60 to 120 nonzeros has ``CAP_CHUNKS`` cut to 0 to 3 right
@@ -706,8 +709,9 @@ and ``make coverage`` fails on a point that is never hit.
      - A job is dispatched with ``CAP_BEATS`` and ``CAP_SLOTS`` equal to its
        ``max_beats``, ``CAP_ACC`` equal to its largest block and
        ``CAP_CHUNKS`` at 2 or below
-   * - ``weight_zero``
-     - Another queue is granted while a queue with weight 0 has an offer
+   * - ``weight_floor``
+     - ``WEIGHT`` or ``QUANTUM`` of a busy queue falls to its floor of 1 from
+       a larger value
    * - ``reorder_depth_1``, ``_8``, ``_64``
      - A gather burst completes after at least 1, 8 and 64 bursts issued after
        it have completed
@@ -942,12 +946,15 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
    * - Waits for shared accumulator space
      - ``acc_passed_over`` (waiters held by their own cap, by an abort and
        by a queue reset are passed over and leave), ``acc_claim_bound`` (the
-       wait of the first waiter against the Interface's bound),
+       wait of the first waiter against the Interface's bound, 5,826 cycles
+       against 22,839,950 in the reduced build),
        ``race_disable_waiters`` (the waiters of a disabled queue get their
        blocks), ``acc_equal_shares`` (sixteen equal shares within one block)
    * - Weight and quantum writes act within 20 cycles
-     - ``trace_weight_latency`` (16 to 18 cycles at the gather port in the
-       full build), ``unit-fair_arb`` (``weight_latency``)
+     - ``trace_weight_latency`` (turns at the old credit begin at most 16
+       cycles after the write in both builds), ``unit-fair_arb``
+       (``weight_latency``, the new credit in force 2 to 3 cycles after the
+       change)
    * - Per-queue caps on beats, slots, accumulator space and CSR chunks
      - ``cap_writes``, ``cap_mix``, ``race_cap_grant``,
        ``race_cap_dispatch``, ``race_cap_acc``, ``race_cap_chunks_held``,

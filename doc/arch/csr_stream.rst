@@ -276,8 +276,7 @@ block count against the new cap, but the walker's row slice still takes the
 kept-back chunk, and the chunk is free again once its nonzeros are granted.
 The walker closes a chunk before it asks for the next one, so a chunk whose
 nonzeros have all been used is freed at once. The pool grants one chunk
-operation every second cycle, and a row slice that owns a block gets its chunk
-within the bound of the Interface (CSR staging).
+operation every second cycle.
 
 Memory reads
 ^^^^^^^^^^^^
@@ -610,12 +609,14 @@ all eight word offsets within a beat with ``rowptr[0]`` never a multiple of 8,
 injected pointer, index and read faults (each aborted 0 to 16 cycles after its
 report together with any job of the queue dispatched meanwhile, as the fault
 manager would), random aborts and queue resets, a reset
-under traffic, and the minimum chunk cap of two with one block per queue
-on mixed short and long rows. The checker module asserts the push credit of every
+under traffic, the minimum chunk cap of two with one block per queue
+on mixed short and long rows, and the cap of busy queues cut to 0, 1 or 2
+under one block per queue. The checker module asserts the push credit of every
 stream, the chunk cap and reserve rules and the first-to-last order of the
-taken requests of every stream. At each chunk grant it asserts that a queue at
-or above its cap takes the chunk only for the row slice that owns a block, and
-that the queue then holds at most one chunk beyond its cap. The store checker keeps a shadow queue per
+taken requests of every stream. At each chunk grant it asserts that a chunk
+taken at or above the cap is the kept-back chunk of a row slice that owns a
+block, and that the queue holds at most one chunk beyond its cap, or beyond
+the fewest it has held since a lower cap was written. The store checker keeps a shadow queue per
 stream and asserts that entries come out in push order across drops, and the
 beat RAM checker asserts that every word fetch is served within one round of
 the queues.
