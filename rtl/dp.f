@@ -4,5 +4,6 @@ rtl/dp/hgm_fma32.sv
 rtl/dp/hgm_dequant_prep.sv
 rtl/dp/hgm_dequant.sv
 rtl/dp/hgm_dp_skid.sv
+rtl/dp/hgm_realign.sv
 rtl/hgm_align_conv.sv
 rtl/hgm_reduce.sv

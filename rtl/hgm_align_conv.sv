@@ -19,9 +19,9 @@ module hgm_align_conv
   localparam int NUM_QUEUES = abort.NUM_QUEUES;
   localparam int WORD_BITS = 32;
   localparam int BEAT_WORDS = GATHER_DATA_W / WORD_BITS;
-  localparam int WINDOW_BEATS = 3;
-  localparam int WINDOW_BITS = WINDOW_BEATS * GATHER_DATA_W;
   localparam int WORD_SHIFT_W = 6;
+  localparam int SLICES = 4;
+  localparam int SLICE_BITS = WORD_BITS / SLICES;
   localparam int BYTE_POS_W = 12;
   localparam int VEC_COUNT_W = VEC_IN_SLICE_W + 1;
   localparam int LANE_COUNT_W = 6;
@@ -95,7 +95,6 @@ module hgm_align_conv
     if (beat.valid && beat.ready) begin
       in_meta  <= beat.info.meta;
       in_index <= beat.info.index;
-      in_data  <= beat.data;
     end
   end
 
@@ -178,28 +177,52 @@ module hgm_align_conv
 
   // Realign over three beats
 
-  logic [GATHER_DATA_W-1:0] prev_beat_q;
-  logic [GATHER_DATA_W-1:0] older_beat_q;
-  logic [WINDOW_BITS-1:0] window;
   logic [WORD_SHIFT_W-1:0] start_word;
-  logic [LANES*WORD_BITS-1:0] extracted;
+  logic [LANES*WORD_BITS-1:0] raw_x;
   logic [SLICE_ELEMS_W-1:0] lanes_left;
   logic [LANE_COUNT_W-1:0] lane_count;
-
-  always_ff @(posedge clk) begin
-    if (consume) begin
-      prev_beat_q  <= in_data;
-      older_beat_q <= prev_beat_q;
-    end
-  end
-
-  assign window = {in_data, prev_beat_q, older_beat_q};
 
   // The window starts two beats before this one
   assign start_word = WORD_SHIFT_W'(meta.elem_off >> 2) +
       (WORD_SHIFT_W'(next_vec) << (vec_bytes_log - 3'd2)) -
       (WORD_SHIFT_W'(elem_beat) << 4) + WORD_SHIFT_W'(2 * BEAT_WORDS);
-  assign extracted = (LANES * WORD_BITS)'(window >> {start_word, 5'd0});
+
+  // Realignment slices, one byte of every word each. The shift moves whole
+  // words, so the bytes of a word never mix and each slice holds its own part
+  // of the input register, the two older beats and the extract register.
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    logic [BEAT_WORDS*SLICE_BITS-1:0] beat_bits;
+    logic [BEAT_WORDS*SLICE_BITS-1:0] in_bits;
+    logic [LANES*SLICE_BITS-1:0] raw_bits;
+
+    for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_word
+      assign beat_bits[word*SLICE_BITS+:SLICE_BITS] =
+          beat.data[word*WORD_BITS+slice*SLICE_BITS+:SLICE_BITS];
+      assign in_data[word*WORD_BITS+slice*SLICE_BITS+:SLICE_BITS] =
+          in_bits[word*SLICE_BITS+:SLICE_BITS];
+    end
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign raw_x[lane*WORD_BITS+slice*SLICE_BITS+:SLICE_BITS] =
+          raw_bits[lane*SLICE_BITS+:SLICE_BITS];
+    end
+
+    hgm_realign #(
+        .BEAT_WORDS  (BEAT_WORDS),
+        .LANES       (LANES),
+        .SLICE_BITS  (SLICE_BITS),
+        .WORD_SHIFT_W(WORD_SHIFT_W)
+    ) u_realign (
+        .clk       (clk),
+        .load      (beat.valid && beat.ready),
+        .shift     (consume),
+        .extract   (extract_advance),
+        .start_word(start_word),
+        .beat_data (beat_bits),
+        .in_data   (in_bits),
+        .raw_x     (raw_bits)
+    );
+  end
 
   assign lanes_left = meta.elems - (SLICE_ELEMS_W'(next_vec) << 5);
   assign lane_count = (lanes_left >= SLICE_ELEMS_W'(LANES)) ? LANE_COUNT_W'(LANES) :
@@ -239,8 +262,6 @@ module hgm_align_conv
 
   // Extract stage
 
-  logic [LANES*WORD_BITS-1:0] raw_x;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctrl[EXTRACT_STAGE].valid <= 1'b0;
@@ -261,7 +282,6 @@ module hgm_align_conv
 
   always_ff @(posedge clk) begin
     if (extract_advance) begin
-      raw_x   <= extracted;
       scale_x <= scale_now;
       bias_x  <= bias_now;
     end
