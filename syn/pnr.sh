@@ -8,7 +8,6 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 cell_limit="${HGM_PNR_CELL_LIMIT:-60000}"
 plan_only="${HGM_PNR_PLAN_ONLY:-0}"
 plan="$root/syn/pnr_plan.txt"
-lef_dir="$FLOW_HOME/platforms/asap7/lef"
 export TMPDIR=/tmp
 
 # Read the runs of the plan, lanes first, because their abstracts are placed in
@@ -132,12 +131,11 @@ lay_out() {
   fi
 }
 
-# Find the abstract of a lane, part or slice. One laid out in another copy of the
-# tree (a pnr folder named in HGM_PNR_FROM) is taken when it was made from the
-# same RTL revision as this pass, or for a part or slice from the same netlist
-# and timing constraints, because a slice's port names come from the synthesis.
-# Such a part keeps the floorplan settings of its own run, which its record names. The source attributes name the copy's own path and are not
-# compared.
+# Find the abstract of a lane or part. One laid out in another copy of the tree
+# (a pnr folder named in HGM_PNR_FROM) is taken when it was made from the same
+# RTL revision as this pass, or for a part from the same netlist and timing
+# constraints. Such a part keeps the floorplan settings of its own run. The
+# source attributes name the copy's own path and are not compared.
 take_abstract() {
   local macro="$1" netlists="$2" source theirs made same
   [ -f "$abstracts/$macro.lef" ] && return 0
@@ -193,9 +191,7 @@ for unit in "${units[@]}"; do
   netlists="$pnr_dir/netlist/$unit"
   rm -rf "$netlists.new"
   if ! cut="$(python3 "$root/syn/pnr_netlist.py" "$top_netlist" "$top_elaborated" "$unit" \
-    "u_${unit#hgm_}" "$netlists.new" --plan "$plan" --lanes "${lanes[*]}" \
-    --lef "$lef_dir/asap7sc7p5t_28_R_1x_220121a.lef" --lef "$lef_dir/fakeregfile_64x64.lef" \
-    --lef "$lef_dir/fakeregfile_128x64.lef")"; then
+    "u_${unit#hgm_}" "$netlists.new" --plan "$plan" --lanes "${lanes[*]}")"; then
     echo "pnr: $unit could not be cut from the top netlist"
     failed+=("$unit")
     continue
@@ -207,31 +203,8 @@ for unit in "${units[@]}"; do
   rm -rf "$netlists.new"
   sed "s/^/pnr: plan /" <<< "$cut"
 
-  # Stop at the plan when asked, with the port bits of every run
-  if [ "$plan_only" = 1 ]; then
-    while read -r name _rest; do
-      pins="$(awk -v name="$name" '
-        $1 == "module" {
-          module = $2
-          sub(/\(.*/, "", module)
-          inside = (module == name)
-        }
-        inside && /^  (input|output|inout) / {
-          width = 1
-          if ($2 ~ /^\[/) {
-            range = $2
-            gsub(/[^0-9:]/, "", range)
-            split(range, bounds, ":")
-            width = bounds[1] - bounds[2]
-            width = (width < 0 ? -width : width) + 1
-          }
-          total += width
-        }
-        END { print total + 0 }' "$netlists/$name.v")"
-      echo "pnr: plan $name has $pins pins"
-    done <<< "$cut"
-    continue
-  fi
+  # Stop at the plan when asked
+  [ "$plan_only" = 1 ] && continue
 
   while read -r name cells role macros; do
     if [[ " ${wanted[*]} " != *" $unit "* ]] && [[ " ${wanted[*]} " != *" $name "* ]]; then

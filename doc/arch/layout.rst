@@ -20,8 +20,8 @@ You start it with ``make pnr``. It runs these steps:
    LEF view and a timing model at each corner).
 #. Each unit is cut out of the top netlist with the modules below it
    (``syn/pnr_netlist.py``) and laid out. A unit places its lanes as macros
-   from their abstracts. A unit that the plan cuts into parts and slices is laid
-   out as described below.
+   from their abstracts. A unit that the plan cuts into parts is laid out as
+   described below.
 #. ``syn/check_pnr.sh`` checks every run of the plan and prints one results row
    per run.
 
@@ -51,7 +51,7 @@ every unit's flops at the same time, to within the 20 ps minimum delay.
 Macros and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run whose abstract is placed by another run (a lane, part or slice) routes only
+A run whose abstract is placed by another run (a lane or a part) routes only
 up to M6, because its abstract blocks every layer that it uses. A run that places
 such macros takes its power grid from ``syn/pdn_macros.tcl``. It is the
 platform's grid with M7 straps added, and the M7 straps cross the macros and
@@ -70,7 +70,7 @@ Cutting the units
 A run of about 20,000 cells finishes within four hours on a build machine that
 is running one other layout (runs of 19,000 to 28,000 cells took 36 to 62
 minutes and 7.8 to 11.1 GB beside one other layout). A unit above that size is
-cut into runs of three kinds:
+cut into runs of two kinds:
 
 * A part is a set of equal children of the unit, named in the plan by module
   (and by instance where one module has several sets, as ``hgm_csr_store`` has).
@@ -78,16 +78,12 @@ cut into runs of three kinds:
   instances are compared before synthesis, because synthesis can give them
   slightly different cell counts (981 and 987 cells for two stream lanes of
   ``hgm_csr_stream``).
-* A slice is cut from the unit's own logic. It takes the named registers at the
-  given bit positions of each word, with every cell in front of them back to
-  other registers, ports and macros. A cell in front of several slices is copied
-  into each of them. For the cut of ``hgm_align_conv`` below, the glue and its
-  four slices were proved equivalent to the uncut unit in Yosys.
 * The glue run, ``<unit>_glue``, holds the rest of the unit, its small children
-  and every child that places lanes, with the parts, slices and lanes as macros.
+  and every child that places lanes, with the parts and lanes as macros.
 
-Parts and slices are laid out before their glue, and the glue needs the abstract
-of every one of them. The cut of each unit follows its narrow interfaces.
+Parts are laid out before their glue, and the glue needs the abstract of every
+one of them. The cut of each unit follows its narrow interfaces, and every cut
+is a module boundary of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -101,10 +97,10 @@ of every one of them. The cut of each unit follows its narrow interfaces.
      - Its own logic and its two skids meet the 32 lanes on 1,024-bit buses,
        so every cut would give macros of over 2,000 pins
    * - ``hgm_align_conv``
-     - Four realignment slices (7,268 to 7,370) and the glue (25,299)
-     - The realignment shifter is a word shift, so each bit position of a word
-       is shifted on its own. A slice takes 8 bit positions of the three-beat
-       window and of ``raw_x``, with 184 inputs and 513 to 629 outputs
+     - ``hgm_realign`` (5,395, four instances) and the glue (25,882)
+     - The realignment is a word shift, so each byte of a word is shifted on
+       its own. A realignment slice holds one byte of every word of the
+       three-beat window and of ``raw_x`` and has 522 pins
    * - ``hgm_out_writer``
      - ``hgm_out_prep`` (18,379), ``hgm_out_jobs`` (11,057) and the glue (21,954)
      - The scale preparation and the job table have 395 and 236 ports. The
@@ -129,8 +125,9 @@ of every one of them. The cut of each unit follows its narrow interfaces.
 
 The cell counts are those of the reduced top synthesized on the revision that
 introduced this plan, except for the arbiter, whose counts are taken with the
-accumulator space shared by weight, and ``hgm_desc_fetch``, counted on the
-revision that narrowed its ports. Each other unit is one run of 8,000 to 28,000
+accumulator space shared by weight, ``hgm_desc_fetch``, counted on the revision
+that narrowed its ports, and ``hgm_align_conv``, counted on the revision that
+made its realignment a module. Each other unit is one run of 8,000 to 28,000
 cells. ``hgm_reduce`` and the glue of ``hgm_align_conv`` are the largest runs of
 the plan.
 
@@ -145,6 +142,34 @@ get 0.34 to 0.65 um of die edge per pin at 40%. The 16 offer registers (215 cell
 each) stay in the glue. As a part, each copy would have a core about 9 um wide,
 less than the 10.8 um pitch of the M7 straps that power a placed part, so a copy
 could miss a strap.
+
+Realignment slices
+~~~~~~~~~~~~~~~~~~
+
+The realignment of ``hgm_align_conv`` is built as four instances of
+``hgm_realign``. Each holds one byte of every 32-bit word (bits 0-7, 8-15, 16-23
+or 24-31) of the input register ``in_data``, of the two older beats
+``prev_beat_q`` and ``older_beat_q`` and of the extract register ``raw_x``, and
+the word shifter between them. The glue computes the start word and the load,
+shift and extract enables once and sends them to all four. The instances are
+equal, so the plan lays out one part and places it four times.
+
+The flow used to cut the same four slices out of the synthesized netlist by
+register name and bit position, each with its own copy of the control logic in
+front of it (7,511 to 7,621 cells and 710 to 829 pins per slice in a synthesis
+of the revision before). The unit with the module was proved equivalent to the
+unit before it in Yosys, at the reduced build (``NUM_QUEUES`` 4). Both versions
+were read with ``read_slang`` behind a wrapper with flat ports, followed by
+``proc``, ``memory``, ``flatten`` and ``opt_clean``. The registers of each slice
+were then given the names and bit positions of the old registers that they
+replace (bit ``8*w+k`` of slice ``s`` is bit ``32*w+8*s+k``), and
+``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct`` and
+``equiv_status -assert`` were run. All 73,259 ``$equiv`` cells were proved,
+67,755 by ``equiv_simple`` and the rest by ``equiv_induct`` in one step. Every
+register of one version is matched to exactly one register of the other, so the
+proof holds from any starting state. The unit's tests, the top-level tests that
+carry alignment and the aligner's mutants were also run on the new unit and
+pass.
 
 Register files
 ~~~~~~~~~~~~~~
@@ -191,11 +216,11 @@ Dies set by their ports
 Several units take wide shared interfaces and read only part of them. The pin
 placer gives every port of a run a slot on the die edge, whether it connects to
 anything or not, so ``syn/pnr_netlist.py`` leaves out of a unit or glue netlist
-every input port that nothing in the module reads. A bus stays whole when any
-of its bits is read, and the clock, the reset, outputs and the ports of parts,
-slices and lanes are never left out, because the glue connects to them. The
-cells are the same as before. The script names the ports that it leaves out of
-each run in the output of ``make pnr``. The runs that change most are these:
+every input port that nothing in the module reads. A bus stays whole when any of
+its bits is read, and the clock, the reset, outputs and the ports of parts and
+lanes are never left out, because the glue connects to them. The cells are the
+same as before. The script names the ports that it leaves out of each run in the
+output of ``make pnr``. The runs that change most are these:
 
 .. list-table::
    :header-rows: 1
@@ -265,13 +290,14 @@ run in ``syn/pnr_record.tsv``. It writes the row itself when it reads a routed
 run folder that passes, with the cells, area, slacks, DRC count, layout time,
 peak memory and the RTL revision that the run was made from. ``make pnr`` notes
 that revision when it synthesizes. A row also lists the files that the run's
-netlist comes from: the RTL reached from the run's module, ``rtl/hgm_top.sv``
-for every run cut from the reduced top, and the SDC. In ``rtl/hgm_top.sv`` the
-instances of the other units are not compared, so that rewiring one unit leaves
-the runs of the others standing. A part also lists its unit's file, for the
-parameters that it is given, and there only the parameter lines and the part's
-own instances are compared, so a change to the rest of the glue leaves the parts
-standing. You commit the record with the rest of the tree.
+netlist comes from: the RTL that slang reads to elaborate the run's module,
+``rtl/hgm_top.sv`` for every run cut from the reduced top, and the SDC. In
+``rtl/hgm_top.sv`` the instances of the other units are not compared, so that
+rewiring one unit leaves the runs of the others standing. A part also lists its
+unit's file and the packages that the unit uses, for the parameters that it is
+given, and there only the parameter lines and the part's own instances are
+compared, so a change to the rest of the glue leaves the parts standing. You
+commit the record with the rest of the tree.
 
 ``make pnr-check`` checks every run of the plan. A run is taken from a run
 folder when one of the folders in ``PNR_DIRS`` (by default ``build/pnr``) holds
@@ -289,13 +315,11 @@ You can lay out a subset with ``HGM_PNR_RUNS``, which takes lanes, units and
 single runs of the plan, for example
 ``make pnr HGM_PNR_RUNS="hgm_fma32 hgm_reduce"``. A unit that places a lane needs
 the lane's run, either in the same call or from an earlier one. A glue run needs
-the abstracts of its parts and slices. ``HGM_PNR_FROM`` names the pnr folders
+the abstracts of its parts. ``HGM_PNR_FROM`` names the pnr folders
 of other copies of the tree, from which abstracts made from the same RTL
 revision and the same part netlist are taken, so that the parts of a unit can be
-laid out in two copies at once and the glue in a third. The copies must select
-the same units, because the kept units change the synthesis of the top and with
-it the port names of a slice. A run whose netlist and settings are unchanged
-resumes from the steps that it has finished.
+laid out in two copies at once and the glue in a third. A run whose netlist and
+settings are unchanged resumes from the steps that it has finished.
 
 With ``HGM_PNR_PLAN_ONLY=1``, ``make pnr`` synthesizes the reduced top, cuts the
 selected units and prints the cells and pins of each of their runs, and lays
