@@ -565,9 +565,13 @@ Timing and area
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
 arbiter and times it at the slow corner before placement, with 30% of the
-period as input and output delay on every port. It gives 72,693 cells
-(12,305 um2) and a worst slack of +14.9 ps at 2,083 ps, before any driver is
-resized. The arbiter is budgeted at 60,000 ``make synth`` cells at full size and
+period as input and output delay on every port. It gives 73,226 cells
+(12,353 um2) and a worst slack of +78.7 ps at 2,083 ps, before any driver is
+resized, on the path from ``u_acc_alloc.taken_base`` back to itself. With the
+weight-zero path and the waiters' enable terms still in, it gave 72,693 cells
+(12,305 um2) and +14.9 ps. Removing them took cells out of the credit scan,
+the waiters and the grant queue, while ``u_share`` came out 1,665 cells larger,
+which is within the variation between synthesis runs noted below. The arbiter is budgeted at 60,000 ``make synth`` cells at full size and
 misses it. The full ``make synth`` has not been run on this arbiter.
 
 Weighted sharing added 1,226 cells to the 71,467 of the arbiter before it: the

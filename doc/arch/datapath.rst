@@ -146,6 +146,13 @@ the last beat, one vector per cycle. It cuts the vector out of the window at
 a 4-byte granularity from ``meta.elem_off``. A beat that ends more than one
 vector is held until the last of them has been emitted.
 
+The window and the cut are built as four instances of ``hgm_realign``. Slice
+``s`` holds bits ``8s`` to ``8s+7`` of every 32-bit word of the input register,
+the two older beats and the cut vector, with the shifter between them, because
+a 4-byte shift never moves a bit to another byte position of its word. The
+start word and the load, shift and extract enables are worked out once in the
+unit and sent to all four slices.
+
 INT8 elements start after the 8-byte header. For slice 0 they follow the
 header in the same burst, in the first beat or, when ``meta.hdr_off`` is 56 or
 60, in the second. For a later slice they start after ``meta.hdr_beats``
