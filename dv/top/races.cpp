@@ -798,6 +798,9 @@ void test_race_register_pairs(Harness& h) {
     uint32_t before = h.read_reg(addr);
     uint32_t value = static_cast<uint32_t>(h.rng()) & masks[pick];
     if (value == before) value ^= 1;
+
+    // Draw a WEIGHT or QUANTUM other than 0, because a write of 0 stores 1 (weight_zero covers that write)
+    if (pick < 2 && value == 0) value = before == 2 ? 3 : 2;
     std::vector<RegAccess> batch = {RegAccess{true, addr, value, 0xF, 0}, RegAccess{false, addr, 0, 0xF, 0}};
     if (round % 2 == 1) std::swap(batch[0], batch[1]);
     h.register_batch(batch);
