@@ -160,9 +160,7 @@ module hgm_csr_pool
   // only frees can change the counts, and they only loosen the rules. A row slice
   // that owns a block may take its queue's kept-back chunk at or above the cap,
   // because a cap written below the chunks held must not stop the row slice in
-  // the walker while the rows staged behind it wait for its block. Beyond that
-  // chunk, owning row slices stage ahead only up to the share in unmarked chunks,
-  // so a slow row cannot prefetch the whole pool.
+  // the walker while the rows staged behind it wait for its block.
   always_ff @(posedge clk) begin
     logic [HELD_W+1:0] slack;
     slack = (HELD_W + 2)'(free_count);
@@ -174,8 +172,8 @@ module hgm_csr_pool
       logic [HELD_W-1:0] unmarked;
       slack_left = !slack[HELD_W+1] && (slack != '0);
       unmarked   = used[q] - used_marked[q];
-      alloc_owner_ok[q] <= fetch_space && (needs_reserve[q]
-          || (CAP_W'(used[q]) < cap_eff[q] && slack_left && unmarked < share));
+      alloc_owner_ok[q] <= fetch_space
+          && (needs_reserve[q] || (CAP_W'(used[q]) < cap_eff[q] && slack_left));
       alloc_other_ok[q] <= fetch_space && (CAP_W'(used[q]) + 1'b1 < cap_eff[q]) && slack_left
           && held[q][op_job[q]] < share;
       mark_ok[q] <= (CAP_W'(used_marked[q]) + 1'b1 < cap_eff[q])
