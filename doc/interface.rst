@@ -1671,12 +1671,11 @@ kept-back one. The row slice that owns a block therefore goes on, and until the
 queue is back under its cap it holds at most one chunk more than the fewest it
 has held since the write.
 
-Beyond its kept-back chunk, the row slice that owns a block stages ahead only
-within the queue's share of the pool, ``max((CSR_CHUNKS - n) / n, 2)`` chunks
-for n queues that are active or hold chunks, so that a slow long row cannot
-take the chunks of every other queue. Rows without a block stage ahead up to
-the same share for each job. Once the queue holds no other chunk for row slices
-that own a block, the slice that needs one is given its kept-back chunk within
+Rows without a block stage ahead up to the queue's share of the pool,
+``max((CSR_CHUNKS - n) / n, 2)`` chunks for each job, for n queues that are
+active or hold chunks. The row slice that owns a block is not limited by that
+share. Once the queue holds no other chunk for row slices that own a block,
+the slice that needs one is given its kept-back chunk within
 ``2 x NUM_QUEUES`` cycles (32 in the full build) while the CSR read queue has
 room.
 

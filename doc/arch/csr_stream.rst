@@ -257,16 +257,16 @@ three chunks per job. Without it, a queue whose requests are granted slowly
 (a dimension-1,024 queue next to fifteen dimension-32 queues) walks far ahead
 and holds most of the pool, while the other queues run out of offers. The share
 counts chunks per job, so the next job of a queue stages its first chunks while
-the last rows of the current one drain. Row slices that own a block take chunks
-beyond their kept-back chunk only while the queue holds fewer unmarked chunks
-than the share. Without that limit a dimension-1,024 row at its beat-cap floor,
-which issues one nonzero per round trip, staged 16 chunks ahead and took a
-third of the gather beats of the reduced build against a weight share of 7.7%
-(``race_long_row_share``). The kept-back chunk lies outside the share, so the
-rules that prevent deadlock are unchanged. The checker asserts that a row
-slice that owns a block, in a queue without unmarked chunks, is given its
-kept-back chunk within ``2 x NUM_QUEUES`` cycles while the CSR read queue has
-room: one cycle for the registered rules, one to the grant phase and at most
+the last rows of the current one drain. Row slices that own a block are not
+limited by the share, so the rules that prevent deadlock are unchanged. A slow
+owning row can therefore stage far ahead. A dimension-1,024 row at its
+beat-cap floor takes a third of the reduced build's gather beats against a
+weight share of 7.7% (``reduced_race_long_row_share``). Holding owning row
+slices to the share fixed that case but moved ``reduced_trace_weighted_shares``
+from 3.76% to 5.35%, over its limit, so it is not built. The checker asserts
+that a row slice that owns a block, in a queue without unmarked chunks, is
+given its kept-back chunk within ``2 x NUM_QUEUES`` cycles while the CSR read
+queue has room: one cycle for the registered rules, one to the grant phase and at most
 ``NUM_QUEUES - 1`` grants to other queues, two cycles apart.
 
 Idle queues keep no chunk back, so a single busy queue can stage in all but
