@@ -57,8 +57,11 @@ The test command is `make lint test elab coverage formal mutants`. CI runs it as
 `.ci/run`, which installs ccache and the Python reference packages, runs the six
 targets and fails at the end if any failed. On an idle 8-core machine, `.ci/run`
 from a fresh copy with an empty HOME took 1,213 s, with `make test` at 1,008 s, on an
-earlier revision. On this revision it took 2,475 s beside two layout runs, with
-`race_weight_acc` in both builds failing before it was listed as known.
+earlier revision. `.ci/run` has not been run whole on this revision. `make test`
+ran with 4 jobs beside three layouts on a revision that still held the owner
+share limit of the chunk pool (see Known issues), and `make lint`, `make elab`,
+`make formal` and `make mutants` passed on the RTL of this revision or, for
+lint, formal and mutants, before the realignment slices were merged.
 Failures listed in `dv/known_failures.txt` are reported but do not fail a target.
 
 | Target | What it runs | Needs |
@@ -95,7 +98,9 @@ scan began to read a queue with a newly written weight or quantum first.
 | Target 4, loaded over unloaded latency (3,693 over 2,042 cycles) | 1.81 | at most 4 | `make top-target4_latency`, before the credit scan marks |
 | Abort with beats outstanding, last gather beat to fault record B | 1,207 cycles full, 1,003 reduced | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding`, before the credit scan marks |
 | Weighted shares at weights 1 to 4, worst relative share error | 3.04% full, 3.76% reduced | under 5% | `make top-trace_weighted_shares`, `make top-reduced_trace_weighted_shares` |
-| Weight or quantum write to the queue's first burst on `m_gather` AR | 16 to 18 cycles full, 16 to 17 reduced | 20 cycles | `make top-trace_weight_latency`, `make top-reduced_trace_weight_latency` |
+| Weight or quantum write to the start of the last turn at the old credit on `m_gather` AR | at most 16 cycles full, at most 16 reduced | 20 cycles | `make top-trace_weight_latency`, `make top-reduced_trace_weight_latency` |
+| Beat shares in each 100,000-cycle window after WEIGHT or QUANTUM is written 0 on half of the queues, worst relative error | 1.96% full, 0.43% reduced | under 5% | `make top-race_weight_chunks`, `make top-reduced_race_weight_chunks` |
+| Queue reset, drain to `RESET_DONE` | `ACC_VECTORS` + 7 cycles after the last unit drains (263 full, 71 reduced), or 5 cycles after the queue's last return-buffer slot is freed, whichever is later | | `make unit-fault_mgr` |
 | Utilisation, one-beat rows: FP32 dim 16, BF16 dim 32 | 42.06%, 42.00% | 90% | `make top-util_sweep`, before the credit scan marks |
 | Utilisation, two-beat rows: FP32 dim 16 at a 4-byte offset, FP32 dim 32, BF16 dim 64 | 80.24%, 81.42%, 80.04% | 90% | `make top-util_sweep`, before the credit scan marks |
 | Utilisation, FP32 dim 32 at a 4-byte offset, 64 and 1,024, BF16 dim 64 at a 4-byte offset, 128 and 1,024 | 96.29%, 97.12%, 95.30%, 96.55%, 97.57%, 96.88% | 90% | `make top-util_sweep`, before the credit scan marks |
@@ -106,10 +111,10 @@ scan began to read a queue with a newly written weight or quantum first.
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
 | Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` |
 | Model against references (26,826 chains, 380,371 primitive queries) | 0 disagreements | | `make cross-check` |
-| Coverage of lines, branches and cover points | 99.5% (4,337 of 4,358), 99.0% (1,635 of 1,651), 109 of 109 | 90%, 90%, every point | `make coverage` |
+| Coverage of lines, branches and cover points | 99.5%, 99.1%, 109 of 109 | 90%, 90%, every point | `make coverage`, after the `make test` run above |
 | Formal proofs (bounded grant, and nine return-buffer proofs bounded at 10 to 18 cycles) | 10 of 10 passed | | `make formal` |
 | Largest module (`hgm_csr_stream`) | 598 lines of logic | 600 | `make lint-size` |
-| Test command | 124 tests passed, `util_sweep` the only known failure, every target passed | | `.ci/run` |
+| Test command, on an earlier revision | 124 tests passed, `util_sweep` the only known failure, every target passed | | `.ci/run` |
 | Mutants (5 rows retired because their lines are gone, and replaced) | 36 killed, 2 waived as equivalent, 0 survived | 0 survived, at most 2 waived | `make mutants` |
 | Gate-level reset from X, reduced netlist of 807,210 cells | Handshakes and `irq` 0 in reset, every control output known for the 288 cycles after it, ID read correct in the first cycle | | `make gls`, before the credit scan marks |
 | Gate-level top-level test `formats`, reduced netlist | Passed, 42 records in 63,942 cycles | | `make gls`, before the credit scan marks |
@@ -151,30 +156,26 @@ fails.
 | Run | RTL revision | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Layout time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
 | hgm_fma32 | 3d7324d793 | 10,720 | 1,464.6 | +500.5 | +65.2 | +1,017.2 | +38.3 | 0 | 18 min, 4.1 GB |
-| hgm_dequant | 0e70be418d | 3,427 | 405.3 | +266.6 | +37.7 | +909.9 | +27.5 | 0 | 7 min, 2.4 GB |
-| hgm_out_fmul | 0e70be418d | 3,933 | 513.2 | +699.3 | +51.6 | +1,112.2 | +38.7 | 0 | 6 min, 2.4 GB |
+| hgm_dequant | 8e924709ba | 3,427 | 405.3 | +266.6 | +37.7 | +909.9 | +27.5 | 0 | 8 min, 1.8 GB |
+| hgm_out_fmul | 8d61e1a79f | 3,933 | 513.2 | +699.3 | +51.6 | +1,112.2 | +38.7 | 0 | 6 min, 2.2 GB |
 | hgm_mem_port | 7bcfd5489e | 18,968 | 2,616.4 | +37.5 | +31.8 | +417.4 | +19.7 | 0 | 61 min, 7.8 GB |
-| hgm_gather_issue | 9026bcbc79 | 21,885 | 3,337.4 | +471.7 | +27.0 | +725.3 | +20.0 | 0 | 82 min, 7.4 GB |
-| hgm_regs | 611b7cd2f4 | 27,707 | 3,648.5 | +333.3 | +32.7 | +527.7 | +23.6 | 0 | 34 min, 10.8 GB |
-| hgm_return_buf | 7bcfd5489e | 23,183 | 5,905.3 | +404.2 | +12.9 | +738.6 | +11.5 | 0 | 62 min, 8.9 GB |
-| hgm_desc_fetch | 611b7cd2f4 | 20,905 | 2,941.9 | +168.2 | +9.0 | +629.6 | +13.3 | 0 | 20 min, 8.5 GB |
+| hgm_fair_arb_arb_credit_scan | d211f0c24c | 1,770 | 244.4 | +927.1 | +72.5 | +1,211.7 | +36.9 | 0 | 3 min, 1.6 GB |
+| hgm_fair_arb_arb_acc_alloc | d211f0c24c | 2,250 | 736.0 | +799.3 | +10.3 | +1,130.3 | +9.5 | 0 | 6 min, 2.1 GB |
+| hgm_fair_arb_arb_share | d211f0c24c | 2,280 | 277.9 | +605.2 | +33.0 | +727.3 | +28.4 | 0 | 4 min, 1.7 GB |
 | hgm_csr_stream_csr_lane | 3d7324d793 | 1,087 | 143.7 | +212.2 | +45.4 | +562.6 | +32.9 | 0 | 5 min, 1.7 GB |
 | hgm_csr_stream_csr_rowptr | 3d7324d793 | 2,730 | 347.5 | +536.1 | +40.1 | +689.8 | +29.5 | 0 | 7 min, 2.2 GB |
 | hgm_csr_stream_csr_walker | 3d7324d793 | 3,530 | 450.1 | +351.4 | +57.0 | +609.5 | +37.1 | 0 | 5 min, 2.3 GB |
 | hgm_csr_stream_csr_store | 3d7324d793 | 1,320 | 394.3 | +324.8 | +39.6 | +604.3 | +16.2 | 0 | 5 min, 1.9 GB |
 | hgm_csr_stream_csr_refill | 3d7324d793 | 8,748 | 2,039.8 | +143.3 | +29.5 | +522.1 | +11.3 | 0 | 13 min, 5.3 GB |
-| hgm_csr_stream_csr_pool | 3d7324d793 | 8,052 | 3,656.5 | +153.0 | +31.4 | +488.3 | +5.9 | 0 | 19 min, 5.8 GB |
-| hgm_align_conv_realign_0 | dc10397064 | 6,642 | 797.9 | +116.4 | +62.4 | +492.7 | +38.7 | 0 | 9 min, 3.3 GB |
-| hgm_align_conv_realign_1 | dc10397064 | 6,467 | 784.4 | +134.4 | +61.7 | +516.2 | +38.2 | 0 | 9 min, 3.5 GB |
-| hgm_align_conv_realign_2 | dc10397064 | 6,538 | 790.2 | +446.4 | +60.2 | +758.9 | +36.3 | 0 | 12 min, 3.3 GB |
-| hgm_align_conv_realign_3 | dc10397064 | 6,507 | 786.9 | +157.7 | +61.1 | +524.7 | +37.6 | 0 | 11 min, 3.3 GB |
-| hgm_out_writer_out_prep | 0e70be418d | 18,968 | 3,392.6 | +529.2 | +9.3 | +1,034.9 | +14.5 | 0 | 42 min, 7.0 GB |
-| hgm_out_writer_out_jobs | 0e70be418d | 10,849 | 1,563.8 | +390.2 | +46.3 | +757.4 | +31.5 | 0 | 19 min, 4.0 GB |
+| hgm_align_conv_realign | 8e924709ba | 6,199 | 796.6 | +481.9 | +58.5 | +976.1 | +35.9 | 0 | 17 min, 2.6 GB |
+| hgm_out_writer_out_prep | 8d61e1a79f | 19,100 | 3,414.6 | +504.9 | +11.4 | +1,023.3 | +14.6 | 0 | 30 min, 6.9 GB |
+| hgm_out_writer_out_jobs | 8d61e1a79f | 10,849 | 1,563.8 | +390.2 | +46.3 | +757.4 | +31.5 | 0 | 30 min, 4.2 GB |
 
-The runs missing on this revision are `hgm_fault_mgr`, `hgm_reduce`, the four
-parts and the glue of `hgm_fair_arb`, and the glue runs of `hgm_csr_stream`,
-`hgm_align_conv` and `hgm_out_writer`. Every run is made with one other layout
-beside it on an 8-core machine with 24 GB.
+Every other run of the plan is missing or failed on this revision. `hgm_regs`,
+`hgm_gather_issue`, `hgm_return_buf`, `hgm_desc_fetch` and the streamer's chunk
+pool part routed clean before, but their RTL or the abort interface they read
+has changed since. Every run is made with one other layout beside it on an
+8-core machine with 24 GB.
 
 ## Known issues
 
@@ -192,16 +193,31 @@ beside it on an 8-core machine with 24 GB.
   and only in an array that Yosys infers as a memory.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
-- `make pnr` does not pass, because ten runs of the plan are missing on this
-  revision (see Layout above). `hgm_reduce` (34,227 cells) stopped at 17.1 GB in
-  detailed routing with its lanes in a loose array. In the denser array it routed
-  in 196 minutes at 14.2 GB with two threads, with no DRC violation and setup
-  slack of +88.1 ps (WC) and +462.9 ps (BC), but with hold slack of -11.3 ps (WC)
-  and -8.6 ps (BC), so it fails. The glue runs of `hgm_align_conv` (25,287 cells)
-  and `hgm_out_writer` (21,898) need their parts laid out in the same pass,
-  because a part's abstract is taken from another pass only when its netlist is
-  the same. The `hgm_fair_arb` parts and glue, the `hgm_fault_mgr` run and the
-  streamer's glue have not been laid out on this revision.
+- `make pnr` does not pass (see Layout above). These runs have a real result
+  that fails:
+  - The `hgm_fair_arb` glue (13,563 cells, 41 min, 7.7 GB) routed with no DRC
+    violation but with setup slack of -226.9 ps (WC) and -98.1 ps (BC). Its
+    `hgm_arb_drr` part (4,100 cells) misses setup by 33.3 ps at WC. Both are
+    first results on this RTL.
+  - The `hgm_out_writer` glue (21,912 cells) stopped in clock tree synthesis
+    when hold repair reached the resizer's buffer limit after 7,759 buffers,
+    with -59.9 ps still left. Its worst endpoints are the input pins of the
+    part macros. The part abstracts ask for 35 to 90 ps of hold at their inputs
+    against a clock insertion delay of 180 to 193 ps inside the part, which the
+    glue's tree does not balance. The other glue runs place part macros in the
+    same way and can be expected to meet the same limit.
+  - `hgm_reduce` (34,227 cells) misses hold after repair. Its earlier run routed
+    in 196 minutes at 14.2 GB with two threads, 0 DRC and setup slack of
+    +88.1 ps (WC), but hold slack of -11.3 ps (WC) and -8.6 ps (BC). With a
+    repair margin of 40 ps, hold repair after clock tree synthesis still left
+    -143.2 ps (against the margin) on the lane outputs after 402 buffers, and
+    detailed routing was stopped by the machine's memory limit at 15.2 GB in its
+    third pass (2,805 violations left), beside two other layouts and a test run.
+    It is to be laid out with its lanes' hold handled inside the lane, or cut
+    into smaller runs, not started again the same way.
+
+  `hgm_fault_mgr` and the glue runs of `hgm_csr_stream` and `hgm_align_conv`
+  (26,068 cells) have not been laid out on this revision.
 - The units are not assembled into one layout, so a path between two units is
   checked as two halves against the port budget. That holds only if the top-level
   clock tree clocks every unit's flops within 20 ps of each other.
@@ -215,27 +231,27 @@ beside it on an 8-core machine with 24 GB.
   row slice for the slice's whole life and weight-1 queues hold theirs about
   four times as long. A balance of held space against share reached 47.9% but
   failed the beat share and was not kept.
-- A queue cut to WEIGHT or QUANTUM 0 keeps issuing its shared row slices while
-  a claim is in force, as the weight-zero rule of accumulator sharing requires,
-  and `race_weight_acc` still counts every burst later than 20 cycles after the
-  cut, so it fails until its check follows that rule. Queues cut in mid-job keep
-  their CSR chunks, which can fill the chunk pool and stop every other queue
-  (`race_weight_chunks`). A pool that keeps a reserve for every enabled queue and
-  gives a paused queue no chunk for rows without a block lets the other queues
-  finish the first two rounds of that test, but a queue still stalls in the
-  third round of the full build, so that change is not in this revision.
-- A chunk cap lowered below the chunks a queue holds can hang that queue, when
-  the chunks staged for rows waiting on an accumulator block fill the new cap
-  while the row in the walker needs its next chunk. This was seen once, in
-  `reduced_random_stall_s10` at other fetch timing, and found again by reading
-  the pool. `race_cap_chunks_held`, which cuts the cap at three points of six
-  rounds, passes in both builds and does not reproduce it.
-- `race_cap_acc` fails in both builds. After `CAP_ACC` is lowered, the queue
-  still issues bursts of rows that already hold their accumulator blocks, which
-  the Interface row on caps written during grants does not exempt. Either that
-  row or the design is wrong, and it is not decided yet.
-- A queue reset's `RESET_DONE` does not wait for the arbiter to sweep the queue's
-  shared blocks, so they are free only up to `ACC_VECTORS` + 3 cycles after it.
+- A queue reset ends only when the queue holds no resource, so `RESET_DONE`
+  also waits for the return buffer to drop the queue's dead slots when the ring
+  head reaches them. That part of the reset depends on the beats of other queues
+  ahead in the ring and has no bound of its own (see Hingham-SpMM Interface,
+  Queue reset).
+- `race_slice_chunks_s1` to `_s10` (two-slice rows at a `CAP_ACC` of one block)
+  passed on the chunk pool before the rules were keyed on the row slice as well,
+  because that pool already compared the slice. The test checks completion, but
+  it has not been shown to catch the cycle it is written for.
+- `reduced_race_long_row_share` fails. With its `CAP_CHUNKS` at the reset value,
+  the queue of a dimension-1,024 row at its beat-cap floor gets 33.2% of the
+  gather beats against a weight share of 7.7%, because the row slice that owns
+  a block is not held to the chunk pool's share and stages most of the pool
+  ahead. With `CAP_CHUNKS` 2 the shares are within 0.02%. Holding owning row
+  slices to the share passed the test, but moved
+  `reduced_trace_weighted_shares` from 3.76% to 5.35%, over its 5% limit, so it
+  is not in this revision. The full build passes at 4.26%.
+- The per-queue watchdog of the top-level tests does not watch a disabled or
+  quiesced queue, although the dispatched jobs of such a queue must now finish.
+  The tests of the pause rules (`race_disable_waiters`, `quiesce`) check their
+  jobs' completion themselves.
 - A queue runs one long row at a time. Its next row starts only when the running
   row has about 120 nonzeros left, because the chunk pool gives the running row
   the chunks, so the four streams of a queue are not all busy on long rows.
