@@ -156,18 +156,18 @@ fails.
 | Run | RTL revision | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Layout time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
 | hgm_fma32 | 3d7324d793 | 10,720 | 1,464.6 | +500.5 | +65.2 | +1,017.2 | +38.3 | 0 | 18 min, 4.1 GB |
-| hgm_dequant | 8e924709ba | 3,427 | 405.3 | +266.6 | +37.7 | +909.9 | +27.5 | 0 | 8 min, 1.8 GB |
+| hgm_dequant | c50f32a43f | 3,427 | 405.3 | +266.6 | +37.7 | +909.9 | +27.5 | 0 | 8 min, 1.8 GB |
 | hgm_out_fmul | 8d61e1a79f | 3,933 | 513.2 | +699.3 | +51.6 | +1,112.2 | +38.7 | 0 | 6 min, 2.2 GB |
 | hgm_mem_port | 7bcfd5489e | 18,968 | 2,616.4 | +37.5 | +31.8 | +417.4 | +19.7 | 0 | 61 min, 7.8 GB |
-| hgm_fair_arb_arb_credit_scan | d211f0c24c | 1,770 | 244.4 | +927.1 | +72.5 | +1,211.7 | +36.9 | 0 | 3 min, 1.6 GB |
-| hgm_fair_arb_arb_acc_alloc | d211f0c24c | 2,250 | 736.0 | +799.3 | +10.3 | +1,130.3 | +9.5 | 0 | 6 min, 2.1 GB |
-| hgm_fair_arb_arb_share | d211f0c24c | 2,280 | 277.9 | +605.2 | +33.0 | +727.3 | +28.4 | 0 | 4 min, 1.7 GB |
+| hgm_fair_arb_arb_credit_scan | cfc0040bc7 | 1,770 | 244.4 | +927.1 | +72.5 | +1,211.7 | +36.9 | 0 | 3 min, 1.6 GB |
+| hgm_fair_arb_arb_acc_alloc | cfc0040bc7 | 2,250 | 736.0 | +799.3 | +10.3 | +1,130.3 | +9.5 | 0 | 6 min, 2.1 GB |
+| hgm_fair_arb_arb_share | cfc0040bc7 | 2,280 | 277.9 | +605.2 | +33.0 | +727.3 | +28.4 | 0 | 4 min, 1.7 GB |
 | hgm_csr_stream_csr_lane | 3d7324d793 | 1,087 | 143.7 | +212.2 | +45.4 | +562.6 | +32.9 | 0 | 5 min, 1.7 GB |
 | hgm_csr_stream_csr_rowptr | 3d7324d793 | 2,730 | 347.5 | +536.1 | +40.1 | +689.8 | +29.5 | 0 | 7 min, 2.2 GB |
 | hgm_csr_stream_csr_walker | 3d7324d793 | 3,530 | 450.1 | +351.4 | +57.0 | +609.5 | +37.1 | 0 | 5 min, 2.3 GB |
 | hgm_csr_stream_csr_store | 3d7324d793 | 1,320 | 394.3 | +324.8 | +39.6 | +604.3 | +16.2 | 0 | 5 min, 1.9 GB |
 | hgm_csr_stream_csr_refill | 3d7324d793 | 8,748 | 2,039.8 | +143.3 | +29.5 | +522.1 | +11.3 | 0 | 13 min, 5.3 GB |
-| hgm_align_conv_realign | 8e924709ba | 6,199 | 796.6 | +481.9 | +58.5 | +976.1 | +35.9 | 0 | 17 min, 2.6 GB |
+| hgm_align_conv_realign | c50f32a43f | 6,199 | 796.6 | +481.9 | +58.5 | +976.1 | +35.9 | 0 | 17 min, 2.6 GB |
 | hgm_out_writer_out_prep | 8d61e1a79f | 19,100 | 3,414.6 | +504.9 | +11.4 | +1,023.3 | +14.6 | 0 | 30 min, 6.9 GB |
 | hgm_out_writer_out_jobs | 8d61e1a79f | 10,849 | 1,563.8 | +390.2 | +46.3 | +757.4 | +31.5 | 0 | 30 min, 4.2 GB |
 
