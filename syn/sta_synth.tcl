@@ -206,6 +206,34 @@ foreach unit [lsort [dict keys $unit_worst]] {
   }
 }
 
+# List every failing output port, grouped by bus, with the start of its worst path
+set channel [open $report a]
+puts $channel "\nFailing outputs, buffered"
+set port_count [dict create]
+set port_slack [dict create]
+set port_start [dict create]
+foreach path [find_timing_paths -to [all_outputs] -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0] {
+  set slack [get_property $path slack]
+  if {$slack >= 0} {
+    continue
+  }
+  set group [regsub -all {\[[0-9]+\]} [get_full_name [get_property $path endpoint]] {[*]}]
+  dict incr port_count $group
+  if {![dict exists $port_slack $group] || $slack < [dict get $port_slack $group]} {
+    dict set port_slack $group $slack
+    dict set port_start $group [get_full_name [get_property $path startpoint]]
+  }
+}
+if {[dict size $port_count] == 0} {
+  puts $channel "  none"
+}
+foreach group [lsort [dict keys $port_count]] {
+  puts $channel [format "  %-32s %6d %9.1f ps  from %s" $group [dict get $port_count $group] \
+    [dict get $port_slack $group] [dict get $port_start $group]]
+}
+close $channel
+
 # Summarize the worst reset paths, to a port and to a register or macro
 proc reset_line {channel label paths} {
   if {[llength $paths] == 0} {

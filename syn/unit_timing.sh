@@ -49,6 +49,6 @@ HGM_LEFS="$lefs" HGM_LIBS="$libs" HGM_NETLIST="$netlists" HGM_TOP="$unit" \
 }
 
 grep -m3 -E "^(Unbuffered|worst slack|tns)" "$work/timing.rpt" || true
-awk '/^Reset rst_n/ { on = 1 } /^Startpoint/ { on = 0 } on' "$work/timing.rpt"
+awk '/^(Failing outputs|Reset rst_n)/ { on = 1 } /^Startpoint/ { on = 0 } on' "$work/timing.rpt"
 grep -m1 "Chip area for top module" "$work/reports/asap7/$unit/base/synth_stat.txt" || true
 echo "unit_timing: $unit done, report in $work/timing.rpt"
