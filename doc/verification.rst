@@ -355,6 +355,48 @@ bursts and larger quanta that the tests use.
        33 rows runs
      - At most 2 beats outstanding on the gather port, and no two rows
        holding 2-vector blocks overlap from first AR to last R beat
+   * - ``race_release_sweep``
+     - both
+     - Queues 1 and 2 keep twelve jobs of FP32, BF16 and FP16 rows in their
+       rings. Queue 0 runs 96 jobs (80 reduced) one at a time, each with
+       one or two clean jobs behind it, and each job faults in turn on an
+       index equal to or above ``W_ROWS``, on SLVERR for one of its column
+       or value reads, or on SLVERR for one of its gather bursts. The fault
+       lands anywhere from before the job's first gather to its last
+       return, at a chunk cap of 2 to 4 or none and at four latency
+       classes (gather 5 to 500 cycles, memory port 4 to 150), and the
+       queue resumes 0 to 127 cycles after the record
+     - Code, ``fault_row`` and ``fault_nnz`` of every record as the
+       Interface gives them (the row of the failing burst's nonzero for a
+       gather fault), and the fault registers. No gather of queue 0 open at
+       the record's B, ``Q_STATE`` FAULTED within 64 cycles of it, and the
+       record within 2,000
+       cycles of the job's last returned beat. From the record's B to the
+       resume no gather AR or R beat of queue 0, no memory-port request on
+       its ring, arrays, outputs or records, and no record. The younger jobs
+       after the resume and every job of queues 1 and 2 match the model.
+       The faults must fall at no fewer than 64 distinct cycle offsets from
+       the job's first gather AR
+   * - ``race_reset_release_sweep``
+     - both
+     - The traffic of ``race_release_sweep`` without faults, with 80 queue
+       resets of queue 0, each written 0 to 479 cycles after its job's
+       first gather AR, or just after the doorbell in one trial of sixteen.
+       In one trial of four, queues 1 and 2 are paused first, so that no
+       other queue's beat waits ahead of queue 0's slots. AW and W are
+       always ready and B responses take at most 40 cycles. In half the
+       trials two new jobs are rung with the enable as soon as
+       ``RESET_DONE`` is seen on ``irq``, and in the others after the
+       register checks and up to 215 more cycles
+     - ``RESET_DONE`` within 20,000 cycles of the write with no AXI
+       transaction of queue 0 open, and in the trials with queue 0 alone
+       within ``RB_SLOTS + ACC_VECTORS`` cycles of its last transfer. From
+       ``RESET_DONE`` to the new doorbell no transfer of queue 0 as in
+       ``race_release_sweep``. The new jobs and every job of queues 1 and 2
+       match the model, and the resets must fall at no fewer than 64
+       distinct offsets. Under traffic the time from the later of the
+       queue's last transfer and the landing of every burst issued up to its
+       last one is printed
 
 The ``acc_`` tests read ``H[q]`` from ``u_fair_arb.shared_held`` through a
 probe bound into ``hgm_top``, and they tell the rows of a job apart by the

@@ -81,6 +81,10 @@ TOP_REDUCED_TESTS += race_cap_floor_done
 TOP_SOURCES += dv/top/races_drain.cpp
 TOP_FULL_TESTS += race_reset_drain_bound
 TOP_REDUCED_TESTS += race_reset_drain_bound
+# Abort and queue reset release swept against the faulting queue's traffic, with two busy queues
+TOP_SOURCES += dv/top/races_release.cpp
+TOP_FULL_TESTS += race_release_sweep race_reset_release_sweep
+TOP_REDUCED_TESTS += race_release_sweep race_reset_release_sweep
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep_short util_sweep_wide
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
