@@ -28,6 +28,8 @@ void test_race_quiesce_desc_read(Harness& h);
 void test_race_reset_doorbell(Harness& h);
 void test_race_reset_enable(Harness& h);
 void test_race_reset_drain_bound(Harness& h);
+void test_race_release_sweep(Harness& h);
+void test_race_reset_release_sweep(Harness& h);
 
 namespace {
 
@@ -1132,6 +1134,8 @@ const TestEntry kTests[] = {
     {"target2_short_bags", test_target2_short_bags, 1000000},
     {"race_cap_floor_done", test_race_cap_floor_done, 1000000},
     {"race_reset_drain_bound", test_race_reset_drain_bound, 4000000},
+    {"race_release_sweep", test_race_release_sweep, 4000000},
+    {"race_reset_release_sweep", test_race_reset_release_sweep, 4000000},
 };
 
 uint64_t seed_of(const std::string& name) {
