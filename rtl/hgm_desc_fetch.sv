@@ -83,6 +83,7 @@ module hgm_desc_fetch
   logic prep_valid;
   qindex_t last_queue;
 
+  logic pick_looked;
   logic pick_fire;
   qindex_t pick_choice;
   logic [ENTRY_W-1:0] free_entry;
@@ -144,10 +145,13 @@ module hgm_desc_fetch
   end
 
   // Picks are at least two cycles apart, so slots, ring indices and entries
-  // seen by the eligibility are never stale
-  assign pick_fire = !pick_valid && |can_pick && entry_free && !cfg.quiesce;
+  // seen by the eligibility are never stale. A pick waits one cycle for its ring
+  // lookup and can be replaced in the cycle it moves on
+  assign pick_fire = (!pick_valid || (pick_looked && !prep_valid)) && |can_pick && entry_free
+      && !cfg.quiesce;
 
-  // Look up the ring, mask the slot, then add the base
+  // Look up the ring, mask the slot, then add the base. The lookup answers a
+  // cycle after its select
   logic [ADDR_W-1:DESC_ALIGN_BITS] prep_base;
   logic [DESC_IDX_W-1:0] prep_offset;
   qindex_t prep_queue;
@@ -159,21 +163,26 @@ module hgm_desc_fetch
 
   assign cfg.ring_queue = pick_queue;
   assign ar_load = prep_valid && (!mem_rd.ar_valid || mem_rd.ar_ready);
-  assign prep_load = pick_valid && (!prep_valid || ar_load);
+  assign prep_load = pick_valid && pick_looked && (!prep_valid || ar_load);
   assign ring_mask = DESC_IDX_W'((17'd1 << cfg.ring_log) - 17'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
+      pick_looked <= 1'b0;
       prep_valid <= 1'b0;
       mem_rd.ar_valid <= 1'b0;
       last_queue <= '0;
     end else begin
       if (pick_fire) begin
-        pick_valid <= 1'b1;
-        last_queue <= pick_choice;
+        pick_valid  <= 1'b1;
+        pick_looked <= 1'b0;
+        last_queue  <= pick_choice;
       end else if (prep_load) begin
-        pick_valid <= 1'b0;
+        pick_valid  <= 1'b0;
+        pick_looked <= 1'b0;
+      end else begin
+        pick_looked <= pick_valid;
       end
       if (prep_load) begin
         prep_valid <= 1'b1;
@@ -406,39 +415,76 @@ module hgm_desc_fetch
   assign final_dispatch = final_valid && !final_drop && final_code == FAULT_NONE;
   assign final_fault = final_valid && !final_drop && final_code != FAULT_NONE;
 
+  // Register the outcome, because the drop decision reads the abort inputs. The
+  // entry is freed at the decision but is not written again before the next edge,
+  // so the job fields are still read from it
+  logic out_dispatch;
+  logic out_fault;
+  logic [ENTRY_W-1:0] out_entry;
+  qindex_t out_queue;
+  logic [JSLOT_W-1:0] out_slot;
+  fault_e out_code;
+  window_t out_window;
+  logic [SLICE_W-1:0] out_last_slice;
+  logic [BEATS_W-1:0] out_max_beats;
+  logic [ACC_CLASS_W-1:0] out_acc_class;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_dispatch <= 1'b0;
+      out_fault <= 1'b0;
+    end else begin
+      out_dispatch <= final_dispatch;
+      out_fault <= final_fault;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid) begin
+      out_entry <= final_entry;
+      out_queue <= final_queue;
+      out_slot <= final_slot;
+      out_code <= final_code;
+      out_window <= check_window;
+      out_last_slice <= check_last_slice;
+      out_max_beats <= check_max_beats;
+      out_acc_class <= check_acc_class;
+    end
+  end
+
   // Broadcast the job or report the fault. A descriptor that could not be read has no
   // job tag, so its record carries 0
-  logic [31:0] final_control;
+  logic [31:0] out_control;
 
-  assign final_control = entry_control[final_entry];
-  assign job.valid = final_dispatch;
-  assign job.bad_valid = final_fault;
-  assign job.qid = QUEUE_W'(final_queue);
-  assign job.slot = final_slot;
+  assign out_control = entry_control[out_entry];
+  assign job.valid = out_dispatch;
+  assign job.bad_valid = out_fault;
+  assign job.qid = QUEUE_W'(out_queue);
+  assign job.slot = out_slot;
   assign job.fields = '{
-          desc_index: entry_index[final_entry],
-          job_tag: entry_error[final_entry] ? '0 : final_control[CTRL_TAG_LSB+:JOB_TAG_W],
-          mode: mode_e'(final_control[CTRL_MODE_LSB+:2]),
-          weighted: final_control[CTRL_WEIGHTED],
-          out_fmt: out_fmt_e'(final_control[CTRL_OUT_BF16]),
-          window_index: final_control[CTRL_WINDOW_LSB+:WINDOW_W],
-          window: check_window,
-          rows: entry_rows[final_entry],
-          rowptr_addr: entry_rowptr[final_entry],
-          col_addr: entry_col[final_entry],
-          val_addr: entry_val[final_entry],
-          out_addr: entry_out[final_entry],
-          out_stride: entry_out_stride[final_entry],
-          last_slice: check_last_slice,
-          max_beats: check_max_beats,
-          max_acc_class: check_acc_class
+          desc_index: entry_index[out_entry],
+          job_tag: entry_error[out_entry] ? '0 : out_control[CTRL_TAG_LSB+:JOB_TAG_W],
+          mode: mode_e'(out_control[CTRL_MODE_LSB+:2]),
+          weighted: out_control[CTRL_WEIGHTED],
+          out_fmt: out_fmt_e'(out_control[CTRL_OUT_BF16]),
+          window_index: out_control[CTRL_WINDOW_LSB+:WINDOW_W],
+          window: out_window,
+          rows: entry_rows[out_entry],
+          rowptr_addr: entry_rowptr[out_entry],
+          col_addr: entry_col[out_entry],
+          val_addr: entry_val[out_entry],
+          out_addr: entry_out[out_entry],
+          out_stride: entry_out_stride[out_entry],
+          last_slice: out_last_slice,
+          max_beats: out_max_beats,
+          max_acc_class: out_acc_class
       };
 
-  assign fault.valid[FSRC_DESC] = final_fault;
+  assign fault.valid[FSRC_DESC] = out_fault;
   assign fault.info[FSRC_DESC] = '{
-          qid: QUEUE_W'(final_queue),
-          job: final_slot,
-          code: final_code,
+          qid: QUEUE_W'(out_queue),
+          job: out_slot,
+          code: out_code,
           row: '0,
           nnz: '0
       };
@@ -521,7 +567,8 @@ module hgm_desc_fetch
     end
   end
 
-  // Report quiesced once no queue holds a job slot
+  // Report quiesced once no queue holds a job slot. The flag trails a clear of
+  // QUIESCE by a cycle, and the register block masks it with its own QUIESCE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiesced <= 1'b0;
@@ -535,13 +582,28 @@ module hgm_desc_fetch
     end
   end
 
+  // Register the drain report. A descriptor is held from its pick until its
+  // outcome has left the output register
+  logic [NUM_QUEUES-1:0] drained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained <= '1;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        drained[q] <= in_flight[q] == '0
+            && !((out_dispatch || out_fault) && out_queue == qindex_t'(q));
+      end
+    end
+  end
+
   // Drive status and drain
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_status
     assign status.head[q] = head[q];
     assign status.fetch[q] = fetch_index[q];
     assign status.busy[q] = slot_used[q] != '0;
-    assign abort.drained[DRAIN_DESC][q] = in_flight[q] == '0;
+    assign abort.drained[DRAIN_DESC][q] = drained[q];
   end
-  assign status.quiesced = quiesced && cfg.quiesce;
+  assign status.quiesced = quiesced;
 
 endmodule

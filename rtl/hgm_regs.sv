@@ -242,6 +242,12 @@ module hgm_regs
     end
   end
 
+  // Mask the fetch's quiesced flag with QUIESCE, because the flag is registered
+  // and trails a clear of QUIESCE by a cycle
+  logic quiesced_read;
+
+  assign quiesced_read = status.quiesced && quiesce_reg && !any_aborting;
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_open
     assign config_open[q] = !qcfg_reg[q].enable && abort.state[q] == QSTATE_DISABLED
         && !status.busy[q];
@@ -554,12 +560,10 @@ module hgm_regs
     assign cfg.tail[q]   = qcfg_reg[q].tail;
   end
 
-  // Answer the ring lookup at once, because the fetch selects it from a register
-  // and takes the answer in the same cycle. The other lookups answer a cycle later.
-  assign cfg.ring_base = qcfg_reg[cfg.ring_queue].ring_base[ADDR_W-1:RING_ALIGN_BITS];
-  assign cfg.ring_log  = qcfg_reg[cfg.ring_queue].ring_log;
-
+  // Answer each lookup at the next edge
   always_ff @(posedge clk) begin
+    cfg.ring_base <= qcfg_reg[cfg.ring_queue].ring_base[ADDR_W-1:RING_ALIGN_BITS];
+    cfg.ring_log <= qcfg_reg[cfg.ring_queue].ring_log;
     cfg.format_dim <= window_reg[cfg.format_queue][cfg.format_window].dim;
     cfg.format_fmt <= window_reg[cfg.format_queue][cfg.format_window].fmt;
     cfg.format_valid <= window_reg[cfg.format_queue][cfg.format_window].valid;
@@ -670,7 +674,7 @@ module hgm_regs
       REG_ID: global_rdata = {ID_MAGIC, ID_VERSION, 5'b00000, instance_id};
       REG_BUILD: global_rdata = BUILD_VALUE;
       REG_CTRL: global_rdata = 32'(quiesce_reg);
-      REG_STATUS: global_rdata = {30'b0, &queue_idle, status.quiesced && !any_aborting};
+      REG_STATUS: global_rdata = {30'b0, &queue_idle, quiesced_read};
       REG_ERR_STATUS: global_rdata = 32'(err_status);
       REG_IRQ_SUMMARY: global_rdata = 32'(pending);
       default: ;

@@ -74,8 +74,10 @@ same rule for ``gather_id_error`` and ``mem_id_error``. The three counters are
 
 A queue reads as idle (``Q_STATE.IDLE``, and the queue's share of
 ``STATUS.IDLE``) when ``status.busy`` is low and its state is not ABORTING.
-``STATUS.QUIESCED`` is ``status.quiesced`` with no queue in ABORTING. The
-state term is needed because the drain release frees the faulting job's slot
+``STATUS.QUIESCED`` is ``status.quiesced`` with ``QUIESCE`` set and no queue
+in ABORTING. The fetch registers its flag, so the flag trails a clear of
+``QUIESCE`` by a cycle, and the ``QUIESCE`` term hides that cycle. The state
+term is needed because the drain release frees the faulting job's slot
 before its fault record is written, and the interface counts that slot until
 the record.
 
@@ -86,11 +88,10 @@ The descriptor fetch sees ``ENABLE`` and the tail of every queue on
 ``cfg.enable`` and ``cfg.tail``. It needs the other settings of only one queue
 at a time, so it looks them up instead of taking every queue's rings and
 windows in parallel, which would give it about 2,700 more ports in the reduced
-build. For each lookup the fetch drives a select. The register block answers
-the ring lookup in the same cycle, straight from the configuration registers,
-because the fetch selects it from a register and takes the answer at the next
-edge. It answers every other lookup at the next edge from a register, with the
-setting as it stood in the cycle of the select.
+build. For each lookup the fetch drives a select from a register. The
+register block answers every lookup at the next edge from a register, with
+the setting as it stood in the cycle of the select, so neither side has a
+path from an input to an output.
 
 .. list-table::
    :header-rows: 1
@@ -120,14 +121,14 @@ Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_regs rtl/front.f`` synthesizes the full-size register
-block (109,516 cells) and times it at the slow corner before placement, with
-30% of the period as input and output delay on every port. The worst path runs
-from ``status.beat_queue`` to a queue's beat counter with +517.3 ps of slack.
-The ring lookup is the only path from an input to an output, a 16-to-1 select
-from ``cfg.ring_queue`` to ``cfg.ring_base``, and has +528.3 ps within the 40%
-of the period that the two port delays leave it. The other lookups add a
-64-to-1 window select and two 16-to-1 queue selects that end at their answer
-registers.
+block (110,050 cells) and times it at the slow corner before placement, with
+the unit port budgets of the layout constraints (an input arrives 625 ps after
+the clock and an output must be ready 625 ps after it). Every output comes from
+a register or a short select of registers, and no path runs from an input to
+an output. The worst path runs from a queue's tail register to ``cfg.tail``
+with +490.2 ps of slack, and no path from ``rst_n`` fails. The lookups end at
+their answer registers: a 64-to-1 window select and three 16-to-1 queue
+selects.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
@@ -149,12 +150,12 @@ reserves a slot, a landing entry and the fetch index, which advances by one.
 The slot is the lowest free one whose fence (below) is low, or the lowest free
 one when every free slot is fenced.
 The picked queue selects the ring lookup of the register block (see `Fetch
-view`_). In the next cycle the prep stage takes the ring base and masks the
-index with the ring size, and the cycle after forms
+view`_), which answers a cycle later. In that cycle the prep stage takes the
+ring base and masks the index with the ring size, and the cycle after forms
 ``ring_base + (fetch mod 2^ring_log) * 64`` into the AR register. The read is
-presented from the third clock edge after the pick. A new pick can start once
-the previous one has moved on, so the fetch issues at most one descriptor read
-every two cycles.
+presented from the fourth clock edge after the pick. A new pick can start in
+the cycle the previous one moves to the prep stage, so the fetch still issues
+one descriptor read every two cycles.
 
 There are four landing entries. The ARID tag is the entry number. Reads return
 in any order and their beats may interleave, so each entry counts its own
@@ -174,7 +175,9 @@ the entry number and the results so far. A read error is merged in by
 four 16x16 partial products and 32-bit adds, with one add per stage.
 
 The settings of the descriptor's queue come from three lookups, each selected
-by one stage and answered in the next. Stage 1 looks up the window format
+by one stage and answered in the next. The queue and window index are
+carried down the stages in registers of their own, and each select is taken
+straight from them. Stage 1 looks up the window format
 (``dim``, ``fmt`` and ``valid``), stage 4 the caps, which stage 5 compares, and
 stage 6 the whole window, which is sent with the job. The caps that decide
 ``DESC_CAP`` are therefore those in force while the descriptor is in stage 4.
@@ -233,8 +236,9 @@ The sizes sent with the job are computed in the same pipeline.
 Outcome
 ^^^^^^^
 
-At the last stage a descriptor has one of three outcomes. A good descriptor
-is dispatched with ``job.valid``. A bad one asserts ``job.bad_valid`` and
+At the last stage a descriptor has one of three outcomes. The outcome is
+decided there and registered, and it leaves on the ports in the next cycle.
+A good descriptor is dispatched with ``job.valid``. A bad one asserts ``job.bad_valid`` and
 ``fault.valid[FSRC_DESC]`` with its code and zero row and nonzero index, and
 its slot stays held until the fault manager releases it. A descriptor whose
 queue is ABORTING, FAULTED or RESETTING, is under abort or flush, or has a
@@ -244,6 +248,11 @@ fault of a DISABLED queue is held until the fault manager takes it. The drop fre
 by one. Once a queue drops a descriptor it drops every later one still in
 flight and starts no read until none is left, so after the drops fetch points
 at the oldest dropped descriptor.
+
+Because the outcome is registered, a job or a bad descriptor decided in the
+cycle before an abort or a flush of its queue leaves in the first cycle of
+the abort. The fault manager aborts it as well, as it does any job
+dispatched during an abort, and its slot is freed by the release.
 
 .. list-table:: Ring indices and job slots
    :header-rows: 1
@@ -289,24 +298,29 @@ Status
 ^^^^^^
 
 ``status.busy`` of a queue is high while any of its slots is held, which
-covers descriptor reads in flight and dispatched jobs. ``status.quiesced``
-rises one cycle after ``CTRL.QUIESCE`` is set and no queue holds a slot, and
-falls in the cycle ``CTRL.QUIESCE`` is cleared. ``abort.drained[DRAIN_DESC]`` of a queue is high when
-no descriptor of the queue is between its pick and its last stage. Because a
-descriptor in flight is dropped under any abort of its queue, the fault
-manager cannot finish an abort while one of them is outstanding.
+covers descriptor reads in flight and dispatched jobs. ``status.quiesced`` is
+a register. It rises one cycle after ``CTRL.QUIESCE`` is set and no queue
+holds a slot, and falls one cycle after ``CTRL.QUIESCE`` is cleared.
+
+``abort.drained[DRAIN_DESC]`` of a queue is a register that is set when, in
+the cycle before, no descriptor of the queue was between its pick and the
+output register. After reset it reads 1. Like every unit's report it lags by
+one cycle, which the fault manager's hold after each change of ``abort.jobs``
+or ``abort.flush`` covers. Because a descriptor in flight is dropped under any
+abort of its queue, the fault manager cannot finish an abort while one of them
+is outstanding.
 
 Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_desc_fetch rtl/front.f`` synthesizes the full-size
-fetch (24,665 cells, 14,583 of them in ``hgm_desc_check``) and times it at the
-slow corner before placement, with 30% of the period as input and output delay
-on every port. The worst path runs from ``abort.jobs`` through the drop
-decision to ``job.valid`` with +283.5 ps of slack. The worst path of the check
-pipeline, from a staged entry to its third-stage product, has +588.5 ps. The
-ring lookup select is ``pick_queue``, a register, so it adds no path from an
-input to an output.
+fetch (25,544 cells, 18,794 of them in ``hgm_desc_check``) and times it at the
+slow corner before placement, with the same unit port budgets as the register
+block. No path runs from an input to an output. The outcome, the drain report,
+``status.quiesced`` and every lookup select come from registers. The worst
+path runs from the output register's entry number through the 4-to-1 field
+select to ``job.fields`` with +204.4 ps of slack, and the worst path inside
+``hgm_desc_check`` has +646.8 ps. No path from ``rst_n`` fails.
 
 Ports
 ^^^^^

@@ -66,10 +66,12 @@ module hgm_desc_fetch_chk
       job_valid || bad_valid |->
       32'(job_qid) < NUM_QUEUES && !fence[job_qid[QUEUE_INDEX_W-1:0]][job_slot]);
 
-  // A descriptor that fetch counted runs on an active or a paused queue only
+  // A descriptor that fetch counted runs on an active or a paused queue only. The
+  // state is the one seen at the decision, a cycle before the outcome leaves
   a_dispatch_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid || bad_valid |-> job_state == QSTATE_ACTIVE || job_state == QSTATE_DISABLED);
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid || bad_valid |-> $past(
+      job_state == QSTATE_ACTIVE || job_state == QSTATE_DISABLED
+  ));
 
   // Dispatched jobs passed validation
   a_job_window :
@@ -85,10 +87,12 @@ module hgm_desc_fetch_chk
   a_pick_active :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> pick_active && !quiesce);
 
-  // Quiesced means no job slot is held and nothing is fetched
+  // Quiesced means no job slot is held and nothing is fetched. The flag is
+  // registered from the QUIESCE of the cycle before
   a_quiesced_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      quiesced |-> quiesce && busy == '0 && !ar_valid && !job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) quiesced |-> $past(
+      quiesce
+  ) && busy == '0 && !ar_valid && !job_valid);
 
   // Reads in flight never exceed the job slots held
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue

@@ -151,12 +151,11 @@ module hgm_regs_chk
   };
   assign dispatch_selected = window[dispatch_queue][dispatch_window];
 
-  // The ring lookup answers in the cycle of its select
+  // Each lookup answers with the setting it selected in the cycle before
   a_ring_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ring_base == ring_base_selected && ring_log == ring_log_selected);
-
-  // Each other lookup answers with the setting it selected in the cycle before
+  assert property (@(posedge clk) disable iff (!rst_n) {ring_base, ring_log} == $past(
+      {ring_base_selected, ring_log_selected}
+  ));
   a_format_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
       {format_dim, format_fmt, format_valid} == $past(

@@ -89,6 +89,21 @@ module hgm_desc_check
     end
   end
 
+  // Carry the queue and window down for the lookups. Each select comes straight
+  // from a flop, because the lookup answers across the unit boundary
+  localparam int LOOKUP_STAGES = 7;
+  logic [QUEUE_INDEX_W-1:0] stage_qid[LOOKUP_STAGES];
+  logic [WINDOW_W-1:0] stage_window[LOOKUP_STAGES];
+
+  always_ff @(posedge clk) begin
+    stage_qid[1] <= entry_qid[start_entry];
+    stage_window[1] <= entry_control[start_entry][CTRL_WINDOW_LSB+:WINDOW_W];
+    for (int s = 2; s < LOOKUP_STAGES; s++) begin
+      stage_qid[s] <= stage_qid[s-1];
+      stage_window[s] <= stage_window[s-1];
+    end
+  end
+
   // Check fields, look up the window format, step the row count
   logic [1:0] s1_mode;
   logic [CTRL_RESERVED_W-1:0] s1_reserved;
@@ -102,8 +117,8 @@ module hgm_desc_check
 
   assign s1_mode = entry_control[stage_entry[1]][CTRL_MODE_LSB+:2];
   assign s1_reserved = entry_control[stage_entry[1]][CTRL_RESERVED_LSB+:CTRL_RESERVED_W];
-  assign format_queue = entry_qid[stage_entry[1]];
-  assign format_window = entry_control[stage_entry[1]][CTRL_WINDOW_LSB+:WINDOW_W];
+  assign format_queue = stage_qid[1];
+  assign format_window = stage_window[1];
   assign s2_dim = format_dim;
   assign s2_fmt = format_fmt;
   assign s2_window_valid = format_valid;
@@ -246,7 +261,7 @@ module hgm_desc_check
   logic [ADDR_W:0] s5_out_sum;
 
   assign s4_out_high = entry_out[stage_entry[4]][63:32];
-  assign cap_queue = entry_qid[stage_entry[4]];
+  assign cap_queue = stage_qid[4];
   assign s4_max_beats = (s4_second_beats > s4_first_beats) ? s4_second_beats : s4_first_beats;
 
   always_ff @(posedge clk) begin
@@ -322,8 +337,8 @@ module hgm_desc_check
     s7_out_sum_high <= s6_out_sum[ADDR_W:32];
   end
 
-  assign dispatch_queue = entry_qid[stage_entry[6]];
-  assign dispatch_window = entry_control[stage_entry[6]][CTRL_WINDOW_LSB+:WINDOW_W];
+  assign dispatch_queue = stage_qid[6];
+  assign dispatch_window = stage_window[6];
 
   // Check the output range end against 2^64
   assign s7_end = {

@@ -21,8 +21,7 @@ interface hgm_cfg_if #(
   logic [NUM_QUEUES-1:0] enable;
   logic [DESC_IDX_W-1:0] tail[NUM_QUEUES];
 
-  // Lookups of one queue's settings. The ring lookup is answered in the cycle of
-  // its select, the others at the next edge from a register
+  // Lookups of one queue's settings, each answered at the next edge from a register
   logic [QUEUE_INDEX_W-1:0] ring_queue;
   logic [ADDR_W-1:DESC_ALIGN_BITS] ring_base;
   logic [RING_LOG_W-1:0] ring_log;

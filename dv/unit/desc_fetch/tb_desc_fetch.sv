@@ -129,6 +129,9 @@ module tb_desc_fetch;
   int abort_phase[NUM_QUEUES];
   int abort_wait[NUM_QUEUES];
   int abort_request[NUM_QUEUES];
+  longint abort_cycle[NUM_QUEUES];
+  int late_dispatches;
+  int outcome_abort_percent;
   int abort_latency[NUM_QUEUES];
   bit reset_request[NUM_QUEUES];
   bit release_pending[NUM_QUEUES];
@@ -207,12 +210,10 @@ module tb_desc_fetch;
     cfg.quiesce = quiesce;
   endfunction
 
-  // Answer the ring lookup at once and the others from registers, as the
-  // register block does
-  assign cfg.ring_base = ring_base[cfg.ring_queue][ADDR_W-1:6];
-  assign cfg.ring_log  = ring_log[cfg.ring_queue];
-
+  // Answer every lookup from a register, as the register block does
   always_ff @(posedge clk) begin
+    cfg.ring_base <= ring_base[cfg.ring_queue][ADDR_W-1:6];
+    cfg.ring_log <= ring_log[cfg.ring_queue];
     cfg.format_dim <= win[cfg.format_queue][cfg.format_window].dim;
     cfg.format_fmt <= win[cfg.format_queue][cfg.format_window].fmt;
     cfg.format_valid <= win[cfg.format_queue][cfg.format_window].valid;
@@ -475,13 +476,14 @@ module tb_desc_fetch;
   end
 
   // Check one dispatched job against the descriptor software posted
-  function automatic void check_dispatch(input int q, input int slot, input job_t fields);
+  function automatic void check_dispatch(input int q, input int slot, input job_t fields,
+                                         input bit late);
     desc_s d;
     int codes[$];
     window_t w;
     int dim;
 
-    if (qstate[q] != ST_ACTIVE && qstate[q] != ST_DISABLED)
+    if (!late && qstate[q] != ST_ACTIVE && qstate[q] != ST_DISABLED)
       fail($sformatf("queue %0d dispatched while stopped", q));
     if (desc_fault_wait[q]) fail($sformatf("queue %0d dispatched behind a faulted descriptor", q));
     if (int'(fields.desc_index) != int'(expected_next[q] & 16'hFFFF)) begin
@@ -539,11 +541,12 @@ module tb_desc_fetch;
     checks++;
   endfunction
 
-  function automatic void check_bad(input int q, input int slot, input int index, input int code);
+  function automatic void check_bad(input int q, input int slot, input int index, input int code,
+                                    input bit late);
     int codes [$];
     bit found;
 
-    if (qstate[q] != ST_ACTIVE && qstate[q] != ST_DISABLED)
+    if (!late && qstate[q] != ST_ACTIVE && qstate[q] != ST_DISABLED)
       fail($sformatf("queue %0d faulted a descriptor while stopped", q));
     if (desc_fault_wait[q])
       fail($sformatf("queue %0d faulted a descriptor behind a faulted descriptor", q));
@@ -580,31 +583,38 @@ module tb_desc_fetch;
       end
       if (dut.final_valid && abort.fence[dut.final_queue][dut.final_slot]) fence_refetches++;
       if (fault.valid[FSRC_DESC] !== job.bad_valid) fail("fault report without bad_valid");
-      if (job.valid) begin
+
+      // The outcome is registered, so a descriptor decided in the cycle before an
+      // abort of its queue still leaves in the abort's first cycle. The fault manager
+      // aborts it as well and records no fault for it
+      if (job.valid || job.bad_valid) begin
         int q;
+        bit late;
 
         q = int'(job.qid);
-        check_dispatch(q, int'(job.slot), job.fields);
-        live[q].push_back('{index: job.fields.desc_index, slot: int'(job.slot), bad: 1'b0,
-                          aborted: 1'b0});
-        expected_next[q]++;
-        dispatched[q]++;
-      end
-      if (job.bad_valid) begin
-        int q;
-
-        q = int'(fault.info[FSRC_DESC].qid);
-        if (fault.info[FSRC_DESC].qid !== job.qid || fault.info[FSRC_DESC].job !== job.slot
-            || fault.info[FSRC_DESC].row !== '0 || fault.info[FSRC_DESC].nnz !== '0) begin
-          fail("fault report fields differ from the slot");
+        late = (qstate[q] == ST_ABORTING || qstate[q] == ST_RESETTING) && abort_cycle[q] == cycle;
+        if (job.valid) begin
+          check_dispatch(q, int'(job.slot), job.fields, late);
+          dispatched[q]++;
+        end else begin
+          if (fault.info[FSRC_DESC].qid !== job.qid || fault.info[FSRC_DESC].job !== job.slot
+              || fault.info[FSRC_DESC].row !== '0 || fault.info[FSRC_DESC].nnz !== '0) begin
+            fail("fault report fields differ from the slot");
+          end
+          check_bad(q, int'(job.slot), int'(job.fields.desc_index),
+                    int'(fault.info[FSRC_DESC].code), late);
+          faulted_count[q]++;
         end
-        check_bad(q, int'(job.slot), int'(job.fields.desc_index), int'(fault.info[FSRC_DESC].code));
-        live[q].push_back('{index: job.fields.desc_index, slot: int'(job.slot), bad: 1'b1,
-                          aborted: 1'b0});
+        live[q].push_back('{index: job.fields.desc_index, slot: int'(job.slot),
+                          bad: job.bad_valid, aborted: late});
         expected_next[q]++;
-        faulted_count[q]++;
-        abort_request[q]   = int'(job.fields.desc_index);
-        desc_fault_wait[q] = 1'b1;
+        if (late) begin
+          abort.jobs[q][job.slot] = 1'b1;
+          late_dispatches++;
+        end else if (job.bad_valid) begin
+          abort_request[q]   = int'(job.fields.desc_index);
+          desc_fault_wait[q] = 1'b1;
+        end
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         logic [15:0] outstanding;
@@ -658,6 +668,7 @@ module tb_desc_fetch;
     end
     if (!younger) return;
     abort.jobs[q] = mask;
+    abort_cycle[q] = cycle;
     qstate[q] = ST_ABORTING;
     desc_fault_wait[q] = 1'b0;
     abort_phase[q] = PHASE_DRAIN;
@@ -674,6 +685,22 @@ module tb_desc_fetch;
       bit record_used;
 
       record_used = 1'b0;
+
+      // Abort the older job of a queue in the cycle an outcome of the queue leaves,
+      // as a fault from another unit would
+      if ((dut.out_dispatch || dut.out_fault) && $urandom_range(
+              1, 100
+          ) <= outcome_abort_percent) begin
+        int q;
+
+        q = int'(dut.out_queue);
+        if (abort_phase[q] == PHASE_IDLE && abort_request[q] < 0 && !release_pending[q]
+            && (qstate[q] == ST_ACTIVE || qstate[q] == ST_DISABLED) && live[q].size() != 0
+            && !live[q][0].bad) begin
+          start_abort(q, int'(live[q][0].index));
+        end
+      end
+
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (release_pending[q]) begin
           release_pending[q] = 1'b0;
@@ -705,6 +732,7 @@ module tb_desc_fetch;
           foreach (live[q][i]) live[q][i].aborted = 1'b1;
           abort.jobs[q] = '1;
           abort.flush[q] = 1'b1;
+          abort_cycle[q] = cycle;
           qstate[q] = ST_RESETTING;
           abort_phase[q] = PHASE_RESET_DRAIN;
           abort_wait[q] = $urandom_range(0, 20);
@@ -752,7 +780,8 @@ module tb_desc_fetch;
         for (int j = 0; j < JOB_SLOTS; j++) begin
           bit used;
 
-          used = 1'b0;
+          used = (dut.out_dispatch || dut.out_fault) && int'(dut.out_queue) == q
+              && int'(dut.out_slot) == j;
           foreach (live[q][i]) if (live[q][i].slot == j) used = 1'b1;
           if (!used && $urandom_range(0, 2) != 0) fence_hold[q][j] = $urandom_range(1, fence_max);
         end
@@ -1338,6 +1367,7 @@ module tb_desc_fetch;
     fence_max = 200;
     abort_fence_min = 1;
     abort_fence_max = 400;
+    outcome_abort_percent = 10;
     for (int round = 0; round < 30; round++) begin
       ar_ready_percent = $urandom_range(20, 100);
       r_gap_percent = $urandom_range(0, 70);
@@ -1369,7 +1399,9 @@ module tb_desc_fetch;
     ar_ready_percent = 80;
     r_gap_percent = 20;
     complete_percent = 60;
+    outcome_abort_percent = 0;
     wait_settled("random traffic");
+    if (late_dispatches == 0) fail("no outcome left in the first cycle of an abort");
     auto_post = 1'b0;
     fence_percent = 0;
     abort_fence_max = 0;
@@ -1431,7 +1463,10 @@ module tb_desc_fetch;
     fence_wait_cycles = 0;
     fence_refetches = 0;
     fenced_dispatches = 0;
+    late_dispatches = 0;
+    outcome_abort_percent = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
+      abort_cycle[q] = -1;
       dispatched[q] = 0;
       faulted_count[q] = 0;
       for (int w = 0; w < WINDOWS; w++) win[q][w] = '0;
@@ -1476,6 +1511,7 @@ module tb_desc_fetch;
     $display(
         "desc_fetch: %0d cycles waiting at a fence, %0d dispatches just after one fell, %0d fetched again",
         fence_wait_cycles, fenced_dispatches, fence_refetches);
+    $display("desc_fetch: %0d outcomes left in the first cycle of an abort", late_dispatches);
     if (fenced_dispatches == 0) fail("no dispatch followed a fence");
     $display("PASS: desc_fetch");
     $finish;

@@ -421,7 +421,7 @@ module tb_regs;
     end
     if (addr == A_CTRL) return m_quiesce ? hgm_const("HGM_CTRL_QUIESCE") : 0;
     if (addr == A_STATUS) begin
-      value = in_quiesced ? hgm_const("HGM_STATUS_QUIESCED") : 0;
+      value = (in_quiesced && m_quiesce) ? hgm_const("HGM_STATUS_QUIESCED") : 0;
       value |= hgm_const("HGM_STATUS_IDLE");
       for (int i = 0; i < NUM_QUEUES; i++) begin
         if (!queue_idle(i)) value &= ~hgm_const("HGM_STATUS_IDLE");
@@ -1169,6 +1169,7 @@ module tb_regs;
 
     q = 3;
     qstates = '{QS_ACTIVE, QS_ABORTING, QS_FAULTED, QS_RESETTING, QS_DISABLED};
+    write_check(A_CTRL, hgm_const("HGM_CTRL_QUIESCE"));
     sync();
     in_quiesced = 1'b1;
     drive_inputs();
@@ -1181,6 +1182,7 @@ module tb_regs;
     sync();
     in_quiesced = 1'b0;
     drive_inputs();
+    write_check(A_CTRL, 0);
   endtask
 
   // Doorbell limit against head, with head wrapping through 16 bits
