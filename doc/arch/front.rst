@@ -121,12 +121,12 @@ Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_regs rtl/front.f`` synthesizes the full-size register
-block (110,050 cells) and times it at the slow corner before placement, with
+block (111,166 cells) and times it at the slow corner before placement, with
 the unit port budgets of the layout constraints (an input arrives 625 ps after
 the clock and an output must be ready 625 ps after it). Every output comes from
 a register or a short select of registers, and no path runs from an input to
 an output. The worst path runs from a queue's tail register to ``cfg.tail``
-with +490.2 ps of slack, and no path from ``rst_n`` fails. The lookups end at
+with +490.1 ps of slack, and no path from ``rst_n`` fails. The lookups end at
 their answer registers: a 64-to-1 window select and three 16-to-1 queue
 selects.
 
