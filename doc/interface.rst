@@ -548,7 +548,7 @@ the cycle of the event's handshake.
        While a job dispatched during the abort still drains, the record is
        counted when the queue leaves ABORTING instead
    * - Last R beat of a descriptor read (cycle Y)
-     - A bad descriptor shows ABORTING from Y+13 at the earliest. A good one
+     - A bad descriptor shows ABORTING from Y+14 at the earliest. A good one
        changes no register. ``FETCH`` changes only when the descriptor is
        dropped, from Y+12 at the earliest
    * - Gather R beat (cycle G)
