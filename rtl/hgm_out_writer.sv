@@ -39,6 +39,77 @@ module hgm_out_writer
     SCHED_DROP
   } sched_state_e;
 
+  // Input skids
+
+  logic      ports_live;
+  logic      vec_valid;
+  logic      vec_ready;
+  vec_t      vec_data;
+  vec_info_t vec_info;
+  logic      vec_spare_full;
+  vec_t      vec_spare_data;
+  vec_info_t vec_spare_info;
+  logic      empty_valid;
+  logic      empty_ready;
+  // Gather fields of the metadata are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  meta_t     empty_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      empty_spare_full;
+  meta_t     empty_spare_meta;
+
+  // Gate the internal ports with a registered copy of rst_n. The reset buffer
+  // tree then stays off the port paths, and the extra cycle is harmless
+  // because every unit resets on the same edge.
+  always_ff @(posedge clk) begin
+    ports_live <= rst_n;
+  end
+
+  // Take every final vector and empty slice into a two-entry skid, so that both
+  // readies come from flops. The choice between them and the drop of aborted
+  // items are made at the skid heads.
+  assign final_vec.ready = ports_live && !vec_spare_full;
+  assign empty.ready = ports_live && !empty_spare_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vec_valid <= 1'b0;
+      vec_spare_full <= 1'b0;
+      empty_valid <= 1'b0;
+      empty_spare_full <= 1'b0;
+    end else begin
+      if (vec_ready || !vec_valid) begin
+        vec_valid <= vec_spare_full || (final_vec.valid && ports_live);
+        vec_spare_full <= 1'b0;
+      end else if (final_vec.valid && final_vec.ready) begin
+        vec_spare_full <= 1'b1;
+      end
+      if (empty_ready || !empty_valid) begin
+        empty_valid <= empty_spare_full || (empty.valid && ports_live);
+        empty_spare_full <= 1'b0;
+      end else if (empty.valid && empty.ready) begin
+        empty_spare_full <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vec_ready || !vec_valid) begin
+      vec_data <= vec_spare_full ? vec_spare_data : final_vec.data;
+      vec_info <= vec_spare_full ? vec_spare_info : final_vec.info;
+    end
+    if (final_vec.valid && final_vec.ready && vec_valid && !vec_ready) begin
+      vec_spare_data <= final_vec.data;
+      vec_spare_info <= final_vec.info;
+    end
+    if (empty_ready || !empty_valid) begin
+      empty_meta <= empty_spare_full ? empty_spare_meta : empty.meta;
+    end
+    if (empty.valid && empty.ready && empty_valid && !empty_ready) begin
+      empty_spare_meta <= empty.meta;
+    end
+  end
+
   // Input selection
 
   // Gather fields of the metadata are not needed here
@@ -69,36 +140,28 @@ module hgm_out_writer
   logic                item_out_valid;
   logic                item_out_ready;
   item_t               item_out;
-  logic                ports_live;
 
-  // Gate the internal ports with a registered copy of rst_n. The reset buffer
-  // tree then stays off the port paths, and the extra cycle is harmless
-  // because every unit resets on the same edge.
-  always_ff @(posedge clk) begin
-    ports_live <= rst_n;
-  end
-
-  assign vec_meta = final_vec.info.meta;
-  assign vec_first = (final_vec.info.vec_index == '0);
+  assign vec_meta = vec_info.meta;
+  assign vec_first = (vec_info.vec_index == '0);
   assign vec_aborted = abort.jobs[QUEUE_BITS'(vec_meta.qid)][vec_meta.job];
-  assign empty_aborted = abort.jobs[QUEUE_BITS'(empty.meta.qid)][empty.meta.job];
+  assign empty_aborted = abort.jobs[QUEUE_BITS'(empty_meta.qid)][empty_meta.job];
 
   // Close an open request whose job was aborted, so that its slice can be dropped whole.
   // The marker waits for room in the item queue, because the scheduler pairs every
   // closed slice with its terminal item.
   assign abandon_now = in_open && abort.jobs[QUEUE_BITS'(in_qid)][in_job];
   assign abandon_fire = abandon_now && item_in_ready;
-  assign take_empty = !in_open && empty.valid && (prefer_empty || !final_vec.valid);
+  assign take_empty = !in_open && empty_valid && (prefer_empty || !vec_valid);
 
-  assign final_vec.ready = ports_live && item_in_ready && !abandon_now && !take_empty && !lookup_hold;
-  assign empty.ready = ports_live && item_in_ready && take_empty && !lookup_hold;
+  assign vec_ready = item_in_ready && !abandon_now && !take_empty && !lookup_hold;
+  assign empty_ready = item_in_ready && take_empty && !lookup_hold;
 
-  assign vec_take = final_vec.valid && final_vec.ready;
-  assign empty_take = empty.valid && empty.ready;
+  assign vec_take = vec_valid && vec_ready;
+  assign empty_take = empty_valid && empty_ready;
   assign vec_keep = vec_take && (vec_first ? !vec_aborted : in_open);
   assign empty_keep = empty_take && !empty_aborted;
   assign slice_start = (vec_take && vec_first && !vec_aborted) || empty_keep;
-  assign slice_close = (vec_keep && final_vec.info.last_vec) || empty_keep || abandon_fire;
+  assign slice_close = (vec_keep && vec_info.last_vec) || empty_keep || abandon_fire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,10 +174,10 @@ module hgm_out_writer
         in_open <= 1'b0;
       end else if (vec_take) begin
         if (vec_first) begin
-          in_open <= !vec_aborted && !final_vec.info.last_vec;
+          in_open <= !vec_aborted && !vec_info.last_vec;
           in_qid  <= vec_meta.qid;
           in_job  <= vec_meta.job;
-        end else if (final_vec.info.last_vec) begin
+        end else if (vec_info.last_vec) begin
           in_open <= 1'b0;
         end
       end
@@ -129,12 +192,12 @@ module hgm_out_writer
   // Queue the item
   always_comb begin
     item_in_valid = abandon_now || vec_keep || empty_keep;
-    item_in.data = final_vec.data;
-    item_in.vec_index = final_vec.info.vec_index;
+    item_in.data = vec_data;
+    item_in.vec_index = vec_info.vec_index;
     item_in.terminal = 1'b1;
     item_in.empty = 1'b0;
     if (!abandon_now && vec_keep) begin
-      item_in.terminal = final_vec.info.last_vec;
+      item_in.terminal = vec_info.last_vec;
     end else if (!abandon_now) begin
       item_in.empty = 1'b1;
     end
@@ -159,7 +222,7 @@ module hgm_out_writer
     if (!rst_n) begin
       free.acc_valid <= 1'b0;
     end else begin
-      free.acc_valid <= vec_take && final_vec.info.last_vec && vec_meta.last;
+      free.acc_valid <= vec_take && vec_info.last_vec && vec_meta.last;
     end
   end
 
@@ -191,15 +254,15 @@ module hgm_out_writer
 
   always_comb begin
     if (empty_take) begin
-      prep_req.qid = empty.meta.qid;
-      prep_req.job = empty.meta.job;
-      prep_req.row = empty.meta.row;
-      prep_req.slice = empty.meta.slice;
-      prep_req.elems = empty.meta.elems;
+      prep_req.qid = empty_meta.qid;
+      prep_req.job = empty_meta.job;
+      prep_req.row = empty_meta.row;
+      prep_req.slice = empty_meta.slice;
+      prep_req.elems = empty_meta.elems;
       prep_req.mean = 1'b0;
       prep_req.empty = 1'b1;
-      prep_req.out_fmt = empty.meta.out_fmt;
-      prep_nnz = empty.meta.row_nnz;
+      prep_req.out_fmt = empty_meta.out_fmt;
+      prep_nnz = empty_meta.row_nnz;
     end else begin
       prep_req.qid = vec_meta.qid;
       prep_req.job = vec_meta.job;
@@ -701,12 +764,37 @@ module hgm_out_writer
   // Drain report
 
   logic [NUM_QUEUES-1:0] drained;
+  logic [NUM_QUEUES-1:0] drained_next;
+  logic [NUM_QUEUES-1:0] skid_held;
+
+  // Skid entries of aborted jobs
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      skid_held[q] =
+          (vec_valid && vec_info.meta.qid == QUEUE_W'(q) && abort.jobs[q][vec_info.meta.job])
+          || (vec_spare_full && vec_spare_info.meta.qid == QUEUE_W'(q)
+              && abort.jobs[q][vec_spare_info.meta.job])
+          || (empty_valid && empty_meta.qid == QUEUE_W'(q) && abort.jobs[q][empty_meta.job])
+          || (empty_spare_full && empty_spare_meta.qid == QUEUE_W'(q)
+              && abort.jobs[q][empty_spare_meta.job]);
+    end
+  end
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      drained[q] = ((~abort.jobs[q] | pending_zero[q]) == '1)
-                 && !(in_open && in_qid == QUEUE_W'(q) && abort.jobs[q][in_job])
-                 && !(abort.flush[q] && record_busy[q]);
+      drained_next[q] = ((~abort.jobs[q] | pending_zero[q]) == '1)
+                      && !(in_open && in_qid == QUEUE_W'(q) && abort.jobs[q][in_job])
+                      && !skid_held[q]
+                      && !(abort.flush[q] && record_busy[q]);
+    end
+  end
+
+  // Register the report, so that it lags the present condition by exactly one cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained <= '1;
+    end else begin
+      drained <= drained_next;
     end
   end
 

@@ -5,9 +5,11 @@ The output writer (``hgm_out_writer``) turns final vectors and empty row slices
 into writes on the memory port, counts the B responses of every job and writes
 the completion and fault records. It is a chain of decoupled stages:
 
-#. The input stage takes one final vector or one empty slice per cycle and
-   places it in the item queue, a 64-entry RAM queue. The first item of every
-   row slice also enters the slice preparation pipeline.
+#. The input stage takes final vectors and empty slices into a two-entry skid
+   each, so that ``final_vec.ready`` and ``empty.ready`` come from flops. From
+   the skid heads it places one item per cycle in the item queue, a 64-entry
+   RAM queue. The first item of every row slice also enters the slice
+   preparation pipeline.
 #. Slice preparation computes the binary32 reciprocal of the row count and the
    slice address ``out_addr + row * out_stride + 256 * slice * osize``, where
    ``osize`` is 4 for FP32 and 2 for BF16 output. It takes 32 cycles and
@@ -39,8 +41,8 @@ the wrapper maps them to register-file macros.
 
 Slice reads come at a fixed time and go first. The record builder reads the
 table in a cycle without a slice read. If its read is refused, new final
-vectors and empty slices are held at the input (``lookup_hold``) from the next
-cycle until the read is made, and because a slice read follows its slice start by the reciprocal
+vectors and empty slices are held in the input skids (``lookup_hold``) from
+the next cycle until the read is made, and because a slice read follows its slice start by the reciprocal
 latency, a free cycle comes within 32 cycles. A record is read once per job,
 so the hold is rare and short.
 
@@ -185,15 +187,20 @@ write is not reported.
 Abort
 ^^^^^
 
-While ``abort.jobs[q][j]`` is set, new slices of that job are dropped at the
-input. A slice that is open when the abort arrives is closed with a marker and
+While ``abort.jobs[q][j]`` is set, new slices of that job are dropped as they
+leave the input skids. The readies never depend on ``abort.jobs``, so an
+aborted vector is always taken first and dropped afterwards. A slice that is open when the abort arrives is closed with a marker and
 then dropped whole by the scheduler, so no burst is ever started for part of a
 slice. The marker is an item like any other. While the item queue is full the
 slice stays open and no final vector is taken, because the scheduler pairs
 each slice with the items up to its terminal one. Slices that already have their AW issued are written completely.
-``abort.drained[DRAIN_OUT][q]`` is high when no slice of an aborted job of the
-queue is queued, open or waiting for a B response. During a queue reset it
-also waits for a record of that queue that is still in flight.
+
+``abort.drained[DRAIN_OUT][q]`` is driven from a register that is set by
+reset. Its next value is high when no item of an aborted job of the queue is
+in an input skid and no slice of such a job is queued, open or waiting for a B
+response. During a queue reset it also waits for a record of that queue that
+is still in flight. The report therefore lags the writer's own state by one
+cycle, as the reports of the other units do.
 
 Synthesis and timing
 ^^^^^^^^^^^^^^^^^^^^
@@ -243,9 +250,41 @@ totals differ a little from the flat run.
 
 The hierarchical run has a worst setup slack of +473.3 ps, on a path from the
 ``final_vec.valid`` input through the choice between a final vector and an
-empty slice to the normalized divisor of the reciprocal. It predates the last
-change to the job table, which takes the zero flag of a dispatched job from its
-row count and only shortens a path.
+empty slice to the normalized divisor of the reciprocal. It predates the input
+skids and the last change to the job table, which takes the zero flag of a
+dispatched job from its row count and only shortens a path.
+
+The unit port budgets of ``syn/constraint.sdc`` (inputs arrive 625 ps after
+the clock and outputs are due 625 ps after it) are checked with the
+multipliers black-boxed from their own run:
+
+.. code-block:: console
+
+   $ JOBS=2 bash syn/unit_timing.sh hgm_out_fmul rtl/out.f
+   $ BLACKBOXES=hgm_out_fmul JOBS=2 bash syn/unit_timing.sh hgm_out_writer rtl/out.f
+
+.. list-table:: Unit timing with port budgets
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst setup slack
+     - Failing outputs
+   * - ``hgm_out_fmul``
+     - 4,049
+     - 514
+     - +525.5 ps
+     - none
+   * - ``hgm_out_writer``, eight multipliers included
+     - 95,457
+     - 19,009
+     - +146.0 ps
+     - none
+
+The worst path of the writer runs from the ``job.fields`` input into the
+``remaining`` counter of the job table, the worst path to an output port has
++281.4 ps, and no reset endpoint fails.
 
 Fault manager
 ~~~~~~~~~~~~~

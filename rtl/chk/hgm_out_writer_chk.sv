@@ -33,20 +33,27 @@ module hgm_out_writer_chk
     input logic       [   QUEUE_W-1:0] done_queue,
     input logic       [   JSLOT_W-1:0] done_job,
     input logic                        done_fault,
-    input logic       [ JOB_SLOTS-1:0] abort_jobs    [NUM_QUEUES],
+    input logic       [ JOB_SLOTS-1:0] abort_jobs      [NUM_QUEUES],
     input logic       [NUM_QUEUES-1:0] release_q,
     input logic                        commit_go,
     input logic                        record_go,
     input slice_t                      slice,
     input logic       [    ADDR_W-1:0] record_addr,
     input logic       [   QUEUE_W-1:0] record_qid,
-    input queue_cfg_t                  qcfg          [NUM_QUEUES],
+    input queue_cfg_t                  qcfg            [NUM_QUEUES],
     input logic                        prep_valid,
     input logic                        slice_in_ready,
     input logic                        in_open,
     input logic                        item_in_valid,
     input logic                        item_in_ready,
-    input item_t                       item_in
+    input item_t                       item_in,
+    input logic                        vec_head_valid,
+    input vec_info_t                   vec_head_info,
+    input logic                        vec_spare_full,
+    input logic                        empty_head_valid,
+    input meta_t                       empty_head_meta,
+    input logic                        empty_spare_full,
+    input logic       [NUM_QUEUES-1:0] drained
 );
 
   localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -245,48 +252,87 @@ module hgm_out_writer_chk
       vec_info.vec_index == last_info.vec_index + 1'b1 && vec_info.meta.qid == last_info.meta.qid
       && vec_info.meta.row == last_info.meta.row && vec_info.meta.slice == last_info.meta.slice);
 
+  // Input skids fill their spare entry only behind a waiting head
+  a_vec_skid_order :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_spare_full |-> vec_head_valid);
+  a_empty_skid_order :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_spare_full |-> empty_head_valid);
+
+  // The drain report leaves reset high and stays low in the cycle after a skid head
+  // of an aborted job
+  logic                  head_held;
+  logic [QUEUE_BITS-1:0] head_held_qid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_held <= 1'b0;
+    end else begin
+      head_held <= 1'b0;
+      if (vec_head_valid && abort_jobs[QUEUE_BITS'(vec_head_info.meta.qid)][vec_head_info.meta.job]) begin
+        head_held <= 1'b1;
+        head_held_qid <= QUEUE_BITS'(vec_head_info.meta.qid);
+      end else if (empty_head_valid
+                   && abort_jobs[QUEUE_BITS'(empty_head_meta.qid)][empty_head_meta.job]) begin
+        head_held <= 1'b1;
+        head_held_qid <= QUEUE_BITS'(empty_head_meta.qid);
+      end
+    end
+  end
+
+  a_drained_after_reset :
+  assert property (@(posedge clk) !rst_n |=> drained == '1);
+  a_drained_skid_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_held |-> !drained[head_held_qid]);
+
 endmodule
 
 bind hgm_out_writer hgm_out_writer_chk #(
     .NUM_QUEUES(NUM_QUEUES)
 ) u_out_writer_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .aw_valid      (mem_wr.aw_valid),
-    .aw_ready      (mem_wr.aw_ready),
-    .aw_addr       (mem_wr.aw_addr),
-    .aw_len        (mem_wr.aw_len),
-    .aw_tag        (mem_wr.aw_tag),
-    .w_valid       (mem_wr.w_valid),
-    .w_ready       (mem_wr.w_ready),
-    .w_data        (mem_wr.w_data),
-    .w_strb        (mem_wr.w_strb),
-    .w_last        (mem_wr.w_last),
-    .vec_valid     (final_vec.valid),
-    .vec_ready     (final_vec.ready),
-    .vec_info      (final_vec.info),
-    .empty_valid   (empty.valid),
-    .empty_ready   (empty.ready),
-    .job_valid     (job.valid),
-    .job_qid       (job.qid),
-    .job_slot      (job.slot),
-    .job_fields    (job.fields),
-    .done_valid    (record.done_valid),
-    .done_queue    (record.done_queue),
-    .done_job      (record.done_job),
-    .done_fault    (record.done_fault),
-    .abort_jobs    (abort.jobs),
-    .release_q     (abort.release_q),
-    .commit_go     (commit_go),
-    .record_go     (record_go),
-    .slice         (slice),
-    .record_addr   (record_pending_addr),
-    .record_qid    (record_pending_qid),
-    .qcfg          (cfg.qcfg),
-    .prep_valid    (prep_out_valid),
-    .slice_in_ready(slice_in_ready),
-    .in_open       (in_open),
-    .item_in_valid (item_in_valid),
-    .item_in_ready (item_in_ready),
-    .item_in       (item_in)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .aw_valid        (mem_wr.aw_valid),
+    .aw_ready        (mem_wr.aw_ready),
+    .aw_addr         (mem_wr.aw_addr),
+    .aw_len          (mem_wr.aw_len),
+    .aw_tag          (mem_wr.aw_tag),
+    .w_valid         (mem_wr.w_valid),
+    .w_ready         (mem_wr.w_ready),
+    .w_data          (mem_wr.w_data),
+    .w_strb          (mem_wr.w_strb),
+    .w_last          (mem_wr.w_last),
+    .vec_valid       (final_vec.valid),
+    .vec_ready       (final_vec.ready),
+    .vec_info        (final_vec.info),
+    .empty_valid     (empty.valid),
+    .empty_ready     (empty.ready),
+    .job_valid       (job.valid),
+    .job_qid         (job.qid),
+    .job_slot        (job.slot),
+    .job_fields      (job.fields),
+    .done_valid      (record.done_valid),
+    .done_queue      (record.done_queue),
+    .done_job        (record.done_job),
+    .done_fault      (record.done_fault),
+    .abort_jobs      (abort.jobs),
+    .release_q       (abort.release_q),
+    .commit_go       (commit_go),
+    .record_go       (record_go),
+    .slice           (slice),
+    .record_addr     (record_pending_addr),
+    .record_qid      (record_pending_qid),
+    .qcfg            (cfg.qcfg),
+    .prep_valid      (prep_out_valid),
+    .slice_in_ready  (slice_in_ready),
+    .in_open         (in_open),
+    .item_in_valid   (item_in_valid),
+    .item_in_ready   (item_in_ready),
+    .item_in         (item_in),
+    .vec_head_valid  (vec_valid),
+    .vec_head_info   (vec_info),
+    .vec_spare_full  (vec_spare_full),
+    .empty_head_valid(empty_valid),
+    .empty_head_meta (empty_meta),
+    .empty_spare_full(empty_spare_full),
+    .drained         (drained)
 );
