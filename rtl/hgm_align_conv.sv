@@ -89,20 +89,59 @@ module hgm_align_conv
     ports_live <= rst_n;
   end
 
-  assign beat.ready = ports_live && (!in_full || consume);
+  // Skid entry in front of the input register. beat.ready is the empty
+  // spare flop alone, so neither the due logic nor abort.jobs reaches the
+  // port. A beat of an aborted job is taken like any other and dropped from
+  // the input register.
+  logic spare_full;
+  meta_t spare_meta;
+  logic [BEATS_W-1:0] spare_index;
+  logic [GATHER_DATA_W-1:0] spare_data;
+  logic take;
+  logic in_free;
+  logic in_load;
+  meta_t load_meta;
+  logic [BEATS_W-1:0] load_index;
+  logic [GATHER_DATA_W-1:0] load_data;
+
+  assign beat.ready = ports_live && !spare_full;
+  assign take = beat.valid && beat.ready;
+  assign in_free = !in_full || consume;
+  assign in_load = in_free && (spare_full || take);
+  assign load_meta = spare_full ? spare_meta : beat.info.meta;
+  assign load_index = spare_full ? spare_index : beat.info.index;
+  assign load_data = spare_full ? spare_data : beat.data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_full <= 1'b0;
-    end else if (!in_full || consume) begin
-      in_full <= beat.valid && ports_live;
+      spare_full <= 1'b0;
+    end else if (spare_full) begin
+      spare_full <= !in_free;
+    end else begin
+      spare_full <= take && !in_free;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat.valid && beat.ready) begin
-      in_meta  <= beat.info.meta;
-      in_index <= beat.info.index;
+    if (take && !spare_full) begin
+      spare_meta  <= beat.info.meta;
+      spare_index <= beat.info.index;
+      spare_data  <= beat.data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_full <= 1'b0;
+    end else if (in_free) begin
+      in_full <= spare_full || take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_load) begin
+      in_meta  <= load_meta;
+      in_index <= load_index;
     end
   end
 
@@ -205,7 +244,7 @@ module hgm_align_conv
 
     for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_word
       assign beat_bits[word*SLICE_BITS+:SLICE_BITS] =
-          beat.data[word*WORD_BITS+slice*SLICE_BITS+:SLICE_BITS];
+          load_data[word*WORD_BITS+slice*SLICE_BITS+:SLICE_BITS];
       assign in_data[word*WORD_BITS+slice*SLICE_BITS+:SLICE_BITS] =
           in_bits[word*SLICE_BITS+:SLICE_BITS];
     end
@@ -222,7 +261,7 @@ module hgm_align_conv
         .WORD_SHIFT_W(WORD_SHIFT_W)
     ) u_realign (
         .clk       (clk),
-        .load      (beat.valid && beat.ready),
+        .load      (in_load),
         .shift     (consume),
         .extract   (extract_advance),
         .start_word(start_word),
@@ -440,6 +479,9 @@ module hgm_align_conv
           abort_jobs[q][beat.info.meta.job]) begin
         holds_aborted[q] = 1'b1;
       end
+      if (spare_full && spare_meta.qid == QUEUE_W'(q) && abort_jobs[q][spare_meta.job]) begin
+        holds_aborted[q] = 1'b1;
+      end
       if (in_full && meta.qid == QUEUE_W'(q) && abort_jobs[q][meta.job]) begin
         holds_aborted[q] = 1'b1;
       end
@@ -459,6 +501,17 @@ module hgm_align_conv
     end
   end
 
-  assign abort.drained[DRAIN_ALIGN] = ~holds_aborted;
+  // Register the report with no other lag, after reset reporting nothing held
+  logic [NUM_QUEUES-1:0] drained_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained_q <= '1;
+    end else begin
+      drained_q <= ~holds_aborted;
+    end
+  end
+
+  assign abort.drained[DRAIN_ALIGN] = drained_q;
 
 endmodule

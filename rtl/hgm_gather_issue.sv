@@ -580,6 +580,17 @@ module hgm_gather_issue
     end
   end
 
-  assign abort.drained[DRAIN_GATHER] = drained;
+  // Register the report with no other lag, after reset reporting nothing held
+  logic [NUM_QUEUES-1:0] drained_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained_q <= '1;
+    end else begin
+      drained_q <= drained;
+    end
+  end
+
+  assign abort.drained[DRAIN_GATHER] = drained_q;
 
 endmodule

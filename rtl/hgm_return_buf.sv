@@ -336,6 +336,8 @@ module hgm_return_buf
   // Count ring slots and released beats
   job_index_t out_owner;
   logic [PATH_BITS-1:0] in_path[JOBS];
+  logic [RING_BITS-1:0] ring_next[JOBS];
+  logic [JOBS-1:0] ring_held;
 
   assign out_owner = {out_info.meta.qid[QUEUE_BITS-1:0], out_info.meta.job};
 
@@ -345,25 +347,32 @@ module hgm_return_buf
     logic path_up;
     logic path_down;
 
-    assign ring_up   = burst.valid && write_owner == job_index_t'(k);
+    assign ring_up = burst.valid && write_owner == job_index_t'(k);
     assign ring_down = decide_valid && decide_owner == job_index_t'(k);
-    assign path_up   = decide_push && decide_owner == job_index_t'(k);
+    assign path_up = decide_push && decide_owner == job_index_t'(k);
     assign path_down = out_take && out_owner == job_index_t'(k);
+
+    assign ring_next[k] = ring_count[k] + (ring_up ? RING_BITS'(burst.entry.beats) : '0)
+        - RING_BITS'(ring_down);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         ring_count[k] <= '0;
         in_path[k] <= '0;
+        ring_held[k] <= 1'b0;
       end else begin
-        ring_count[k] <= ring_count[k] + (ring_up ? RING_BITS'(burst.entry.beats) : '0)
-            - RING_BITS'(ring_down);
+        ring_count[k] <= ring_next[k];
         in_path[k] <= in_path[k] + PATH_BITS'(path_up) - PATH_BITS'(path_down);
+        ring_held[k] <= ring_next[k] != '0;
       end
     end
   end
 
   // Report fence and drain
+  // The fence flop holds exactly ring_count != 0, with no lag. The drain
+  // report is registered from this cycle's condition, reset to nothing held.
   logic [NUM_QUEUES-1:0] drained;
+  logic [NUM_QUEUES-1:0] drained_q;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic [JOB_SLOTS-1:0] job_clear;
@@ -371,14 +380,22 @@ module hgm_return_buf
     for (genvar j = 0; j < JOB_SLOTS; j++) begin : g_job
       localparam int K = q * JOB_SLOTS + j;
 
-      assign abort.fence[q][j] = ring_count[K] != '0;
+      assign abort.fence[q][j] = ring_held[K];
       assign job_clear[j] = !abort_mask[K] || (!job_live[K] && in_path[K] == '0);
     end
 
     assign drained[q] = &job_clear;
   end
 
-  assign abort.drained[DRAIN_RETURN] = drained;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained_q <= '1;
+    end else begin
+      drained_q <= drained;
+    end
+  end
+
+  assign abort.drained[DRAIN_RETURN] = drained_q;
 
   // Drive free pulses and faults
   assign free.beat_valid = land_valid;

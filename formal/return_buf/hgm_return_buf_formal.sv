@@ -194,14 +194,29 @@ module hgm_return_buf_formal
   end
 
   // End an abort only once the return buffer is drained and the issuer has
-  // sent the AR of every burst of the queue, as the fault manager would
+  // sent the AR of every burst of the queue, as the fault manager would. The
+  // drain report is registered, so it is read only after the abort has been
+  // held unchanged for a cycle.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic open_here;
     logic unsent_here;
+    logic [JOB_SLOTS-1:0] abort_prev;
+    logic flush_prev;
+    logic steady;
 
-    assign open_here = request_open && int'(request_queue) == q;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        abort_prev <= '0;
+        flush_prev <= 1'b0;
+      end else begin
+        abort_prev <= abort_held[q];
+        flush_prev <= flush_held[q];
+      end
+    end
+
+    assign steady = abort_prev == abort_held[q] && flush_prev == flush_held[q];
     assign release_now[q] = ABORTS && release_pick[q] && (|abort_held[q] || flush_held[q])
-        && abort.drained[DRAIN_RETURN][q] && !open_here && !unsent_here;
+        && steady && abort.drained[DRAIN_RETURN][q] && !open_here && !unsent_here;
 
     always_comb begin
       unsent_here = 1'b0;

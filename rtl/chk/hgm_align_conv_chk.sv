@@ -14,6 +14,7 @@ module hgm_align_conv_chk
     input logic                                       emit,
     input logic                                       consume,
     input logic                                       in_full,
+    input logic                                       spare_full,
     input logic       [  LAST_STAGE:1]                stage_valid,
     input logic       [     LANES-1:0]                lane_valid,
     input logic                                       beat_valid,
@@ -43,6 +44,15 @@ module hgm_align_conv_chk
   // Only a registered beat is consumed
   a_consume_full :
   assert property (@(posedge clk) disable iff (!rst_n) consume |-> in_full);
+
+  // The skid entry fills only behind a held input register
+  a_spare_behind_full :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_full |-> in_full);
+
+  // A beat is taken whenever the skid entry is empty, from the second cycle
+  // after reset
+  a_ready_when_spare_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !spare_full && $past(rst_n) |-> beat_ready);
 
   // A beat is taken whenever the input register is empty, from the second
   // cycle after reset
@@ -117,6 +127,7 @@ bind hgm_align_conv hgm_align_conv_chk #(
     .emit        (emit),
     .consume     (consume),
     .in_full     (in_full),
+    .spare_full  (spare_full),
     .stage_valid (stage_valid),
     .lane_valid  (lane_valid),
     .beat_valid  (beat.valid),

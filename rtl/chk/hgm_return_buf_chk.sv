@@ -433,11 +433,22 @@ module hgm_return_buf_chk
 
   // Find the drain and fence state of each queue. A dead mark or an abort
   // counts against the drain report only after a cycle or two, because the
-  // buffer registers both before it reports.
+  // buffer registers both before it reports. The report itself is registered,
+  // so it is checked against the state of the cycle before.
   logic [NUM_QUEUES-1:0] dead_waiting;
   logic [NUM_QUEUES-1:0] aborted_waiting;
+  logic [NUM_QUEUES-1:0] undrained;
+  logic [NUM_QUEUES-1:0] undrained_prev;
   logic [NUM_QUEUES-1:0] drain_ok;
   logic [NUM_QUEUES-1:0] fence_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      undrained_prev <= '0;
+    end else begin
+      undrained_prev <= undrained;
+    end
+  end
 
   always_comb begin
     dead_waiting = '0;
@@ -454,8 +465,9 @@ module hgm_return_buf_chk
       end
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      drain_ok[q] = !(abort_drained[q] && |held[q] && (dead_waiting[q] || aborted_waiting[q]));
-      fence_ok[q] = 1'b1;
+      undrained[q] = |held[q] && (dead_waiting[q] || aborted_waiting[q]);
+      drain_ok[q]  = !(abort_drained[q] && undrained_prev[q]);
+      fence_ok[q]  = 1'b1;
       for (int j = 0; j < JOB_SLOTS; j++) begin
         if (abort_fence[q][j] != (job_slots[q][j]
             != (SLOT_BITS + 1)'(pass && int'(head_queue) == q && int'(head_job) == j))) begin

@@ -76,6 +76,8 @@ module tb_gather_issue;
   fault_t exp_faults[$];
   int write_cycle[TAGS];
   int held[NQ][JOB_SLOTS];
+  bit busy_prev[NQ];
+  int held_prev[NQ];
 
   // Return buffer side of the ID pool: IDs in use, their free times, and the
   // order the pool must hand them out again
@@ -310,6 +312,7 @@ module tb_gather_issue;
       grant.valid <= 1'b0;
       free.tag_valid <= 1'b0;
       last_progress = cycle;
+      for (int q = 0; q < NQ; q++) busy_prev[q] = 0;
     end else begin
       // Freed IDs go back to the arbiter count and to the end of the pool order
       if (free.tag_valid) begin
@@ -321,21 +324,23 @@ module tb_gather_issue;
         in_flight--;
       end
 
-      // Drain report follows what the issuer still holds
+      // Drain report follows what the issuer held a cycle earlier
       for (int q = 0; q < NQ; q++) begin
         bit busy;
         busy = 0;
         for (int j = 0; j < JOB_SLOTS; j++) begin
           if (abort.jobs[q][j] && held[q][j] != 0) busy = 1;
         end
-        if (abort.drained[DRAIN_GATHER][q] == busy) begin
+        if (abort.drained[DRAIN_GATHER][q] == busy_prev[q]) begin
           fail($sformatf(
-               "queue %0d drained %b with %0d held",
+               "queue %0d drained %b with %0d held a cycle earlier",
                q,
                abort.drained[DRAIN_GATHER][q],
-               held[q][0] + held[q][1]
+               held_prev[q]
                ));
         end
+        busy_prev[q] = busy;
+        held_prev[q] = held[q][0] + held[q][1];
       end
 
       // Burst-table writes take the next ID of the pool, fresh ones first

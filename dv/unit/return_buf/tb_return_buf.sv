@@ -136,6 +136,8 @@ module tb_return_buf;
   int late_grants[NJOBS];
   int offered_after[NJOBS];
   bit drained_seen[NQ];
+  bit applied_prev[NQ][JOB_SLOTS];
+  bit issuing_prev[NQ];
   bit blocked[NJOBS];
   int sched_abort_cycle;
   int sched_abort_job;
@@ -507,11 +509,12 @@ module tb_return_buf;
     if (exp_fault_due.size() != 0 && exp_fault_due[0] < seen) fail("fault missing");
   endtask
 
-  // Check the drain report
+  // Check the drain report, which the buffer registers, against the abort
+  // and the IDs of the cycle before
   task automatic check_drain(int seen);
     for (int q = 0; q < NQ; q++) begin
       bit held;
-      held = applied(q, 0) || applied(q, 1);
+      held = applied_prev[q][0] || applied_prev[q][1];
       if (!held) begin
         if (!abort.drained[DRAIN_RETURN][q])
           fail($sformatf("queue %0d not drained without abort", q));
@@ -520,14 +523,17 @@ module tb_return_buf;
       if (!abort.drained[DRAIN_RETURN][q]) continue;
       for (int t = 0; t < TAGS; t++) begin
         int b;
-        if (id_write_cycle[t] < 0 || id_write_cycle[t] > seen - 1) continue;
+        if (id_write_cycle[t] < 0 || id_write_cycle[t] > seen - 2) continue;
         b = id_burst[t] % BURSTS;
-        if (bu_queue[b] != q || !applied(q, bu_job[b])) continue;
-        if (id_live[t] || id_done_cycle[t] > seen - 2) begin
+        if (bu_queue[b] != q || !applied_prev[q][bu_job[b]]) continue;
+        if (id_live[t] || id_done_cycle[t] > seen - 3) begin
           fail($sformatf("queue %0d drained with ID %0d outstanding", q, t));
         end
       end
       drained_seen[q] = 1;
+    end
+    for (int q = 0; q < NQ; q++) begin
+      for (int j = 0; j < JOB_SLOTS; j++) applied_prev[q][j] = applied(q, j);
     end
   endtask
 
@@ -622,10 +628,15 @@ module tb_return_buf;
   endtask
 
   // Release drained aborts
-  // The job slot then takes no grant until its fence falls.
+  // The job slot then takes no grant until its fence falls. The drain report
+  // is registered, so it is read together with the issuer's state of the
+  // cycle before, as the fault manager reads every unit's report.
   task automatic release_aborts();
     for (int q = 0; q < NQ; q++) begin
       bit issuing;
+      bit issuing_before;
+      issuing_before  = issuing_prev[q];
+      issuing_prev[q] = 0;
       if (!(flush_held[q] || abort_held[q][0] || abort_held[q][1])) continue;
       abort_hold_cycles[q]++;
       issuing = 0;
@@ -639,7 +650,9 @@ module tb_return_buf;
         b = ar_queue[i] % BURSTS;
         if (bu_queue[b] == q && aborted(q, bu_job[b])) issuing = 1;
       end
-      if (auto_release && abort.drained[DRAIN_RETURN][q] && !issuing && late_grants[job_of(
+      issuing_prev[q] = issuing;
+      if (auto_release && abort.drained[DRAIN_RETURN][q] && !issuing && !issuing_before
+          && late_grants[job_of(
               q, 0
           )] == 0 && late_grants[job_of(
               q, 1
@@ -964,6 +977,9 @@ module tb_return_buf;
       check_outputs();
     end else begin
       if (rready) fail("rready high in reset");
+      for (int q = 0; q < NQ; q++) begin
+        for (int j = 0; j < JOB_SLOTS; j++) applied_prev[q][j] = 0;
+      end
     end
     // The beat port is gated by a registered copy of rst_n, so it is checked
     // from the edge after rst_n is sampled low
@@ -1143,6 +1159,7 @@ module tb_return_buf;
     wait_cycles(10);
     abort_held[3][1] = 1;
     abort_hold_cycles[3] = 0;
+    @(negedge clk);
     for (int i = 0; i < 50; i++) begin
       @(negedge clk);
       if (abort.drained[DRAIN_RETURN][3]) fail("drained while released beats are held");
