@@ -214,6 +214,7 @@ module hgm_return_buf_formal
       end
     end
 
+    assign open_here = request_open && int'(request_queue) == q;
     assign steady = abort_prev == abort_held[q] && flush_prev == flush_held[q];
     assign release_now[q] = ABORTS && release_pick[q] && (|abort_held[q] || flush_held[q])
         && steady && abort.drained[DRAIN_RETURN][q] && !open_here && !unsent_here;

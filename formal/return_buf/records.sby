@@ -1,7 +1,7 @@
-# Bounded model check, 13 cycles from reset
+# Bounded model check, 14 cycles from reset
 [options]
 mode bmc
-depth 13
+depth 14
 
 [engines]
 smtbmc bitwuzla

@@ -25,7 +25,7 @@ mid-traffic are covered (except in `records_long`).
 | Memory | Any armed ID with beats left, in any order across IDs, with any response and one or two data bits. `m_gather_rlast` is correct, except in `unknown_id`, where the ID and `m_gather_rlast` are free |
 | Consumer | `beat.ready` is free |
 | Jobs | A job is dispatched into a job slot only while `abort.fence` of that slot is low and no abort of it is held. It may end at any time outside an abort |
-| Aborts | `abort.jobs` rises only for a job slot that holds a job, `abort.flush` at any time. Both are held until the harness ends the queue's abort, which it may do only while `abort.drained[DRAIN_RETURN]` is high and the queue has no burst waiting for its AR |
+| Aborts | `abort.jobs` rises only for a job slot that holds a job, `abort.flush` at any time. Both are held until the harness ends the queue's abort, which it may do only while `abort.drained[DRAIN_RETURN]` is high, the queue's `abort.jobs` and `abort.flush` have not changed since the cycle before, and the queue has no burst waiting for its AR. The report is a register, so a new abort shows in it one cycle late, as the fault manager allows for |
 
 Unreset registers and RAM words start at zero, so Yosys can remove the data
 bits that stay constant. Every slot and ID is written before the design or the
@@ -44,7 +44,7 @@ as passed in the cycle before its `free.slot_valid`.
 | `a_reuse_*` | `id_reuse` | An ID returns to the pool only after every beat of its burst has been accepted and has landed |
 | `a_free_*` | `id_free` | `free.tag_valid` pulses exactly once per burst, 2 cycles after its last beat, with its ID |
 | `a_record_*` | `records`, `records_long` | Every beat on `beat` is the next live record in ring order, with its data, `meta_t` and index. A record is live when it has no error beat, its job was not under abort when it passed the head, and no abort of its job slot began after it was written. No beat is offered after an abort of its job has ended. `abort.fence` is high exactly while the ring holds a slot of the job slot |
-| `a_drain_*` | `drain` | `abort.drained[DRAIN_RETURN]` is low while the queue has a dead ID with beats to come or a released beat of a job under abort |
+| `a_drain_*` | `drain` | `abort.drained[DRAIN_RETURN]` is low in the cycle after one in which the queue had a dead ID with beats to come or a released beat of a job under abort |
 | `a_event_*` | `unknown_id` | `free.beat_valid` and `status.beat_event` follow every landed beat, `status.gather_id_error` every beat of an ID that is not outstanding and every wrong `m_gather_rlast`, and the fault follows every error beat of a live ID with its queue, job and row |
 | `a_progress_*` | `progress` | While the consumer stalls at most 2 cycles and the head slot's beat comes within 3 cycles, a slot passes within 12 cycles and a released beat leaves within 6 |
 | `a_write_*` | none | Checks of the issuer and the arbiter. The harness keeps to them, so they run only in simulation |
@@ -58,24 +58,24 @@ registers, which these proofs do not read.
 
 | Proof | Depth (cycles) | Result | Time |
 |-------|----------------|--------|------|
-| `slots.sby` | 14 | Pass | 204 s |
-| `records.sby` | 13 | Pass | 195 s |
-| `records_long.sby` (4 slots, 2 IDs, one-beat bursts, no reset) | 18 | Pass | 313 s |
-| `id_reuse.sby` | 18 | Pass | 68 s |
-| `id_free.sby` | 18 | Pass | 79 s |
-| `unknown_id.sby` | 14 | Pass | 60 s |
-| `progress.sby` | 14 | Pass | 81 s |
-| `drain.sby` | 10 | Pass | 104 s |
-| `cover.sby` | 20 | All 13 covers reached | 71 s |
+| `slots.sby` | 14 | Pass | 61 s |
+| `records.sby` | 14 | Pass | 260 s |
+| `records_long.sby` (4 slots, 2 IDs, one-beat bursts, no reset) | 18 | Pass | 102 s |
+| `id_reuse.sby` | 18 | Pass | 30 s |
+| `id_free.sby` | 18 | Pass | 25 s |
+| `unknown_id.sby` | 14 | Pass | 24 s |
+| `progress.sby` | 14 | Pass | 28 s |
+| `drain.sby` | 10 | Pass | 25 s |
+| `cover.sby` | 20 | All 13 covers reached | 43 s |
 
 The cover run reaches a full slot ring, a full ID pool, a slot and an ID
 written again, a stray beat on a freed ID, an error fault, a released beat,
 the end of an abort and a dispatch held by the fence. It also reaches, by
-cycle 12, an abort that ends while records of its job are still in the ring,
+cycle 13, an abort that ends while records of its job are still in the ring,
 a second abort or queue reset of the same job slot, and those records passing
 the head after that abort has ended too. With one-bit generations this is the
 case in which a stale record could look current. `records_long` reaches the
-same case by cycle 12 at its own size and finds no such record released
+same case by cycle 13 at its own size and finds no such record released
 within 18 cycles. As a check that `records` reaches the generation drop, a
 copy of the checker that expects every record without an error beat or a
 held abort to be released fails `a_record_beat_match` at cycle 11. The times are from one
