@@ -394,18 +394,28 @@ module hgm_gather_issue
     end
   end
 
-  // Stage 8: the row's page and the next
-  request_t request_8;
+  // Stage 8: the row's page and the next, and the first slot of each burst
+  // Add the slot offsets here, so that burst.entry is only a select of
+  // registers on burst_index and meets the output budget.
+  meta_t meta_8;
+  logic [BURSTS_W-1:0] bursts_8;
   logic [PAGE_W-1:0] page_8[2];
-  burst_plan_t [MAX_BURSTS-1:0] plan_8;
+  piece_t [MAX_BURSTS-1:0] plan_8;
+  logic [SLOT_W-1:0] slot_8[MAX_BURSTS];
   logic empty_8;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       page_8[0] <= {addr_high_7, page_low_7};
       page_8[1] <= {addr_high_7 + 32'(page_low_plus_1_7[20]), page_low_plus_1_7[19:0]};
-      request_8 <= request_7;
-      plan_8 <= plan_7;
+      meta_8 <= request_7.meta;
+      bursts_8 <= request_7.bursts;
+      for (int i = 0; i < MAX_BURSTS; i++) begin
+        plan_8[i].start <= plan_7[i].start;
+        plan_8[i].page <= plan_7[i].page;
+        plan_8[i].beats <= plan_7[i].beats;
+        slot_8[i] <= request_7.slot + SLOT_W'(plan_7[i].offset);
+      end
       empty_8 <= empty_7;
     end
   end
@@ -441,7 +451,7 @@ module hgm_gather_issue
   logic emit;
   logic ar_in_ready;
   logic empty_in_ready;
-  burst_plan_t current;
+  piece_t current;
   logic [TAG_BITS-1:0] current_tag;
   logic pool_valid;
   ar_t ar_in;
@@ -461,7 +471,7 @@ module hgm_gather_issue
   );
 
   assign current = plan_8[burst_index[1:0]];
-  assign last_burst = burst_index == request_8.bursts - 1'b1;
+  assign last_burst = burst_index == bursts_8 - 1'b1;
   assign emit = stage_valid[8] && !empty_8 && ar_in_ready;
   assign final_take = stage_valid[8] && (empty_8 ? empty_in_ready : ar_in_ready && last_burst);
 
@@ -477,11 +487,11 @@ module hgm_gather_issue
   assign burst.valid = emit;
   assign burst.tag = TAG_W'(current_tag);
   assign burst.entry = '{
-          slot: request_8.slot + SLOT_W'(current.offset),
+          slot: slot_8[burst_index[1:0]],
           beats: current.beats,
           first_burst: burst_index == '0,
           last_burst: last_burst,
-          meta: request_8.meta
+          meta: meta_8
       };
 
   assign ar_in = '{
@@ -489,7 +499,7 @@ module hgm_gather_issue
           addr: {page_8[current.page], current.start},
           beats: current.beats,
           last: last_burst,
-          owner: {request_8.meta.qid[QUEUE_BITS-1:0], request_8.meta.job}
+          owner: {meta_8.qid[QUEUE_BITS-1:0], meta_8.job}
       };
 
   // AR channel
@@ -529,7 +539,7 @@ module hgm_gather_issue
       .rst_n    (rst_n),
       .in_valid (stage_valid[8] && empty_8),
       .in_ready (empty_in_ready),
-      .in_data  (request_8.meta),
+      .in_data  (meta_8),
       .out_valid(empty_valid),
       .out_ready(empty.ready),
       .out_data (empty.meta)

@@ -196,13 +196,20 @@ register per lane and one for the extract stage and the preparation, so that
 no single net drives every pipeline register. The copies carry a ``keep``
 attribute, because synthesis would otherwise merge them into one flop.
 
-Beats of a job under abort (``abort.jobs[qid][job]``) are taken and
-discarded. Vectors of such a job are dropped when they leave the lanes.
-Vectors already in the output skid are still offered, because a valid vector
-is never withdrawn, and the reduction unit drops them.
-``abort.drained[DRAIN_ALIGN][q]`` is high when no beat at the input or in the
-input register, no pipeline stage and no skid entry belongs to an aborted job
-of queue ``q``.
+A skid entry in front of the input register holds a beat that arrives while
+the input register cannot take it. ``beat.ready`` is high while that entry is
+empty, so it comes from a flop and depends neither on ``beat.valid`` nor on the
+abort. The entry is emptied into the input register as soon as the register
+frees, which keeps one beat per cycle.
+
+Beats of a job under abort (``abort.jobs[qid][job]``) are taken like any other
+and discarded from the input register. Vectors of such a job are dropped when
+they leave the lanes. Vectors already in the output skid are still offered,
+because a valid vector is never withdrawn, and the reduction unit drops them.
+``abort.drained[DRAIN_ALIGN][q]`` is a register, high after reset. Every cycle
+it is loaded with whether no beat at the input, in the input skid entry or in
+the input register, no pipeline stage and no output skid entry belongs to an
+aborted job of queue ``q``. It therefore reports the previous cycle.
 
 Reduction
 ~~~~~~~~~
@@ -337,8 +344,10 @@ pins only (``rst_n`` is left out until it is buffered). High-fanout nets are
 buffered by ``repair_design`` first, as the floorplan step does. In the
 reduction unit the FMA lanes are black boxes in synthesis and their own
 netlist is stitched in for timing, so its cell count is the unit's own cells
-plus 32 times those of ``hgm_fma32``. The aligner and converter is
-synthesized flat.
+plus 32 times those of ``hgm_fma32``. The aligner and converter is timed the
+same way with its 32 ``hgm_dequant`` lanes, after a run of ``hgm_dequant`` on
+its own. Its ports have the unit port budgets of Hingham-SpMM Architecture,
+Layout.
 
 .. list-table:: Cells and worst setup slack before placement
    :header-rows: 1
@@ -351,17 +360,21 @@ synthesized flat.
      - 11,092
      - +628 ps
      - ``addend`` input to the stage 3 window exponent
+   * - ``hgm_dequant``
+     - 3,333
+     - +391 ps
+     - ``addend_op`` input to the stage 3 window
    * - ``hgm_align_conv``
-     - 149,774
-     - +241 ps
-     - ``abort.jobs`` input to ``beat.ready``
+     - 159,799
+     - +350 ps
+     - Output skid valid flop to ``vec.valid``
    * - ``hgm_reduce``
      - 398,461
      - +510 ps
      - ``abort.jobs`` input to ``abort.drained``
 
-In the aligner, the worst internal path has +378 ps, from the aligned bias
-to the window of a dequant lane. Each bit of the scale significand and of
+In the aligner, the worst internal path has +628 ps, from the addend operand
+of the scale preparation to the window of a dequant lane. Each bit of the scale significand and of
 ``scale_triple`` drives 128 row selects, and synthesis buffers it as a chain.
 The 32 dequant lanes are about two thirds of the aligner, as the table below
 shows. The lane count is set by the rate of one INT8 vector per cycle, so it
@@ -375,8 +388,10 @@ abort table it reads, so its size hardly follows the build parameters. The
 reduced layout flow places the dequant lanes as macros, which is why the
 aligner counts only about a third of its full cells there. A run of
 ``syn/unit_timing.sh hgm_align_conv rtl/dp.f`` with ``SYNTH_HIERARCHICAL=1``
-keeps every module and gives the split below in ASAP7 cells, with a worst
-slack of +245.1 ps on the same path as the flat run.
+keeps every module and gives the split below in ASAP7 cells. The split was
+taken before the input skid entry was added, which adds a 512-bit beat with its
+``meta_t`` and index, and the select in front of the input register, to the
+aligner's own cells.
 
 .. list-table:: ``hgm_align_conv`` by module, hierarchy kept
    :header-rows: 1

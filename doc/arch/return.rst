@@ -142,19 +142,24 @@ Abort
 
 The issuer never drops a granted request. A counter per queue and job slot
 counts grants from the grant handshake to the AR handshake of their last
-burst, or to the empty handshake. ``abort.drained[DRAIN_GATHER][q]`` is high
-when every aborted job of queue ``q`` has a count of zero.
+burst, or to the empty handshake. ``abort.drained[DRAIN_GATHER][q]`` is a
+register, high after reset, that is loaded every cycle with whether every
+aborted job of queue ``q`` (``abort.jobs`` or ``abort.flush``) has a count of
+zero. It therefore reports the previous cycle.
 
 Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_gather_issue rtl/ret.f`` synthesizes the full-size
-issuer (42,506 cells, 5,373 of them in the ID pool) and times it at the slow
-corner before placement, with 30% of the period as input and output delay on
-every port. The worst path runs from ``abort.flush`` to
-``abort.drained[DRAIN_GATHER]`` with +758.1 ps of slack. The worst
-register-to-register path is the stage 2 partial product, with +758.3 ps, and
-the worst path in the ID pool has +1,372.0 ps.
+issuer (42,531 cells, 5,370 of them in the ID pool) and times it at the slow
+corner before placement, with the unit port budgets of Hingham-SpMM
+Architecture, Layout. The last stage holds the first slot of each burst as a
+register, added to ``grant.slot`` a stage earlier, so ``burst.entry`` is a
+select on the burst index. The worst path runs from the burst index through
+the last-burst compare to ``grant.ready``, with +167.3 ps of slack after the
+script buffers high-fanout nets, and no reset endpoint fails. The worst
+register-to-register path is the stage 2 partial product, with +862.7 ps, and
+the worst endpoint in the ID pool has +1,254.6 ps.
 
 Return buffer
 ~~~~~~~~~~~~~
@@ -295,49 +300,63 @@ Every cycle, each live ID whose job slot is under abort is marked dead. An ID
 written while its job is under abort is dead at the write. Dead IDs land and
 are freed as usual, and their error beats raise no fault.
 
-``abort.drained[DRAIN_RETURN][q]`` is high when, for every aborted job slot of
-queue ``q``, no ID is live and no released beat waits between the decision
-stage and the ``beat`` handshake. The drain never waits for the ring head. Up
-to three beats of a job that were released before its abort began can still be
-offered on ``beat`` while the abort is held, never after the drain is
-reported. You must keep ``beat.ready`` independent of the abort.
+``abort.drained[DRAIN_RETURN][q]`` is a register, high after reset. Every
+cycle it is loaded with whether, for every aborted job slot of queue ``q``, no
+ID is live and no released beat waits between the decision stage and the
+``beat`` handshake, so it reports the previous cycle. The drain never waits for
+the ring head. Up to three beats of a job that were released before its abort
+began can still be offered on ``beat`` while the abort is held, never after the
+drain is reported. You must keep ``beat.ready`` independent of the abort.
 
 ``abort.fence[q][j]`` is high while the ring holds any slot of job slot
 (``q``, ``j``). It rises in the cycle after the burst entry and falls in the
 cycle in which the last such slot is returned on ``free.slot_valid``. The
-descriptor fetcher must not dispatch a job into a fenced job slot.
+descriptor fetcher must not dispatch a job into a fenced job slot. The fence
+is a register loaded with the compare of the next ring count of its job slot,
+so it has no lag against the count and no logic behind it.
 
 Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_return_buf rtl/ret.f`` synthesizes the full-size
-return buffer (78,122 cells, with 44 register files of 128 x 64, 32 for the
+return buffer (78,453 cells, with 44 register files of 128 x 64, 32 for the
 data RAM and 12 for the record RAM) and times it at the slow corner before
-placement, with 30% of the period as input and output delay on every port. The
-worst path runs from the head slot through the filled flag to the read enable
-of a data RAM macro, with +361.7 ps of slack before and +403.4 ps after the
-script resizes the drivers of high-fanout nets. The landing slot is a register, so its decode to the slot flags and the
-32 data RAM macros starts a cycle of its own. The table gives the worst path of
-each stage before any resizing.
+placement, with the unit port budgets of Hingham-SpMM Architecture, Layout.
+Apart from ``m_gather_rready``, which is ``rst_n`` on a port of the block, no
+path runs from an input to an output. The worst path runs from the read index of
+the output FIFO to ``beat.info``, with +230.9 ps of slack after the script
+buffers high-fanout nets, and no reset endpoint fails. The worst
+register-to-register path runs from the head slot through the filled flag to
+the read enable of a data RAM macro, with +455.8 ps. The landing slot is a
+register, so its decode to the slot flags and the 32 data RAM macros starts a
+cycle of its own. The table gives the worst endpoint of each part.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
 
-   * - Path
-     - Slack before resizing
-   * - Head slot to the data RAM read enable
-     - +361.7 ps
-   * - Landing slot register to the slot flags and data RAM
-     - +1,230.9 ps
-   * - ID lookup of landing stage 2
-     - +1,207.0 ps
-   * - Release decision to the output FIFO
-     - +1,211.1 ps
+   * - Part
+     - Cells
+     - Worst slack
+   * - Slot flags, generations, counts and reports (``hgm_return_buf`` itself)
+     - 5,039
+     - +701.3 ps
+   * - ID table and landing (``u_ids``)
+     - 46,996
+     - +859.4 ps
+   * - Output FIFO (``u_out_fifo``)
+     - 23,072
+     - +808.5 ps
+   * - Data RAM (``u_data_ram``)
+     - 41
+     - +455.8 ps
+   * - Record RAM (``u_record_ram``)
+     - 3,305
+     - +455.8 ps
 
 The head slot and landing slot registers still drive more load than the
-library allows after the resizing, so the layout must buffer them. The return
-buffer has not been laid out.
+library allows after the buffering (slews of up to 803 ps and 588 ps against a
+limit of 320 ps), so the layout must buffer them. The return buffer has not
+been laid out.
 
 Protocol models
 ~~~~~~~~~~~~~~~
