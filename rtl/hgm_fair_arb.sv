@@ -868,8 +868,9 @@ module hgm_fair_arb
     end
   end
 
-  // Drained when no live offer, arriving offer or queued grant belongs to an aborted job
-  always_comb begin
+  // Drained when no live offer, arriving offer or queued grant belongs to an aborted job. The
+  // report is registered, and the fault manager allows for its one cycle of lag.
+  always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [JOB_SLOTS-1:0] stopped;
       logic busy;
@@ -888,7 +889,7 @@ module hgm_fair_arb
           busy = 1'b1;
         end
       end
-      abort.drained[DRAIN_ARB][q] = !busy;
+      abort.drained[DRAIN_ARB][q] <= !rst_n || !busy;
     end
   end
 

@@ -391,9 +391,11 @@ issues its bursts, and the return buffer marks their IDs dead and drops their
 records at release, as for any burst of an aborted job. A granted request is
 never taken back.
 
-``abort.drained[DRAIN_ARB][q]`` is high when no unkilled entry of an aborted
-job of the queue is held or being pushed, and no grant of such a job waits in
-the join stage or the grant queue. Killed entries that wait behind a live entry do not hold the
+``abort.drained[DRAIN_ARB][q]`` is a register. It is high when, in the
+previous cycle, no unkilled entry of an aborted job of the queue was held or
+being pushed, and no grant of such a job waited in the join stage or the grant
+queue. It is 1 after reset. The fault manager reads the reports only four
+cycles after ``abort.jobs`` or ``abort.flush`` changes, which covers the lag. Killed entries that wait behind a live entry do not hold the
 drain back. At the release of a queue reset the arbiter clears the queue's
 deficit, its turn, its job floors, its row-slice bases and its waiter entry.
 For ``ACC_VECTORS`` cycles after any release, the job slots that were aborted
@@ -412,6 +414,7 @@ register and of the payload RAM from the ports and asserts:
 * no push into a full stream, at most one take per cycle, take and drop only of
   a held entry and never both, and no take of a job aborted a cycle or more
   earlier;
+* no grant of a job that was aborted in the cycle before a ``drained`` report;
 * grants leave in commit order, each with the whole request of its take and
   the payload last written for its slot, and the grant queue has room for
   every joined grant;

@@ -805,10 +805,11 @@ module hgm_fair_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         beats_out[q] >= 0 && slots_held[q] >= 0 && acc_held[q] >= 0);
 
+    // The drain report shows the previous cycle
     a_drained_no_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
         grant_valid && int'(grant_info.qid) == q && abort_drained[q]
-        |-> !abort_jobs[q][grant_info.req.job]);
+        |-> !jobs_seen[q][grant_info.req.job] && !flush_seen[q]);
 
     // Deficit within one credit plus the largest request of the queue's jobs
     a_deficit_bound :

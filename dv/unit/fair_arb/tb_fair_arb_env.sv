@@ -23,6 +23,9 @@ module tb_fair_arb_env
   localparam int RESET_TAIL = 6;
   localparam int RESET_LIMIT = 20000;
 
+  // The fault manager reads the drain reports only this many cycles after an abort changes
+  localparam int DRAIN_HOLD = 4;
+
   logic rst_n;
 
   hgm_cfg_if #(.NUM_QUEUES(NUM_QUEUES)) cfg ();
@@ -1322,6 +1325,7 @@ module tb_fair_arb_env
         jobs[q][j].dispatched = 1'b0;
       end
     end
+    repeat (DRAIN_HOLD) @(posedge clk);
     waited = 0;
     while (!abort.drained[DRAIN_ARB][q]) begin
       @(posedge clk);
