@@ -338,6 +338,18 @@ module hgm_reduce
     end
   end
 
-  assign abort.drained[DRAIN_REDUCE] = ~holds_aborted;
+  // Report from a register, so abort.jobs reaches no output port in the
+  // cycle it changes. The fault manager allows for the one cycle of lag.
+  logic [NUM_QUEUES-1:0] drained_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained_q <= '1;
+    end else begin
+      drained_q <= ~holds_aborted;
+    end
+  end
+
+  assign abort.drained[DRAIN_REDUCE] = drained_q;
 
 endmodule

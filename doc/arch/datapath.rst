@@ -260,8 +260,11 @@ the original. From the vector
 handshake to the final vector being offered takes at least 11 cycles. A vector
 of a job under abort is dropped at the input skid, or when it leaves the lanes
 without write-back. The interlock still counts it while it is in flight.
-``abort.drained[DRAIN_REDUCE][q]`` is high when neither skid and no stage holds
-a vector of an aborted job of queue ``q``.
+``abort.drained[DRAIN_REDUCE][q]`` is a register. It is high in a cycle when,
+in the cycle before, neither skid and no stage held a vector of an aborted job
+of queue ``q``. It is high after reset. The register keeps ``abort.jobs`` off
+every output path, and the fault manager waits long enough after a change of
+``abort.jobs`` for the one cycle of lag.
 
 Throughput
 ~~~~~~~~~~
@@ -326,7 +329,8 @@ The bound checkers assert the handshakes, the interlock (no older write to the
 address of a reading operation between stage 3 and the lane output),
 correct forwarding, chain order per accumulator address, canonical NaN
 results, unchanged pass-through values in the dequant lanes and equal stall
-copies.
+copies. The reduction checker also asserts that its drain report equals the
+held state of exactly one cycle before.
 
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~

@@ -6,29 +6,32 @@ module hgm_reduce_chk
   import hgm_dp_pkg::FMA_ADDEND_STAGE;
 #(
     parameter  int ACC_VECTORS = 256,
+    parameter  int NUM_QUEUES  = 16,
     localparam int ADDR_BITS   = (ACC_VECTORS > 1) ? $clog2(ACC_VECTORS) : 1,
     localparam int LAST_STAGE  = FMA_LATENCY
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     advance,
-    input logic      [LANES + 2-1:0]                advance_copy,
-    input logic                                     accept,
-    input logic      [ADDR_BITS-1:0]                in_addr,
-    input logic      [ LAST_STAGE:1]                stage_valid,
-    input logic      [ LAST_STAGE:1]                stage_writes,
-    input logic      [ LAST_STAGE:1]                stage_reads,
-    input logic      [ LAST_STAGE:1][ADDR_BITS-1:0] stage_addr,
-    input logic                                     fwd_now_q,
-    input logic                                     fwd_late_q,
-    input logic      [    LANES-1:0]                lane_valid,
-    input logic                                     vec_valid,
-    input logic                                     vec_ready,
-    input vec_info_t                                vec_info,
-    input logic                                     final_valid,
-    input logic                                     final_ready,
-    input vec_info_t                                final_info,
-    input vec_t                                     final_data
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      advance,
+    input logic      [ LANES + 2-1:0]                advance_copy,
+    input logic                                      accept,
+    input logic      [ ADDR_BITS-1:0]                in_addr,
+    input logic      [  LAST_STAGE:1]                stage_valid,
+    input logic      [  LAST_STAGE:1]                stage_writes,
+    input logic      [  LAST_STAGE:1]                stage_reads,
+    input logic      [  LAST_STAGE:1][ADDR_BITS-1:0] stage_addr,
+    input logic                                      fwd_now_q,
+    input logic                                      fwd_late_q,
+    input logic      [     LANES-1:0]                lane_valid,
+    input logic                                      vec_valid,
+    input logic                                      vec_ready,
+    input vec_info_t                                 vec_info,
+    input logic                                      final_valid,
+    input logic                                      final_ready,
+    input vec_info_t                                 final_info,
+    input vec_t                                      final_data,
+    input logic      [NUM_QUEUES-1:0]                holds_aborted,
+    input logic      [NUM_QUEUES-1:0]                drained
 );
 
   localparam int READER = FMA_ADDEND_STAGE;
@@ -138,29 +141,47 @@ module hgm_reduce_chk
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !vec_ready);
 
+  // The drain report is the held check of exactly one cycle before, and
+  // reads drained in the cycle after a reset
+  logic [NUM_QUEUES-1:0] holds_before;
+  logic live_before;
+
+  always_ff @(posedge clk) begin
+    holds_before <= holds_aborted;
+    live_before  <= rst_n;
+  end
+
+  a_drained_lag :
+  assert property (@(posedge clk) disable iff (!rst_n) live_before |-> drained == ~holds_before);
+  a_drained_after_reset :
+  assert property (@(posedge clk) !rst_n |=> drained == '1);
+
 endmodule
 
 bind hgm_reduce hgm_reduce_chk #(
-    .ACC_VECTORS(ACC_VECTORS)
+    .ACC_VECTORS(ACC_VECTORS),
+    .NUM_QUEUES (NUM_QUEUES)
 ) u_reduce_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .advance     (advance),
-    .advance_copy(advance_copy),
-    .accept      (accept),
-    .in_addr     (in_addr),
-    .stage_valid (stage_valid),
-    .stage_writes(stage_writes),
-    .stage_reads (stage_reads),
-    .stage_addr  (stage_addr),
-    .fwd_now_q   (fwd_now_q),
-    .fwd_late_q  (fwd_late_q),
-    .lane_valid  (lane_valid),
-    .vec_valid   (vec.valid),
-    .vec_ready   (vec.ready),
-    .vec_info    (vec.info),
-    .final_valid (final_vec.valid),
-    .final_ready (final_vec.ready),
-    .final_info  (final_vec.info),
-    .final_data  (final_vec.data)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .advance      (advance),
+    .advance_copy (advance_copy),
+    .accept       (accept),
+    .in_addr      (in_addr),
+    .stage_valid  (stage_valid),
+    .stage_writes (stage_writes),
+    .stage_reads  (stage_reads),
+    .stage_addr   (stage_addr),
+    .fwd_now_q    (fwd_now_q),
+    .fwd_late_q   (fwd_late_q),
+    .lane_valid   (lane_valid),
+    .vec_valid    (vec.valid),
+    .vec_ready    (vec.ready),
+    .vec_info     (vec.info),
+    .final_valid  (final_vec.valid),
+    .final_ready  (final_vec.ready),
+    .final_info   (final_vec.info),
+    .final_data   (final_vec.data),
+    .holds_aborted(holds_aborted),
+    .drained      (abort.drained[DRAIN_REDUCE])
 );

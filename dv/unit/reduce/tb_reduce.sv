@@ -41,6 +41,7 @@ module tb_reduce;
   int abort_total;
   int abort_sent;
   int abort_state;
+  int drain_busy_cycles;
   int idle_cycles;
   logic in_fire;
   logic [159:0] noise;
@@ -137,8 +138,9 @@ module tb_reduce;
 
     abort_total = 0;
     foreach (inputs[i]) if (is_abort_job(inputs[i].info)) abort_total++;
-    abort_sent  = 0;
+    abort_sent = 0;
     abort_state = 0;
+    drain_busy_cycles = 0;
     $display("reduce: phase %s, %0d vectors in, %0d final expected, %0d of the aborted job", phase,
              inputs.size(), expected.size(), abort_total);
   endtask
@@ -171,8 +173,13 @@ module tb_reduce;
   endtask
 
   // Abort the job half way through its vectors, release it once the unit
-  // reports drained and every vector of it has been offered
+  // reports drained and every vector of it has been offered. The report
+  // lags the unit by one cycle, so it is read one cycle after the last offer
+  // at the earliest.
   task automatic abort_control();
+    if (abort_state inside {[1 : 2]} && !abort.drained[DRAIN_REDUCE][ABORT_QID]) begin
+      drain_busy_cycles++;
+    end
     unique case (abort_state)
       0:
       if (abort_total > 0 && abort_sent * 2 >= abort_total) begin
@@ -264,6 +271,8 @@ module tb_reduce;
     repeat (20) @(negedge clk);
     if (final_vec.valid) fail("extra final vector");
     if (abort_state != 3) fail("abort never released");
+    if (drain_busy_cycles == 0) fail("drain report never showed the vectors of the aborted job");
+    $display("reduce: drain report low for %0d cycles of the abort", drain_busy_cycles);
     $display(
         "reduce: %0d interlock stalls, %0d forwards from the lanes, %0d from the late register",
         hazard_stalls, forward_now, forward_late);
