@@ -6,4 +6,5 @@ rtl/dp/hgm_dequant.sv
 rtl/dp/hgm_dp_skid.sv
 rtl/dp/hgm_realign.sv
 rtl/hgm_align_conv.sv
+rtl/dp/hgm_reduce_group.sv
 rtl/hgm_reduce.sv

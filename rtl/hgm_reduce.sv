@@ -4,8 +4,6 @@ module hgm_reduce
   import hgm_pkg::*;
   import hgm_dp_pkg::FMA_LATENCY;
   import hgm_dp_pkg::FMA_ADDEND_STAGE;
-  import hgm_dp_pkg::FP32_POS_ZERO;
-  import hgm_dp_pkg::FP32_NEG_INF;
 #(
     parameter int ACC_VECTORS = 256
 ) (
@@ -18,11 +16,12 @@ module hgm_reduce
 
   localparam int NUM_QUEUES = abort.NUM_QUEUES;
   localparam int ADDR_BITS = (ACC_VECTORS > 1) ? $clog2(ACC_VECTORS) : 1;
-  localparam int VEC_BITS = $bits(vec_t);
   localparam int INFO_BITS = $bits(vec_info_t);
   localparam int LOOP = FMA_LATENCY - FMA_ADDEND_STAGE;
   localparam int READ_STAGE = FMA_ADDEND_STAGE - 1;
   localparam int LAST_STAGE = FMA_LATENCY;
+  localparam int GROUP_LANES = 8;
+  localparam int GROUPS = LANES / GROUP_LANES;
 
   typedef struct packed {
     logic valid;
@@ -82,16 +81,17 @@ module hgm_reduce
   // Input skid and interlock
 
   logic in_skid_ready;
+  logic in_push;
   logic in_valid;
   logic in_pop;
-  logic [VEC_BITS+INFO_BITS-1:0] in_data;
   logic in_spare_valid;
+  logic in_main_load;
+  logic in_spare_load;
   vec_info_t in_info;
   // Drain looks only at the queue and job of a spare entry
   /* verilator lint_off UNUSEDSIGNAL */
   vec_info_t in_spare_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  vec_t in_vec;
   logic [ADDR_BITS-1:0] in_addr;
   logic in_aborted;
   logic hazard;
@@ -106,25 +106,28 @@ module hgm_reduce
     ports_live <= rst_n;
   end
 
+  // The skid holds the vector info here and the vector data in the lane
+  // groups, which load their entries with the same enables
   hgm_dp_skid #(
-      .WIDTH       (VEC_BITS + INFO_BITS),
+      .WIDTH       (INFO_BITS),
       .SPARE_VIEW_W(INFO_BITS)
   ) u_in_skid (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (vec.valid && ports_live),
+      .in_valid   (in_push),
       .in_ready   (in_skid_ready),
-      .in_data    ({vec.data, vec.info}),
+      .in_data    (vec.info),
       .out_valid  (in_valid),
       .out_ready  (in_pop),
-      .out_data   (in_data),
+      .out_data   (in_info),
       .spare_valid(in_spare_valid),
       .spare_view (in_spare_info)
   );
 
+  assign in_push = vec.valid && ports_live;
+  assign in_main_load = in_pop || !in_valid;
+  assign in_spare_load = in_push && !in_spare_valid && in_valid && !in_pop;
   assign vec.ready = ports_live && in_skid_ready;
-  assign in_info = in_data[INFO_BITS-1:0];
-  assign in_vec = in_data[INFO_BITS+:VEC_BITS];
   assign in_addr = ADDR_BITS'(in_info.meta.acc_base) + ADDR_BITS'(in_info.vec_index);
   assign in_aborted = job_aborted(in_info.meta.qid, in_info.meta.job);
 
@@ -176,22 +179,11 @@ module hgm_reduce
 
   // Accumulator read and forwarding
 
-  logic [LANES-1:0][31:0] lane_result;
-  logic [LANES-1:0][31:0] result_late_q;
-  logic [VEC_BITS-1:0] acc_read;
   logic acc_read_en;
   logic [ADDR_BITS-1:0] acc_read_addr;
   logic acc_write_en;
   logic fwd_now_q;
   logic fwd_late_q;
-  logic [LANES-1:0][31:0] acc_old;
-
-  // Keep the result one advance after it leaves the lanes, for forwarding
-  always_ff @(posedge clk) begin
-    if (advance_copy[LATE_COPY]) begin
-      result_late_q <= lane_result;
-    end
-  end
 
   // A stalled pipeline reads the address of the waiting operation again,
   // so the read data never has to be held
@@ -210,68 +202,14 @@ module hgm_reduce
     end
   end
 
-  hgm_ram_1r1w #(
-      .WIDTH(VEC_BITS),
-      .DEPTH(ACC_VECTORS)
-  ) u_acc_ram (
-      .clk    (clk),
-      .wr_en  (acc_write_en),
-      .wr_addr(ctrl[LAST_STAGE].addr),
-      .wr_data(lane_result),
-      .rd_en  (acc_read_en),
-      .rd_addr(acc_read_addr),
-      .rd_data(acc_read)
-  );
-
-  // Old value: +0 for a first sum, -Inf for a first max (max(-Inf, x) is x
-  // with NaN made canonical), else forwarded or read
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (ctrl[FMA_ADDEND_STAGE].first) begin
-        acc_old[lane] = ctrl[FMA_ADDEND_STAGE].max_mode ? FP32_NEG_INF : FP32_POS_ZERO;
-      end else if (fwd_now_q) begin
-        acc_old[lane] = lane_result[lane];
-      end else if (fwd_late_q) begin
-        acc_old[lane] = result_late_q[lane];
-      end else begin
-        acc_old[lane] = acc_read[lane*32+:32];
-      end
-    end
-  end
-
-  // FMA lanes
-
-  logic [31:0] weight;
-
-  // The lane valid copies repeat ctrl valid and are compared by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LANES-1:0] lane_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign weight = in_info.meta.weight;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    hgm_fma32 u_fma (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .advance  (advance_copy[LANE_COPY+lane]),
-        .in_valid (accept),
-        .op_max   (in_info.meta.mode == MODE_MAX),
-        .a        (weight),
-        .b        (in_vec[lane]),
-        .addend   (acc_old[lane]),
-        .out_valid(lane_valid[lane]),
-        .result   (lane_result[lane])
-    );
-  end
-
   // Write-back and final vectors
 
   logic last_aborted;
   logic final_push;
   logic out_valid;
-  logic [VEC_BITS+INFO_BITS-1:0] out_data;
   logic out_spare_valid;
+  logic out_main_load;
+  logic out_spare_load;
   vec_info_t out_info;
   // Drain looks only at the queue and job of a spare entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -285,9 +223,10 @@ module hgm_reduce
       !last_aborted;
 
   // The lanes advance only while the output skid has its spare entry
-  // free, so the stall is a register and not a path from final_vec.ready
+  // free, so the stall is a register and not a path from final_vec.ready.
+  // Its vector data sits in the lane groups, like that of the input skid.
   hgm_dp_skid #(
-      .WIDTH       (VEC_BITS + INFO_BITS),
+      .WIDTH       (INFO_BITS),
       .SPARE_VIEW_W(INFO_BITS),
       .READY_COPIES(STALL_COPIES + 1)
   ) u_out_skid (
@@ -295,18 +234,66 @@ module hgm_reduce
       .rst_n      (rst_n),
       .in_valid   (final_push),
       .in_ready   ({advance_copy, advance}),
-      .in_data    ({lane_result, ctrl[LAST_STAGE].info}),
+      .in_data    (ctrl[LAST_STAGE].info),
       .out_valid  (out_valid),
       .out_ready  (final_vec.ready),
-      .out_data   (out_data),
+      .out_data   (out_info),
       .spare_valid(out_spare_valid),
       .spare_view (out_spare_info)
   );
 
-  assign out_info = out_data[INFO_BITS-1:0];
+  assign out_main_load   = final_vec.ready || !out_valid;
+  assign out_spare_load  = final_push && !out_spare_valid && out_valid && !final_vec.ready;
   assign final_vec.valid = ports_live && out_valid;
-  assign final_vec.data = out_data[INFO_BITS+:VEC_BITS];
-  assign final_vec.info = out_info;
+  assign final_vec.info  = out_info;
+
+  // Lane groups, each with its lanes, accumulator columns and skid entries
+
+  logic [31:0] weight;
+  logic op_max;
+  vec_t final_data;
+
+  // The lane valid copies repeat ctrl valid and are compared by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] lane_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign weight = in_info.meta.weight;
+  assign op_max = in_info.meta.mode == MODE_MAX;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    hgm_reduce_group #(
+        .GROUP_LANES(GROUP_LANES),
+        .ACC_VECTORS(ACC_VECTORS)
+    ) u_group (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in_data       (vec.data[group*GROUP_LANES+:GROUP_LANES]),
+        .in_main_load  (in_main_load),
+        .in_spare_load (in_spare_load),
+        .in_spare_full (in_spare_valid),
+        .lane_advance  (advance_copy[LANE_COPY+group*GROUP_LANES+:GROUP_LANES]),
+        .late_advance  (advance_copy[LATE_COPY]),
+        .accept        (accept),
+        .op_max        (op_max),
+        .weight        (weight),
+        .addend_first  (ctrl[FMA_ADDEND_STAGE].first),
+        .addend_max    (ctrl[FMA_ADDEND_STAGE].max_mode),
+        .fwd_now       (fwd_now_q),
+        .fwd_late      (fwd_late_q),
+        .acc_read_en   (acc_read_en),
+        .acc_read_addr (acc_read_addr),
+        .acc_write_en  (acc_write_en),
+        .acc_write_addr(ctrl[LAST_STAGE].addr),
+        .lane_valid    (lane_valid[group*GROUP_LANES+:GROUP_LANES]),
+        .out_main_load (out_main_load),
+        .out_spare_load(out_spare_load),
+        .out_spare_full(out_spare_valid),
+        .out_data      (final_data[group*GROUP_LANES+:GROUP_LANES])
+    );
+  end
+
+  assign final_vec.data = final_data;
 
   // Drain report
 

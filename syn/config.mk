@@ -179,21 +179,28 @@ export CORE_ASPECT_RATIO = 3
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 endif
 
-# The 32 lanes of hgm_reduce are placed as an array of 4 rows of 8, from
+# A lane group of hgm_reduce places its 8 lanes as an array of 2 rows of 4, from
 # syn/pnr_array.tcl. Each register file stands in the 20 um channel between the
 # two lanes whose bits it holds, the other columns and the core edge are 10 um
-# apart and the rows 12 um. The core is sized from the lane abstract. With 24 um
-# everywhere the standard-cell rows were 117,000 um2 for 6,900 um2 of cells, and
-# detailed routing stopped at 17.1 GB.
-# Its first routed run missed hold by 11.3 ps (WC) and 8.6 ps (BC) after repair
-# to the usual 10 ps margin, so its repair aims at 40 ps; its setup slack was
-# +88.1 ps.
-ifeq ($(HGM_UNIT),hgm_reduce)
+# apart and the rows 12 um. The glue places the 4 groups as an array of 2 rows
+# of 2 in the same way, with its own logic in a 30 um channel between the
+# columns. The core of each run is sized from the abstract that it places.
+# The first routed run of the whole unit missed hold by 11.3 ps (WC) and 8.6 ps
+# (BC) after repair to the usual 10 ps margin, so both runs aim at 40 ps.
+ifeq ($(HGM_UNIT),hgm_reduce_reduce_group)
+export HGM_PNR_ARRAY = 4 2 20 10 12
+HGM_ARRAY_MACRO = hgm_fma32
+endif
+ifeq ($(HGM_UNIT),hgm_reduce_glue)
+export HGM_PNR_ARRAY = 2 2 30 10 12
+export HGM_PNR_ARRAY_INDEX = g_group
+HGM_ARRAY_MACRO = hgm_reduce_reduce_group
+endif
+ifneq ($(HGM_ARRAY_MACRO),)
 export HOLD_SLACK_MARGIN = 40
-export HGM_PNR_ARRAY = 8 4 20 10 12
 export MACRO_PLACEMENT_TCL = $(HGM_ROOT)/syn/pnr_array.tcl
-HGM_LANE_SIZE := $(shell awk '$$1 == "SIZE" {print $$2, $$4; exit}' $(HGM_PNR_ABSTRACTS)/hgm_fma32.lef 2>/dev/null)
-HGM_CORE_SIZE := $(shell echo $(HGM_LANE_SIZE) $(HGM_PNR_ARRAY) | awk 'NF == 7 {printf "%.3f %.3f", \
+HGM_ARRAY_SIZE := $(shell awk '$$1 == "SIZE" {print $$2, $$4; exit}' $(HGM_PNR_ABSTRACTS)/$(HGM_ARRAY_MACRO).lef 2>/dev/null)
+HGM_CORE_SIZE := $(shell echo $(HGM_ARRAY_SIZE) $(HGM_PNR_ARRAY) | awk 'NF == 7 {printf "%.3f %.3f", \
   $$3 * $$1 + $$3 / 2 * $$5 + ($$3 / 2 + 1) * $$6, $$4 * $$2 + ($$4 + 1) * $$7}')
 export CORE_UTILIZATION =
 export CORE_AREA = 1 1 $(shell echo $(HGM_CORE_SIZE) | awk '{printf "%.3f %.3f", $$1 + 1, $$2 + 1}')

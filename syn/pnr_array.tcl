@@ -5,6 +5,12 @@ set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 lassign $::env(HGM_PNR_ARRAY) columns rows file_channel channel row_channel
 
+# Order the macros by the index of this generate block, g_lane for lanes
+set ::macro_index g_lane
+if {[info exists ::env(HGM_PNR_ARRAY_INDEX)]} {
+  set ::macro_index $::env(HGM_PNR_ARRAY_INDEX)
+}
+
 proc index_of {inst pattern} {
   set index 0
   regexp "$pattern\\\\?\\\[(\\d+)" [$inst getName] -> index
@@ -12,7 +18,7 @@ proc index_of {inst pattern} {
 }
 
 proc by_lane {first second} {
-  return [expr {[index_of $first g_lane] - [index_of $second g_lane]}]
+  return [expr {[index_of $first $::macro_index] - [index_of $second $::macro_index]}]
 }
 
 proc by_column {first second} {
@@ -60,7 +66,7 @@ proc column_x {column} {
 }
 
 foreach inst $lanes {
-  set lane [index_of $inst g_lane]
+  set lane [index_of $inst $::macro_index]
   set x [column_x [expr {$lane % $columns}]]
   set y [expr {$bottom + $row_channel + ($lane / $columns) * ($lane_height + $row_channel)}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0

@@ -208,9 +208,17 @@ Reduction
 ~~~~~~~~~
 
 ``hgm_reduce`` applies one vector per cycle to its accumulator. It holds
-32 ``hgm_fma32`` lanes and an accumulator of ``ACC_VECTORS`` x 1024 bits in
-``hgm_ram_1r1w``, addressed by ``meta.acc_base + vec_index``. The old value of
-each element is chosen at lane stage 3.
+32 ``hgm_fma32`` lanes and an accumulator of ``ACC_VECTORS`` x 1024 bits,
+addressed by ``meta.acc_base + vec_index``. The old value of each element is
+chosen at lane stage 3.
+
+The lanes are built as four instances of ``hgm_reduce_group``, each with 8
+lanes, their 256 bits of the accumulator in its own ``hgm_ram_1r1w``, their
+forwarding register, the old-value select and their 256 bits of the data of
+both skids. ``hgm_reduce`` itself keeps the control pipeline, the interlock,
+the vector info of both skids and the drain report, and sends the same
+addresses, enables and selects to all four groups. The groups are equal, so
+the layout places one laid-out group four times.
 
 .. list-table:: Old value and operation
    :header-rows: 1
@@ -360,9 +368,9 @@ synthesized flat.
      - +241 ps
      - ``abort.jobs`` input to ``beat.ready``
    * - ``hgm_reduce``
-     - 398,461
-     - +510 ps
-     - ``abort.jobs`` input to ``abort.drained``
+     - 392,624
+     - +306.8 ps
+     - Output skid valid register to ``final_vec.valid``
 
 In the aligner, the worst internal path has +378 ps, from the aligned bias
 to the window of a dequant lane. Each bit of the scale significand and of

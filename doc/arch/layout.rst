@@ -104,9 +104,12 @@ is a module boundary of the RTL.
      - Runs (cells)
      - Reason
    * - ``hgm_reduce``
-     - One run (34,182)
-     - Its own logic and its two skids meet the 32 lanes on 1,024-bit buses,
-       so every cut would give macros of over 2,000 pins
+     - ``hgm_reduce_group`` (7,060, four instances, each placing 8 lanes) and
+       the glue (8,267)
+     - Laid out whole, the unit places 32 lanes on a die of about 195,000 um2
+       and did not finish. A group holds the data of its 8 lanes, including
+       their accumulator columns and skid entries, so it has 589 pins, and
+       the glue keeps the control and the vector info
    * - ``hgm_align_conv``
      - ``hgm_realign`` (5,395, four instances) and the glue (25,882)
      - The realignment is a word shift, so each byte of a word is shifted on
@@ -138,9 +141,9 @@ The cell counts are those of the reduced top synthesized on the revision that
 introduced this plan, except for the arbiter, whose counts are taken with the
 accumulator space shared by weight, ``hgm_desc_fetch``, counted on the revision
 that narrowed its ports, and ``hgm_align_conv``, counted on the revision that
-made its realignment a module. Each other unit is one run of 8,000 to 28,000
-cells. ``hgm_reduce`` and the glue of ``hgm_align_conv`` are the largest runs of
-the plan.
+made its realignment a module, and ``hgm_reduce``, counted on the revision
+that made its lane group a module. Each other unit is one run of 8,000 to
+28,000 cells.
 
 None of the arbiter's runs has been made. The unit has 21,395 cells. Laid out
 whole before this cut, it stopped on time or memory in detailed routing twice,
@@ -198,28 +201,24 @@ in back-to-back pairs in the middle of a core three times as tall as wide, pins
 facing left and right, with every port on the left and right edges. Global
 routing then has no overflow.
 
-The 32 lanes of ``hgm_reduce`` are placed by ``syn/pnr_array.tcl`` as an array
-of 4 rows of 8. Each of its 16 register files holds the bits of two neighbouring
-lanes and is placed in the channel between them, against the right lane, with
-its pins facing left. These channels are 20 um wide, the other channels between
-columns and the core edge 10 um and the channels between rows 12 um. The core
-is sized from the lane abstract in ``syn/config.mk``. At 40% of its cell area
-the core was 333,666 um2 with the lanes placed by the macro placer, and global
-placement did not converge (overflow rose from 0.63 to 0.69 over 4,340
-iterations).
+The lane group of ``hgm_reduce`` places its 8 lanes with ``syn/pnr_array.tcl``
+as an array of 2 rows of 4. Each of its 4 register files holds the bits of
+two neighbouring lanes and is placed in the channel between them, against the
+right lane, with its pins facing left. These channels are 20 um wide, the
+other channels between columns and the core edge 10 um and the channels
+between rows 12 um, which gives a core of 319.5 by 160.8 um (51,331 um2).
+The glue places the four groups in the same way as an array of 2 rows of 2,
+with its own logic in a 30 um channel between the columns. The core of both
+runs is sized in ``syn/config.mk`` from the abstract that the run places.
 
-The first array had 24 um channels everywhere, in a core of 715 by 369 um. Its
-standard-cell rows covered 117,000 um2 for 6,900 um2 of cells (6%), with 24,000
-tap cells and 12.2 million V1 vias of the power rails, and global routing used
-6% of the routing resources with no overflow. Detailed routing of that run was
-stopped by the machine's out-of-memory killer at 17.1 GB, 60% into its first
-pass with 5,941 violations. The lanes' pins all had access points, so the
-memory is put down to the empty die. The narrower channels give a core of 629 by
-310 um (194,700 um2), with 5.1 million V1 vias, and global placement converges
-in 788 iterations. Global routing then uses 11% of the resources with no
-overflow, and the run took 2.7 GB up to that step. It has not been routed in
-detail, so its memory in detailed routing is not known. You lay it
-out with ``JOBS=2`` beside at most one other layout.
+The whole unit was laid out as one run before it was cut. Its 32 lanes and 16
+register files were placed as one array, in a core of 715 by 369 um with 24 um
+channels and later of 629 by 310 um with the channels above. The first was
+stopped by the machine's out-of-memory killer at 17.1 GB, 60% into the first
+pass of detailed routing, with its standard-cell rows covering 117,000 um2 for
+6,900 um2 of cells. The second was not routed in detail. At 40% of its cell
+area with the lanes placed by the macro placer, global placement did not
+converge.
 
 Dies set by their ports
 ~~~~~~~~~~~~~~~~~~~~~~~
