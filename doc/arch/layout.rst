@@ -211,6 +211,12 @@ The glue places the four groups in the same way as an array of 2 rows of 2,
 with its own logic in a 30 um channel between the columns. The core of both
 runs is sized in ``syn/config.mk`` from the abstract that the run places.
 
+Neither run has finished. A trial of the group run beside two other layouts,
+with ``JOBS=2``, had no global routing overflow (0.98 GB) and ended the first
+pass of detailed routing with 1,113 violations after about 45 minutes. It was
+stopped 60% into the second pass (816 violations) at 8.5 GB and 76 minutes in
+all. The glue run has not been made.
+
 The whole unit was laid out as one run before it was cut. Its 32 lanes and 16
 register files were placed as one array, in a core of 715 by 369 um with 24 um
 channels and later of 629 by 310 um with the channels above. The first was
