@@ -215,9 +215,17 @@ Reduction
 ~~~~~~~~~
 
 ``hgm_reduce`` applies one vector per cycle to its accumulator. It holds
-32 ``hgm_fma32`` lanes and an accumulator of ``ACC_VECTORS`` x 1024 bits in
-``hgm_ram_1r1w``, addressed by ``meta.acc_base + vec_index``. The old value of
-each element is chosen at lane stage 3.
+32 ``hgm_fma32`` lanes and an accumulator of ``ACC_VECTORS`` x 1024 bits,
+addressed by ``meta.acc_base + vec_index``. The old value of each element is
+chosen at lane stage 3.
+
+The lanes are built as four instances of ``hgm_reduce_group``, each with 8
+lanes, their 256 bits of the accumulator in its own ``hgm_ram_1r1w``, their
+forwarding register, the old-value select and their 256 bits of the data of
+both skids. ``hgm_reduce`` itself keeps the control pipeline, the interlock,
+the vector info of both skids and the drain report, and sends the same
+addresses, enables and selects to all four groups. The groups are equal, so
+the layout places one laid-out group four times.
 
 .. list-table:: Old value and operation
    :header-rows: 1
@@ -267,8 +275,11 @@ the original. From the vector
 handshake to the final vector being offered takes at least 11 cycles. A vector
 of a job under abort is dropped at the input skid, or when it leaves the lanes
 without write-back. The interlock still counts it while it is in flight.
-``abort.drained[DRAIN_REDUCE][q]`` is high when neither skid and no stage holds
-a vector of an aborted job of queue ``q``.
+``abort.drained[DRAIN_REDUCE][q]`` is a register. It is high in a cycle when,
+in the cycle before, neither skid and no stage held a vector of an aborted job
+of queue ``q``. It is high after reset. The register keeps ``abort.jobs`` off
+every output path, and the fault manager waits long enough after a change of
+``abort.jobs`` for the one cycle of lag.
 
 Throughput
 ~~~~~~~~~~
@@ -333,7 +344,8 @@ The bound checkers assert the handshakes, the interlock (no older write to the
 address of a reading operation between stage 3 and the lane output),
 correct forwarding, chain order per accumulator address, canonical NaN
 results, unchanged pass-through values in the dequant lanes and equal stall
-copies.
+copies. The reduction checker also asserts that its drain report equals the
+held state of exactly one cycle before.
 
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
@@ -369,9 +381,9 @@ Layout.
      - +350 ps
      - Output skid valid flop to ``vec.valid``
    * - ``hgm_reduce``
-     - 398,461
-     - +510 ps
-     - ``abort.jobs`` input to ``abort.drained``
+     - 392,624
+     - +306.8 ps
+     - Output skid valid register to ``final_vec.valid``
 
 In the aligner, the worst internal path has +628 ps, from the addend operand
 of the scale preparation to the window of a dequant lane. Each bit of the scale significand and of
