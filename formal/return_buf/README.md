@@ -76,9 +76,16 @@ a second abort or queue reset of the same job slot, and those records passing
 the head after that abort has ended too. With one-bit generations this is the
 case in which a stale record could look current. `records_long` reaches the
 same case by cycle 13 at its own size and finds no such record released
-within 18 cycles. As a check that `records` reaches the generation drop, a
-copy of the checker that expects every record without an error beat or a
-held abort to be released fails `a_record_beat_match` at cycle 11. The times are from one
-run on a machine busy with other jobs. The depths are set so that each proof
-ends well inside the 600 s limit, and each further cycle costs about twice
-the time of the one before.
+within 18 cycles.
+
+As a check that `records` reaches the generation drop, a copy of the checker
+that ignores aborts begun after a record was written fails
+`a_record_beat_match` at cycle 11. That copy still drops records with an error
+beat or with an abort of their job held as they pass the head. Its
+counterexample writes a record, holds an abort of its job slot for two
+cycles, and lets the record pass the head after the abort has ended. The
+buffer drops the record and the copy expects it.
+
+The times are from one run on a machine busy with other jobs. The depths are
+set so that each proof ends well inside the 600 s limit, and each further
+cycle costs about twice the time of the one before.
