@@ -270,21 +270,26 @@ def main():
         ]
         if not members or len({netlist.signature(member) for member in members}) > 1:
             sys.exit(f"pnr_netlist: {run} needs equal instances of {cut[0]}, found {len(members)}")
-        if lanes_below(members[0]):
-            sys.exit(f"pnr_netlist: {run} holds lanes, which a part cannot place")
         for member in members:
             rename[member] = run
         parts.append((run, members))
 
     for run, members in parts:
         netlist.write(out_dir / f"{run}.v", members[0], run)
-        print(run, netlist.cells(members[0]), "part")
+        print(run, netlist.cells(members[0]), "part", *sorted(lanes_below(members[0])))
 
     glue_cells = total - sum(netlist.cells(member) for member in rename)
     glue = f"{args.unit}_glue"
     dropped = netlist.write(out_dir / f"{glue}.v", top, glue, rename, skip=set(rename), prune=True)
     report_dropped(glue, dropped)
-    macros = lanes_below(top) | {run for run, _members in parts}
+    # Place the parts, and the lanes that no part holds
+    inside_parts = set()
+    for member in rename:
+        inside_parts.update(netlist.subtree(member))
+    glue_lanes = set()
+    for module in set(netlist.subtree(top)) - inside_parts:
+        glue_lanes |= netlist.lanes(module, lane_names)
+    macros = glue_lanes | {run for run, _members in parts}
     print(glue, glue_cells, "glue", *sorted(macros))
 
 
