@@ -193,6 +193,7 @@ module hgm_csr_stream
   logic [1:0] abort_age[NUM_QUEUES];
   logic [JOB_SLOTS-1:0] last_drop[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] drained;
+  logic [NUM_QUEUES-1:0] drained_q;
 
   // Abort view of each queue
   always_comb begin
@@ -797,7 +798,18 @@ module hgm_csr_stream
     end
   end
 
-  assign abort.drained[DRAIN_CSR] = drained;
+  // Report the drain from a flop, a cycle after the state it describes. The
+  // fault manager waits four cycles after every change of the abort before it
+  // reads the reports, which covers the lag.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained_q <= '1;
+    end else begin
+      drained_q <= drained;
+    end
+  end
+
+  assign abort.drained[DRAIN_CSR] = drained_q;
 
   // Tell the arbiter which queues still have requests to come
   always_ff @(posedge clk) begin

@@ -172,6 +172,13 @@ therefore refills its register queue in the cycle after a take, and the
 arbiter can grant a queue back to back across its streams and twice in a row
 from one stream.
 
+The arbiter may register ``req.take`` and ``req.drop`` and return them a cycle
+after its grant or drop. The stream then counts the entry for one cycle more,
+so its refill and its next push come one cycle later and its loop becomes
+eleven cycles. Nothing else depends on when a take arrives. Takes and drops
+must then both be late by the same cycle, so that a stream still sees at most
+one of them per cycle and in the order of its entries.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -356,9 +363,12 @@ the arbiter. Its
 chunks are freed once every beat read for them has landed, and row-pointer
 beats still on their way are dropped as they land. Aborts always cover a job
 and every younger job of the queue, so an older job keeps its buffered
-pointers and the reader can go on with it. ``abort.drained[DRAIN_CSR]``
-is asserted once none of this remains for the aborted jobs, at the earliest in
-the fourth cycle of the abort. It also waits until the arbiter has dropped the
+pointers and the reader can go on with it. The streamer computes its drained
+condition once none of this remains for the aborted jobs, at the earliest in
+the fourth cycle of the abort, and ``abort.drained[DRAIN_CSR]`` is driven from
+a flop that takes this condition, so the report shows a cycle later. The
+register reads 1 after reset. The fault manager waits four cycles after every
+change of the abort before it reads the reports, which covers the lag. It also waits until the arbiter has dropped the
 aborted entries at the front of each register queue. An aborted entry behind
 a live entry of the older job is not waited for. The arbiter keeps its kill
 mark past the release and drops it when it reaches the front, and the stream

@@ -115,6 +115,7 @@ module hgm_csr_stream_chk
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     logic [JOB_SLOTS-1:0] drop_last;
+    logic [JOB_SLOTS-1:0] drop_before;
     logic [HELD_W:0] ceiling;
     logic kept_back_due;
     logic [WAIT_W-1:0] kept_back_wait;
@@ -154,9 +155,11 @@ module hgm_csr_stream_chk
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        drop_last <= '0;
+        drop_last   <= '0;
+        drop_before <= '0;
       end else begin
-        drop_last <= drop_jobs[q];
+        drop_last   <= drop_jobs[q];
+        drop_before <= drop_last;
       end
     end
 
@@ -176,6 +179,7 @@ module hgm_csr_stream_chk
       req_t front;
       /* verilator lint_on UNUSEDSIGNAL */
       logic open;
+      logic owned;
       logic [JSLOT_W-1:0] open_job;
       logic [ROW_W-1:0] open_row;
       logic [SLICE_W-1:0] open_slice;
@@ -279,9 +283,10 @@ module hgm_csr_stream_chk
               && offer[L].bursts <= BURSTS_W'(MAX_BURSTS) && offer[L].beats >= BEATS_W'(offer[L].bursts));
 
       // Taken requests run first to last in nonzero count, within one row slice
-      // at a time. The arbiter registers its kill mark, so it can still take an
-      // entry in the first cycle of the entry's abort. That take counts, and the
-      // abort closes the row slice in the next cycle.
+      // at a time. The arbiter registers its kill mark, so it can still grant an
+      // entry in the first cycle of the entry's abort, and it may return the take
+      // a cycle after the grant. Such a take counts, and the row slice is closed
+      // in the cycle after the abort is first seen.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           open <= 1'b0;
@@ -298,14 +303,30 @@ module hgm_csr_stream_chk
               open <= 1'b0;
             end
           end
-        end else if (open && drop_jobs[q][open_job]) begin
+        end else if (open && drop_last[open_job]) begin
           open <= 1'b0;
         end
       end
 
-      // No take after the first cycle of an abort
+      // Track block ownership as the stream sees it, ended by the abort at once
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          owned <= 1'b0;
+        end else if (take[L]) begin
+          if (front.first) begin
+            owned <= !front.last;
+          end else if (front.last) begin
+            owned <= 1'b0;
+          end
+        end else if (owned && drop_jobs[q][open_job]) begin
+          owned <= 1'b0;
+        end
+      end
+
+      // No take after the first cycle of an abort, or after the second when the
+      // arbiter returns its takes a cycle late
       a_take_live :
-      assert property (@(posedge clk) disable iff (!rst_n) take[L] |-> !drop_last[front.job]);
+      assert property (@(posedge clk) disable iff (!rst_n) take[L] |-> !drop_before[front.job]);
 
       a_first_when_idle :
       assert property (@(posedge clk) disable iff (!rst_n) take[L] && !open |-> front.first);
@@ -321,7 +342,7 @@ module hgm_csr_stream_chk
       // never run 2^ROW_TAG_W rows of the stream's job ahead of it
       a_owner_tag :
       assert property (@(posedge clk) disable iff (!rst_n)
-          lane_owner[L] == open && (!open || lane_owner_row[L] == open_row[ROW_TAG_W-1:0]));
+          lane_owner[L] == owned && (!owned || lane_owner_row[L] == open_row[ROW_TAG_W-1:0]));
       a_owner_near :
       assert property (@(posedge clk) disable iff (!rst_n)
           open && walker_busy[q] && walker_entry[q].job == open_job

@@ -16,6 +16,8 @@ module tb_csr_stream #(
     parameter int BAG_RATE_MIN = 29,
     // Longest accepted gap from a take to the queue's next offer, in cycles
     parameter int GAP_MAX = 416,
+    // Cycles from the model arbiter's grant or drop to req.take or req.drop
+    parameter int TAKE_LAG = 0,
     // Buffer depths of the streamer
     parameter int ROW_DEPTH = hgm_csr_pkg::ROW_FIFO_DEPTH,
     parameter int SEGMENT_DEPTH = hgm_csr_pkg::SEG_FIFO_DEPTH,
@@ -24,6 +26,9 @@ module tb_csr_stream #(
   import hgm_pkg::*;
 
   localparam int WATCHDOG = 20000;
+  // Cycles the fault manager waits after every change of an abort before it
+  // reads the drain reports
+  localparam int MIN_HOLD = 4;
   localparam int LONG_ROWS = 300;
 
   typedef enum int {
@@ -124,6 +129,9 @@ module tb_csr_stream #(
   payload_t payloads[NQ*STREAMS][PAYLOAD_SLOTS];
   bit payload_fresh[NQ*STREAMS][PAYLOAD_SLOTS];
   logic [JOB_SLOTS-1:0] drop_seen[NQ];
+  // Takes and drops of the model, on their way to the streamer
+  logic [NQ*STREAMS-1:0] take_line[TAKE_LAG+1];
+  logic [NQ*STREAMS-1:0] drop_line[TAKE_LAG+1];
   model_e model = MODEL_RANDOM;
   int model_queue = 0;
   int model_stream[NQ];
@@ -153,6 +161,7 @@ module tb_csr_stream #(
   int abort_rate = 0;
   int flush_rate = 0;
   longint unsigned release_after[NQ];
+  longint unsigned abort_changed[NQ];
 
   // Faults abort their job and the younger one after a random delay, as the
   // fault manager does
@@ -762,6 +771,10 @@ module tb_csr_stream #(
   endfunction
 
   function automatic void start_abort(int q, logic [JOB_SLOTS-1:0] mask, bit flush);
+    if ((abort_mask[q] | mask) != abort_mask[q] || (abort_flush[q] | flush) != abort_flush[q]
+        || !abort_active[q]) begin
+      abort_changed[q] = cycle;
+    end
     abort_active[q] = 1'b1;
     abort_mask[q]   = abort_mask[q] | mask;
     abort_flush[q]  = abort_flush[q] | flush;
@@ -806,12 +819,17 @@ module tb_csr_stream #(
       abort_flush[q] = 1'b0;
       release_pending[q] = 1'b0;
       release_after[q] = 0;
+      abort_changed[q] = 0;
       fault_abort_mask[q] = '0;
       abort.jobs[q] = '0;
       queue_progress[q] = cycle;
     end
     abort.flush = '0;
     abort.release_q = '0;
+    for (int i = 0; i <= TAKE_LAG; i++) begin
+      take_line[i] = '0;
+      drop_line[i] = '0;
+    end
     block_release.delete();
     block_release_queue.delete();
   endfunction
@@ -1034,7 +1052,7 @@ module tb_csr_stream #(
     req_t r;
     r = offers[q][s].pop_front();
     void'(offer_dead[q][s].pop_front());
-    req.take[q*STREAMS+s] = 1'b1;
+    take_line[0][q*STREAMS+s] = 1'b1;
     model_stream[q] = (s + 1) % STREAMS;
     check_take(q, r);
     queue_beats[q] += longint'(r.beats);
@@ -1065,6 +1083,14 @@ module tb_csr_stream #(
   function automatic void arbiter_model();
     int lanes[$];
 
+    // Move the takes and drops of earlier cycles along to the streamer
+    for (int i = TAKE_LAG; i > 0; i--) begin
+      take_line[i] = take_line[i-1];
+      drop_line[i] = drop_line[i-1];
+    end
+    take_line[0] = '0;
+    drop_line[0] = '0;
+
     // Gaps end at the first cycle the queue has an offer again
     for (int q = 0; q < NQ; q++) begin
       if (gap_open[q] && has_offer(q)) begin
@@ -1092,7 +1118,7 @@ module tb_csr_stream #(
         if (offers[q][s].size() != 0 && front_dead(q, s) && rand_range(0, 99) < drop_pct) begin
           void'(offers[q][s].pop_front());
           void'(offer_dead[q][s].pop_front());
-          req.drop[q*STREAMS+s] = 1'b1;
+          drop_line[0][q*STREAMS+s] = 1'b1;
           drops++;
         end
       end
@@ -1160,6 +1186,8 @@ module tb_csr_stream #(
         end
       end
     endcase
+    req.take = take_line[TAKE_LAG];
+    req.drop = drop_line[TAKE_LAG];
 
     // Payloads go to the arbiter's RAM and join their offers at the push
     if (req.payload_valid) begin
@@ -1227,7 +1255,7 @@ module tb_csr_stream #(
         abort.flush[q] = 1'b0;
         aborts_done++;
       end else if (abort_active[q] && abort.drained[DRAIN_CSR][q]
-          && cycle >= release_after[q]) begin
+          && cycle >= release_after[q] && cycle >= abort_changed[q] + MIN_HOLD) begin
         foreach (reads[i]) begin
           if (reads[i].qid == q && abort_mask[q][reads[i].job]) begin
             fail($sformatf("q%0d drained with a read of job %0d outstanding", q, reads[i].job));
