@@ -64,8 +64,15 @@ sources() {
   return "$status"
 }
 
+# Drop comments and blank lines, which no netlist depends on
+code_view() {
+  local comment='//'
+  [[ "$1" == *.sdc ]] && comment='#'
+  sed -e "s|$comment.*\$||" -e 's/[ \t]*$//' | grep -v '^$'
+}
+
 # Say whether a recorded run still stands: none of its files may differ here
-# from its revision, beyond what the views above leave out
+# from its revision, beyond comments and what the views above leave out
 standing() {
   local run="$1" revision="$2" files="$3" unit kind module others changed=() file mode now before
   read -r _ unit kind module < <(awk -v run="$run" '$1 == run' <<< "$plan")
@@ -81,6 +88,9 @@ standing() {
       before="$(git -C "$root" show "$revision:$file" | run_view "$mode" "$module" "$others")"
       [ -n "$now" ] && [ "$now" = "$before" ] && continue
     fi
+    now="$(code_view "$file" < "$root/$file")"
+    before="$(git -C "$root" show "$revision:$file" | code_view "$file")"
+    [ -n "$now" ] && [ "$now" = "$before" ] && continue
     changed+=("$file")
   done
   if [ "${#changed[@]}" -gt 0 ]; then

@@ -312,8 +312,9 @@ netlist comes from: the RTL that slang reads to elaborate the run's module,
 rewiring one unit leaves the runs of the others standing. A part also lists its
 unit's file and the packages that the unit uses, for the parameters that it is
 given, and there only the parameter lines and the part's own instances are
-compared, so a change to the rest of the glue leaves the parts standing. You
-commit the record with the rest of the tree.
+compared, so a change to the rest of the glue leaves the parts standing.
+Comments and blank lines are left out of every comparison, because no netlist
+depends on them. You commit the record with the rest of the tree.
 
 ``make pnr-check`` checks every run of the plan. A run is taken from a run
 folder when one of the folders in ``PNR_DIRS`` (by default ``build/pnr``) holds

@@ -150,7 +150,8 @@ placement, before and after driver resizing, which changed only the slack of
 with every net routed, no router DRC violation and no negative slack at either
 corner. `make pnr-check PNR_DIRS="..."` reads routed run folders, records each
 clean run with its RTL revision in `syn/pnr_record.tsv`, and counts a recorded run
-only while the RTL and the SDC it was made from are unchanged.
+only while the RTL and the SDC it was made from are unchanged apart from
+comments.
 
 The SDC now gives every internal unit boundary budgets that add up to one
 period (625 ps from a unit's clock to its output, 1,458 ps from its input to a
