@@ -89,8 +89,9 @@ cut into runs of two kinds:
   instances are compared before synthesis, because synthesis can give them
   slightly different cell counts (981 and 987 cells for two stream lanes of
   ``hgm_csr_stream``).
-* The glue run, ``<unit>_glue``, holds the rest of the unit, its small children
-  and every child that places lanes, with the parts and lanes as macros.
+  A part may place lanes of its own, as the lane groups of ``hgm_reduce`` do.
+* The glue run, ``<unit>_glue``, holds the rest of the unit and its small
+  children, and places the parts and every lane that no part holds as macros.
 
 Parts are laid out before their glue, and the glue needs the abstract of every
 one of them. The cut of each unit follows its narrow interfaces, and every cut
