@@ -8,7 +8,7 @@ module hgm_csr_stream
     parameter int CSR_CHUNKS = 64,
     parameter int ROW_QUEUE_DEPTH = ROW_FIFO_DEPTH,
     parameter int SEGMENT_QUEUE_DEPTH = SEG_FIFO_DEPTH,
-    parameter int OFFER_QUEUE_DEPTH = OFFER_DEPTH
+    parameter int OFFER_QUEUE_DEPTH = OFFER_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,8 +30,8 @@ module hgm_csr_stream
         || CSR_CHUNKS > (1 << CHUNK_W) || CSR_CHUNKS > (1 << TAG_ROWPTR_BIT)
         || (CSR_CHUNKS & (CSR_CHUNKS - 1)) != 0 || CSR_CHUNKS < 2 * NUM_QUEUES
         || ROW_QUEUE_DEPTH < 1 || SEGMENT_QUEUE_DEPTH < 1
-        || OFFER_QUEUE_DEPTH < 1 || OFFER_QUEUE_DEPTH > OFFER_DEPTH
-        || STREAMS * (ROW_QUEUE_DEPTH + 2 + HEAD_DEPTH + OFFER_DEPTH) >= (1 << (ROW_TAG_W - 1))) begin
+        || OFFER_QUEUE_DEPTH < 1 || OFFER_QUEUE_DEPTH > OFFER_ENTRIES
+        || STREAMS * (ROW_QUEUE_DEPTH + 2 + HEAD_DEPTH + OFFER_ENTRIES) >= (1 << (ROW_TAG_W - 1))) begin
       $error("hgm_csr_stream: unsupported parameters");
     end
   end

@@ -50,10 +50,13 @@ module hgm_fair_arb
   localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE;
   localparam int SHARED_W = $clog2(SHARED_VECTORS + 1);
 
+  // One entry more than OFFER_DEPTH per stream, because take and drop leave a cycle late
+  localparam int OFFER_ENTRIES = OFFER_DEPTH + 1;
+
   initial begin
     if (NUM_QUEUES > MAX_QUEUES || (NUM_TAGS & (NUM_TAGS - 1)) != 0
         || (RB_SLOTS & (RB_SLOTS - 1)) != 0 || TAG_BITS > TAG_W || SLOT_BITS > SLOT_W
-        || ACC_BITS > ACC_W || OFFER_DEPTH != 2) begin
+        || ACC_BITS > ACC_W) begin
       $error("hgm_fair_arb: unsupported parameters");
     end
   end
@@ -72,7 +75,7 @@ module hgm_fair_arb
   logic [WEIGHT_W-1:0] weight[NUM_QUEUES];
   logic [QUANTUM_W-1:0] quantum[NUM_QUEUES];
 
-  // Abort view, registered so that no abort input reaches req.take
+  // Abort view, registered before arbitration
   logic [JOB_SLOTS-1:0] kill[NUM_QUEUES];
   logic [JOB_SLOTS-1:0] barred[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] released;
@@ -92,6 +95,8 @@ module hgm_fair_arb
   logic [NUM_OFFERS-1:0] overflow;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0] backlog;
+  logic [NUM_OFFERS-1:0] take_now;
+  logic [NUM_OFFERS-1:0] drop_now;
 
   // Head decode
   logic [STREAMS-1:0] needs_block[NUM_QUEUES];
@@ -356,13 +361,15 @@ module hgm_fair_arb
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream
       localparam int Index = q * STREAMS + s;
 
-      hgm_arb_offer u_offer (
+      hgm_arb_offer #(
+          .DEPTH(OFFER_ENTRIES)
+      ) u_offer (
           .clk       (clk),
           .rst_n     (rst_n),
           .push      (req.push[Index] && rst_n),
           .push_offer(req.offer[Index]),
           .kill      (kill[q]),
-          .pop       (req.take[Index] || req.drop[Index]),
+          .pop       (take_now[Index] || drop_now[Index]),
           .head_valid(head_valid[q][s]),
           .head_dead (head_dead[q][s]),
           .head_offer(head_offer[q][s]),
@@ -370,8 +377,20 @@ module hgm_fair_arb
           .overflow  (overflow[Index])
       );
 
-      assign req.take[Index] = granted[q][s];
-      assign req.drop[Index] = head_valid[q][s] && head_dead[q][s] && ports_live;
+      assign take_now[Index] = granted[q][s];
+      assign drop_now[Index] = head_valid[q][s] && head_dead[q][s];
+    end
+  end
+
+  // Return take and drop from flops, a cycle after the pop, to keep the grant decision off
+  // the port. The streamer counts the popped entry for that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req.take <= '0;
+      req.drop <= '0;
+    end else begin
+      req.take <= take_now;
+      req.drop <= drop_now;
     end
   end
 
@@ -617,7 +636,8 @@ module hgm_fair_arb
   assign grant_room   = grant_count == '0 || (grant_count == GRANT_COUNT_W'(1) && !join_valid);
 
   // Pass the joined grant straight to the port while the queue is empty, so a grant leaves
-  // in the cycle after its take. The RAM output reaches the port through one mux.
+  // together with its take, in the cycle after the decision. The RAM output reaches the port
+  // through one mux.
   assign grant_bypass = grant_count == '0;
   assign grant.info   = grant_bypass ? joined : queue_info;
 

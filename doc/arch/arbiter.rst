@@ -44,13 +44,14 @@ weight and ``addr_low``. Offers wait in registers. Payloads wait in one RAM
 behind ``hgm_ram_1r1w`` with ``PAYLOAD_SLOTS`` (4) entries per (queue, stream),
 256 entries at full size, addressed by ``{queue, stream, slot}``.
 
-The CSR streamer pushes offers into an offer register pair per (queue,
-stream), ``OFFER_DEPTH`` (2) entries deep, at index ``queue * STREAMS +
-stream`` of ``req_if``. The older entry always sits in the head register, so
-arbitration reads flops without a select, and the arbiter refuses to build with
-any other ``OFFER_DEPTH``. The streamer drives ``push`` and ``offer`` from flops and never
-has more than ``OFFER_DEPTH`` entries of a stream that are neither taken nor
-dropped. The payload of each request is written through a single write port,
+The CSR streamer pushes offers into an offer register queue per (queue,
+stream) at index ``queue * STREAMS + stream`` of ``req_if``. Each queue is
+``OFFER_ENTRIES`` (3) entries deep, one more than ``OFFER_DEPTH`` (2), because
+``take`` and ``drop`` reach the streamer a cycle after the entry leaves. The
+oldest entry always sits in the head register, so arbitration reads flops
+without a select. The streamer drives ``push`` and ``offer`` from flops and
+never has more than ``OFFER_ENTRIES`` entries of a stream whose ``take`` or
+``drop`` it has not yet seen. The payload of each request is written through a single write port,
 one request per cycle, as the streamer's refill pipeline produces them:
 
 .. list-table::
@@ -74,10 +75,12 @@ or dropped. Each stream allocates its own slots from a mask of the slots that
 its staged and pushed requests hold, so a request dropped out of order (an
 aborted job in staging, a flushed queue, a drop in the arbiter) frees its slot
 without disturbing the others. A stream holds at most ``STREAM_DEPTH`` (4)
-requests in its refill pipeline, staging and offer registers together, so a
-fill always finds a free slot.
+requests in its refill pipeline, staging and offer registers together, each
+counted until its ``take`` or ``drop`` arrives, so a fill always finds a free
+slot.
 
-The arbiter answers offers with one-cycle pulses on the same index:
+The arbiter answers offers with one-cycle pulses on the same index. Both are
+driven from flops, one cycle after the arbiter grants or drops the entry:
 
 .. list-table::
    :header-rows: 1
@@ -86,17 +89,21 @@ The arbiter answers offers with one-cycle pulses on the same index:
    * - Signal
      - Meaning
    * - ``take``
-     - The oldest entry of the stream was granted this cycle. At most one
-       ``take`` is high per cycle
+     - The oldest entry of the stream was granted in the previous cycle. At
+       most one ``take`` is high per cycle
    * - ``drop``
-     - The oldest entry of the stream was discarded because its job is in
-       ``abort.jobs`` or its queue is in ``abort.flush``
+     - The oldest entry of the stream was discarded in the previous cycle
+       because its job is in ``abort.jobs`` or its queue is in
+       ``abort.flush``
    * - ``backlog``
      - From the streamer, per queue. The queue has a running job whose
        requests are not all pushed yet
 
 Each stream is taken oldest first, so CSR order within a stream holds. An
-entry can be granted from the cycle after its push. A first request that cannot
+entry can be granted from the cycle after its push. The push that refills a
+stream follows the ``take``, so it reaches the arbiter at the earliest three
+cycles after the grant it replaces. The third entry covers that cycle, and one
+stream can be granted in every cycle while its pushes keep up. A first request that cannot
 get an accumulator block stays in its register while the queue's other streams
 are served. Within a queue the streams are served in rotation, starting after
 the stream granted last, so that consecutive nonzeros of one row stay spread.
@@ -104,8 +111,9 @@ the stream granted last, so that consecutive nonzeros of one row stay spread.
 Pipeline
 ^^^^^^^^
 
-Every decision is taken in one cycle from registers, so no input port reaches
-``take``. In each cycle the head of every stream is checked in parallel. A
+Every decision is taken in one cycle from registers, and ``take`` and ``drop``
+leave from flops, so neither an input port nor the decision reaches an output.
+In each cycle the head of every stream is checked in parallel. A
 head is ready when it is live (not killed), its job slot is not barred by an
 abort or a sweep, it fits the queue's caps, and, if it needs a block, a block
 is available from the queue's own reservation or from the shared candidate of
@@ -151,7 +159,8 @@ The payload RAM is read in every cycle that a head is chosen, at the chosen
 head's address, which is known before the grant. In the cycle after a grant
 the registered grant meets the RAM data. While the two-entry grant queue
 towards the gather issuer is empty, the joined ``grant_t`` goes straight to
-``grant_if``, so a grant is offered in the cycle after its ``take``. It enters
+``grant_if``, so a grant is offered in the cycle after the decision, together
+with its ``take``. It enters
 the queue only when the gather issuer does not accept it, and later grants
 wait behind it. The arbiter grants only while the join stage and the queue
 hold at most one grant together. Both are registers, so the condition adds no
@@ -385,8 +394,9 @@ The arbiter registers ``abort.jobs`` and ``abort.flush`` before use. From the
 cycle after they rise, every entry of an aborted job, or every entry of a
 reset queue, carries a kill mark that stays with it after the release. A
 killed entry is never granted and is dropped as soon as it is the oldest of its
-stream. An entry can still be granted in the first cycle of its job's abort.
-Such a grant is counted as pending for ``drained``. The gather issuer still
+stream. An entry can still be granted in the first cycle of its job's abort,
+and its ``take`` then arrives in the second. Such a grant is counted as pending
+for ``drained``. The gather issuer still
 issues its bursts, and the return buffer marks their IDs dead and drops their
 records at release, as for any burst of an aborted job. A granted request is
 never taken back.
@@ -409,11 +419,11 @@ Verification
 ^^^^^^^^^^^^
 
 The bound checker ``hgm_fair_arb_chk`` keeps its own copy of every offer
-register and of the payload RAM from the ports and asserts:
+register and of the payload RAM from the push and payload ports and the
+arbiter's own grants and drops, and asserts:
 
-* no push into a full stream, at most one take per cycle, take and drop only of
-  a held entry and never both, and no take of a job aborted a cycle or more
-  earlier;
+* no push into a full stream, at most one grant per cycle, and no grant of a
+  job aborted a cycle or more earlier;
 * no grant of a job that was aborted in the cycle before a ``drained`` report;
 * grants leave in commit order, each with the whole request of its take and
   the payload last written for its slot, and the grant queue has room for
@@ -445,15 +455,20 @@ register and of the payload RAM from the ports and asserts:
   get ``(L + 2) * (1 + sum over the other queues of (credit + L'))`` grants,
   with ``L`` its largest request and ``L'`` theirs.
 
+A second bound checker, ``hgm_fair_arb_take_chk``, asserts that ``take`` and
+``drop`` leave exactly one cycle after the grant or drop, never both at once
+and only of an entry that the streamer still counts, and that the streamer
+never counts more than ``OFFER_ENTRIES`` entries of a stream.
+
 The CSR streamer checker ``hgm_csr_stream_chk`` asserts the streamer's side of
 the payload rules: every push carries a slot written since that slot's last
 push, and no payload is written into a slot that an entry in the arbiter still
 holds.
 
 The unit test ``make unit-fair_arb`` runs the arbiter at the reduced size and at
-full size against models of the streamer (with its own offer credits, two
-staged requests and random payload slots per stream, and one payload write per
-cycle), return buffer and output writer. The return model lands beats in any
+full size against models of the streamer (with its own offer credits, which
+count an entry until its ``take`` or ``drop`` arrives, two staged requests and
+random payload slots per stream, and one payload write per cycle), return buffer and output writer. The return model lands beats in any
 order across requests, frees a gather ID on ``free.tag_valid`` with the last
 beat of each burst, and releases slots in ring order. It takes the IDs of each
 grant from its own pool and fails if the pool is empty. Every grant is compared
@@ -504,7 +519,7 @@ computed from the models, not from the design.
      - New credit in force within 4 cycles of the change
    * - ``abort``
      - Sixteen aborts of one or both jobs and queue resets, at both sizes
-     - No take a cycle or more into an abort, drops only of killed requests,
+     - No grant a cycle or more into an abort, drops only of killed requests,
        drain, every block back (leak check). A reset queue is held through
        its sweep and let go within 6 cycles of the sweep's end or of its
        last beat or slot return, whichever is later
@@ -582,22 +597,19 @@ Timing and area
 ^^^^^^^^^^^^^^^
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
-arbiter and times it at the slow corner before placement, with 30% of the
-period as input and output delay on every port. It gives 73,226 cells
-(12,353 um2) and a worst slack of +78.7 ps at 2,083 ps, before any driver is
-resized, on the path from ``u_acc_alloc.taken_base`` back to itself. With the
-weight-zero path and the waiters' enable terms still in, it gave 72,693 cells
-(12,305 um2) and +14.9 ps. Removing them took cells out of the credit scan,
-the waiters and the grant queue, while ``u_share`` came out 1,665 cells larger,
-which is within the variation between synthesis runs noted below. The arbiter is budgeted at 60,000 ``make synth`` cells at full size and
-misses it. The full ``make synth`` has not been run on this arbiter.
+arbiter and times it at the slow corner before placement, with the port budgets
+of ``syn/constraint.sdc``. It gives 77,139 cells (13,302 um2) and a worst slack
+of +32.6 ps at 2,083 ps, before any driver is resized, on the path from
+``u_acc_alloc.taken_base`` back to itself. No output port fails, and no reset
+endpoint fails. The arbiter is budgeted at 60,000 ``make synth`` cells at full
+size and misses it. The full ``make synth`` has not been run on this arbiter.
 
 Weighted sharing added 1,226 cells to the 71,467 of the arbiter before it: the
 shared counts, the two-stage weight sum, the rotating multiplier, the waiter
 eligibility and the claim search. The worst path starts at the grant of the
 cycle before (``u_acc_alloc.taken_queue``) and runs through the fit in the
 queue's own reservation, the scheduler and the block select to
-``u_acc_alloc.taken_base``, with ``req.take`` at +51.3 ps. Three choices keep
+``u_acc_alloc.taken_base``. Three choices keep
 the new terms off that path: the gate on over-share queues uses the eligibility
 of the cycle before, the first waiter is chosen without the grant of its cycle,
 and candidates found before a claim has been held for two cycles are dropped
@@ -614,7 +626,8 @@ with ``read_slang`` at full size: ``synth -noabc`` with the hierarchy kept, then
 ``dfflibmap`` and ``abc`` onto the ASAP7 slow-corner libraries and ``stat``. It
 counts about a quarter fewer cells than the flow, because the flow maps for
 speed and adds buffers. The figures predate the credit scan marks, which added
-1,353 cells in the flow.
+1,353 cells in the flow, and the third offer entry, which adds 1,600 flops to
+``hgm_arb_offer``.
 
 .. list-table:: Cells per module at full size (Yosys ``synth``, ASAP7 mapping)
    :header-rows: 1

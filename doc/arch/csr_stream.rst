@@ -117,8 +117,8 @@ it holds fewer than four requests, counting those in the refill pipeline, those
 staged in the stream and those pushed to the arbiter but not yet taken or
 dropped. The refill pipeline serves one stream per cycle. It picks in round
 robin among the streams that ask, and serves first the streams that hold fewer
-requests than the arbiter can take from them (two), because those are the ones
-whose offers can run out. A stream is not picked again in the two cycles after
+requests than the arbiter can take from them (three), because those are the
+ones whose offers can run out. A stream is not picked again in the two cycles after
 a pick, because its request is registered before its cursor moves.
 
 The pipeline takes seven cycles. It registers the pick, takes the stream's
@@ -126,7 +126,7 @@ cursor, reads the column and value words, compares the column with the window
 row count, forms the low 12 bits of ``window.base + column * stride`` with a
 12-bit multiply, and derives the request fields below. A nonzero counts as used
 in its chunk when the cursor is taken. From a take to the pushed replacement in
-the arbiter's register queue, a stream's loop is ten cycles, so four requests
+the arbiter's register queue, a stream's loop is eleven cycles, so four requests
 per stream keep a queue's four streams ahead of one grant per cycle.
 
 .. list-table::
@@ -161,23 +161,31 @@ count above covers that case for any output address.
 Offers
 ^^^^^^
 
-Every stream has its own register queue of ``OFFER_DEPTH`` (2) entries in the
-arbiter, at index ``queue * 4 + stream`` of ``hgm_req_if``, and uses
-``OFFER_QUEUE_DEPTH`` of them (2 by default). The stream pushes
+Every stream has its own register queue of ``OFFER_ENTRIES`` (3) entries in
+the arbiter, at index ``queue * 4 + stream`` of ``hgm_req_if``, and uses
+``OFFER_QUEUE_DEPTH`` of them (3 by default). The stream pushes
 its oldest staged request from flops (``req.push`` and ``req.offer``) and keeps
 a count of its entries in the arbiter. A push counts from the cycle it is on
 the wire, and ``req.take`` or ``req.drop`` of the stream frees one entry in the
-same cycle, so the count never exceeds ``OFFER_QUEUE_DEPTH``. A stream with a staged request
-therefore refills its register queue in the cycle after a take, and the
-arbiter can grant a queue back to back across its streams and twice in a row
-from one stream.
+same cycle, so the count never exceeds ``OFFER_QUEUE_DEPTH``.
 
-The arbiter may register ``req.take`` and ``req.drop`` and return them a cycle
-after its grant or drop. The stream then counts the entry for one cycle more,
-so its refill and its next push come one cycle later and its loop becomes
-eleven cycles. Nothing else depends on when a take arrives. Takes and drops
-must then both be late by the same cycle, so that a stream still sees at most
-one of them per cycle and in the order of its entries.
+The arbiter returns ``req.take`` and ``req.drop`` from flops, a cycle after its
+grant or drop, so the stream counts every entry for one cycle after it has left
+the arbiter. ``OFFER_ENTRIES`` is ``OFFER_DEPTH + 1`` to cover that cycle. A
+stream with a staged request pushes in the cycle after a take, and that entry
+can be granted in the next cycle, so the arbiter can grant a queue back to back
+across its streams and in every cycle from one stream while three entries are
+held. The stream's refill loop, from a take to the push of the request that
+replaces it, is eleven cycles. Takes and drops are late by the same cycle, so
+that a stream sees at most one of them per cycle and in the order of its
+entries.
+
+The payload slots bound what a stream holds. A request holds its slot from its
+fill until the cycle after its take or drop arrives, and a stream has
+``PAYLOAD_SLOTS`` (4) of them, so the stream keeps at most four requests in its
+refill pipeline, staging and the arbiter together. A stream therefore gets at
+most four grants per refill loop, about 0.36 a cycle, and a queue reaches one
+grant a cycle over its four streams.
 
 .. list-table::
    :header-rows: 1
@@ -737,11 +745,11 @@ Timing
 ^^^^^^
 
 ``syn/unit_timing.sh hgm_csr_stream rtl/csr.f`` synthesizes the full-size
-streamer and times it at the slow corner at 2,083 ps on data pins only, with 30%
-of the period as external delay on the ports. It gives 262,470 cells (69 of
-them macros, 50,603 um2) and a worst slack of +119.7 ps before any driver is
-resized, on the path from ``abort.jobs`` to the registered pick of the refill
-pipeline.
+streamer and times it at the slow corner at 2,083 ps, with the port budgets of
+``syn/constraint.sdc``. It gives 274,600 cells (51,919 um2) and a worst slack
+of +164.8 ps before any driver is resized, on the path from ``abort.flush`` to
+the round-robin pointer of the refill pipeline. No output port and no reset
+endpoint fails.
 
 The stores and the row-pointer landing queue apply a drop one cycle after the
 abort arrives, while pushes and reads are already held off by the live abort,

@@ -1,8 +1,10 @@
-// Offer register pair of one stream
+// Offer register queue of one stream
 
 module hgm_arb_offer
   import hgm_pkg::*;
-(
+#(
+    parameter int DEPTH = OFFER_DEPTH + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -24,66 +26,65 @@ module hgm_arb_offer
     output logic overflow
 );
 
-  // The head is always the older entry, so arbitration reads flops without a select
-  offer_t tail_offer;
-  logic   tail_valid;
-  logic   head_marked;
-  logic   tail_marked;
-  logic   popped;
-  logic   head_load;
+  // Entry 0 is always the oldest, so arbitration reads flops without a select
+  offer_t entry[DEPTH];
+  logic [DEPTH-1:0] valid;
+  logic [DEPTH-1:0] marked;
+  logic [DEPTH-1:0] dead;
+  logic popped;
 
-  assign popped = pop && head_valid;
-  assign head_dead = head_marked || kill[head_offer.job];
-  assign overflow = push && head_valid && tail_valid && !popped;
+  assign popped = pop && valid[0];
+  assign head_valid = valid[0];
+  assign head_dead = dead[0];
+  assign head_offer = entry[0];
+  assign overflow = push && valid[DEPTH-1] && !popped;
 
-  // Route a push to the head when the head is free after this cycle
-  assign head_load = popped || !head_valid;
-
+  // Kill marks
   always_comb begin
     live_jobs = '0;
-    if (head_valid && !head_marked) begin
-      live_jobs[head_offer.job] = 1'b1;
-    end
-    if (tail_valid && !tail_marked) begin
-      live_jobs[tail_offer.job] = 1'b1;
-    end
-  end
-
-  // Occupancy
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_valid <= 1'b0;
-      tail_valid <= 1'b0;
-    end else if (head_load) begin
-      head_valid <= tail_valid || push;
-      tail_valid <= tail_valid && push;
-    end else begin
-      tail_valid <= tail_valid || push;
-    end
-  end
-
-  // Entries
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head_offer <= tail_valid ? tail_offer : push_offer;
-    end
-    if (push) begin
-      tail_offer <= push_offer;
-    end
-  end
-
-  // Kill marks stay with an entry after the abort is released
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_marked <= 1'b0;
-      tail_marked <= 1'b0;
-    end else begin
-      if (head_load) begin
-        head_marked <= tail_valid ? tail_marked || kill[tail_offer.job] : kill[push_offer.job];
-      end else begin
-        head_marked <= head_dead;
+    for (int i = 0; i < DEPTH; i++) begin
+      dead[i] = marked[i] || kill[entry[i].job];
+      if (valid[i] && !marked[i]) begin
+        live_jobs[entry[i].job] = 1'b1;
       end
-      tail_marked <= push ? kill[push_offer.job] : tail_marked || kill[tail_offer.job];
+    end
+  end
+
+  // Shift on a pop, and place a push behind the entries that stay
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid  <= '0;
+      marked <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        logic keep;
+        logic next_valid;
+        keep = popped ? (i + 1 < DEPTH && valid[(i+1)%DEPTH]) : valid[i];
+        next_valid = i > 0 ? valid[i-1] : 1'b1;
+        if (keep) begin
+          valid[i]  <= 1'b1;
+          marked[i] <= popped ? dead[(i+1)%DEPTH] : dead[i];
+        end else begin
+          valid[i]  <= push && (popped ? valid[i] : next_valid);
+          marked[i] <= kill[push_offer.job];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      logic keep;
+      logic next_valid;
+      keep = popped ? (i + 1 < DEPTH && valid[(i+1)%DEPTH]) : valid[i];
+      next_valid = i > 0 ? valid[i-1] : 1'b1;
+      if (keep) begin
+        if (popped) begin
+          entry[i] <= entry[(i+1)%DEPTH];
+        end
+      end else if (push && (popped ? valid[i] : next_valid)) begin
+        entry[i] <= push_offer;
+      end
     end
   end
 

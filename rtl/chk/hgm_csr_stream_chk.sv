@@ -6,7 +6,7 @@ module hgm_csr_stream_chk
 #(
     parameter int NUM_QUEUES = 16,
     parameter int CSR_CHUNKS = 64,
-    parameter int OFFERS = OFFER_DEPTH,
+    parameter int OFFERS = OFFER_ENTRIES,
     localparam int HELD_W = $clog2(CSR_CHUNKS) + 1,
     localparam int OFFER_BITS = $clog2(NUM_QUEUES * STREAMS)
 ) (

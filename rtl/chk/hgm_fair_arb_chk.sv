@@ -38,6 +38,8 @@ module hgm_fair_arb_chk
     input payload_t                      req_payload,
     input logic     [    NUM_OFFERS-1:0] req_take,
     input logic     [    NUM_OFFERS-1:0] req_drop,
+    input logic     [    NUM_OFFERS-1:0] take_now,
+    input logic     [    NUM_OFFERS-1:0] drop_now,
     input logic     [    NUM_QUEUES-1:0] req_backlog,
 
     input logic   grant_valid,
@@ -104,8 +106,13 @@ module hgm_fair_arb_chk
   // A job's limits count until its queue has had nothing to request for QUIET_END cycles
   localparam int QUIET_END = 15;
 
-  // Shadow offer registers and payload RAM, kept from the ports
-  offer_t shadow[NUM_OFFERS][OFFER_DEPTH];
+  // Entries of a stream's offer register queue, one more than OFFER_DEPTH because take and
+  // drop leave a cycle after the pop
+  localparam int OFFER_ENTRIES = OFFER_DEPTH + 1;
+
+  // Shadow offer registers and payload RAM, kept from the push and payload ports and from the
+  // arbiter's own pops. The take and drop ports are checked against the pops separately.
+  offer_t shadow[NUM_OFFERS][OFFER_ENTRIES];
   int shadow_count[NUM_OFFERS];
   offer_t head[NUM_OFFERS];
   offer_t taken;
@@ -260,7 +267,7 @@ module hgm_fair_arb_chk
     taken_index = 0;
     for (int i = 0; i < NUM_OFFERS; i++) begin
       head[i] = shadow[i][0];
-      if (req_take[i]) begin
+      if (take_now[i]) begin
         taken = shadow[i][0];
         taken_index = i;
       end
@@ -274,7 +281,7 @@ module hgm_fair_arb_chk
   // of its job
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_OFFERS; i++) begin
-      if (req_take[i] && !taken.empty) begin
+      if (take_now[i] && !taken.empty) begin
         slice_open[i] <= rst_n && (taken.first || slice_open[i]) && !taken.last;
         slice_key[i]  <= taken.first ? taken_key : slice_key[i];
         slice_job[i]  <= taken.first ? taken.job : slice_job[i];
@@ -483,13 +490,13 @@ module hgm_fair_arb_chk
       end else begin
         int kept;
         kept = shadow_count[i];
-        if ((req_take[i] || req_drop[i]) && kept > 0) begin
-          for (int e = 0; e + 1 < OFFER_DEPTH; e++) begin
+        if ((take_now[i] || drop_now[i]) && kept > 0) begin
+          for (int e = 0; e + 1 < OFFER_ENTRIES; e++) begin
             shadow[i][e] <= shadow[i][e+1];
           end
           kept--;
         end
-        if (req_push[i] && kept < OFFER_DEPTH) begin
+        if (req_push[i] && kept < OFFER_ENTRIES) begin
           shadow[i][kept] <= req_offer[i];
           kept++;
         end
@@ -652,7 +659,7 @@ module hgm_fair_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) overflow == '0);
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(req_take) && commit == (req_take != '0));
+      $onehot0(take_now) && commit == (take_now != '0));
   a_take_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> taken_index / STREAMS == int'(commit_queue));
@@ -752,21 +759,16 @@ module hgm_fair_arb_chk
   for (genvar i = 0; i < NUM_OFFERS; i++) begin : g_offer
     localparam int Queue = i / STREAMS;
 
-    // Take and drop act on a held entry, never both
-    a_take_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_take[i] || req_drop[i] |-> shadow_count[i] > 0 && !(req_take[i] && req_drop[i]));
-
     // A request within the largest of its job
     a_push_largest :
     assert property (@(posedge clk) disable iff (!rst_n) req_push[i] |-> cost_of(
         req_offer[i].empty, req_offer[i].write_beats, req_offer[i].beats
     ) <= job_largest[Queue][req_offer[i].job]);
 
-    // Nothing of a job aborted since the previous cycle is taken, and only such entries drop
+    // Nothing of a job aborted since the previous cycle is granted
     a_no_aborted_take :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_take[i] |-> !(abort_jobs[Queue][head[i].job] && jobs_seen[Queue][head[i].job])
+        take_now[i] |-> !(abort_jobs[Queue][head[i].job] && jobs_seen[Queue][head[i].job])
             && !(abort_flush[Queue] && flush_seen[Queue]));
   end
 
@@ -893,6 +895,8 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .req_payload       (req.payload),
     .req_take          (req.take[NUM_QUEUES*STREAMS-1:0]),
     .req_drop          (req.drop[NUM_QUEUES*STREAMS-1:0]),
+    .take_now          (take_now),
+    .drop_now          (drop_now),
     .req_backlog       (req.backlog[NUM_QUEUES-1:0]),
     .grant_valid       (grant.valid),
     .grant_ready       (grant.ready),

@@ -5,7 +5,7 @@ module hgm_csr_lane
   import hgm_csr_pkg::*;
 #(
     parameter int CSR_CHUNKS = 64,
-    parameter int OFFERS = OFFER_DEPTH
+    parameter int OFFERS = OFFER_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
@@ -77,7 +77,10 @@ module hgm_csr_lane
 
   localparam int CHUNK_BITS = $clog2(CSR_CHUNKS);
   localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
-  localparam int STREAM_DEPTH = HEAD_DEPTH + OFFERS;
+  // Every request from its fill to the cycle after its take or drop holds a payload
+  // slot, so the slots bound the requests of a stream in flight
+  localparam int STREAM_DEPTH = (HEAD_DEPTH + OFFERS < PAYLOAD_SLOTS) ? HEAD_DEPTH + OFFERS
+      : PAYLOAD_SLOTS;
   localparam int SENT_COUNT_W = $clog2(OFFERS + 1);
   localparam int FLIGHT_W = $clog2(STREAM_DEPTH + 1);
 
@@ -89,7 +92,7 @@ module hgm_csr_lane
   } head_t;
 
   initial begin
-    if (STREAM_DEPTH > PAYLOAD_SLOTS || OFFERS < 1 || OFFERS > OFFER_DEPTH) begin
+    if (OFFERS < 1 || OFFERS > OFFER_ENTRIES) begin
       $error("hgm_csr_lane: unsupported offer depth");
     end
   end

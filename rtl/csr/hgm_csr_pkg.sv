@@ -8,6 +8,11 @@ package hgm_csr_pkg;
   localparam int ROW_FIFO_DEPTH = 4;
   localparam int SEG_FIFO_DEPTH = 16;
   localparam int HEAD_DEPTH = 2;
+
+  // Entries of a stream in the arbiter that the stream has not yet seen taken or
+  // dropped, one more than OFFER_DEPTH because take and drop arrive a cycle late
+  localparam int OFFER_ENTRIES = OFFER_DEPTH + 1;
+
   localparam int CHUNK_WORDS = 8;
   localparam int WORD_W = 3;
   localparam int BEAT_ADDR_W = ADDR_W - 5;

@@ -9,8 +9,10 @@ interface hgm_req_if #(
   localparam int OFFER_BITS = $clog2(NUM_OFFERS);
 
   // One offer register queue per (queue, stream), index queue * STREAMS + stream.
-  // The streamer pushes from flops and keeps at most OFFER_DEPTH entries of a
-  // stream that have not yet been taken or dropped.
+  // The streamer pushes from flops and keeps at most OFFER_ENTRIES entries of a
+  // stream whose take or drop it has not yet seen. Take and drop leave the arbiter
+  // from flops a cycle after the grant or drop, so both units define OFFER_ENTRIES
+  // as OFFER_DEPTH + 1 to cover that cycle.
   logic [NUM_OFFERS-1:0] push;
   offer_t offer[NUM_OFFERS];
 
@@ -22,10 +24,11 @@ interface hgm_req_if #(
   logic [PAYLOAD_SLOT_W-1:0] payload_slot;
   payload_t payload;
 
-  // Oldest entry of the stream granted this cycle
+  // Oldest entry of the stream granted in the previous cycle
   logic [NUM_OFFERS-1:0] take;
 
-  // Oldest entry of the stream discarded because its job is aborted or its queue is flushed
+  // Oldest entry of the stream discarded in the previous cycle because its job is
+  // aborted or its queue is flushed
   logic [NUM_OFFERS-1:0] drop;
 
   // Queue has a running job whose requests are not all pushed yet, so the arbiter

@@ -21,7 +21,7 @@ module tb_csr_stream #(
     // Buffer depths of the streamer
     parameter int ROW_DEPTH = hgm_csr_pkg::ROW_FIFO_DEPTH,
     parameter int SEGMENT_DEPTH = hgm_csr_pkg::SEG_FIFO_DEPTH,
-    parameter int OFFERS = hgm_pkg::OFFER_DEPTH
+    parameter int OFFERS = hgm_csr_pkg::OFFER_ENTRIES
 );
   import hgm_pkg::*;
 

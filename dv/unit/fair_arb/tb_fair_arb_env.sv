@@ -20,6 +20,13 @@ module tb_fair_arb_env
   localparam int JOB_DIM = 256;
   localparam int LEAK_HOLD = 1_000_000;
   localparam int STAGED_DEPTH = PAYLOAD_SLOTS - OFFER_DEPTH;
+
+  // Entries of a stream that the streamer may count in the arbiter, one more than
+  // OFFER_DEPTH because take and drop come a cycle after the grant
+  localparam int OFFER_ENTRIES = OFFER_DEPTH + 1;
+
+  // A cap write takes up to three cycles to reach a grant, whose take comes a cycle later
+  localparam int CAP_HISTORY = 5;
   localparam int RESET_TAIL = 6;
   localparam int RESET_LIMIT = 20000;
 
@@ -164,6 +171,8 @@ module tb_fair_arb_env
   bit releasing[NUM_QUEUES];
   logic [JOB_SLOTS-1:0] jobs_before[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] flush_before;
+  logic [JOB_SLOTS-1:0] jobs_earlier[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] flush_earlier;
   req_t script_list[NUM_QUEUES][$];
   int dispatch_budget[NUM_QUEUES];
   int dispatch_queue[$];
@@ -189,9 +198,9 @@ module tb_fair_arb_env
   int slots_held[NUM_QUEUES];
   int slots_peak[NUM_QUEUES];
   int acc_held[NUM_QUEUES];
-  int cap_beats_hist[NUM_QUEUES][4];
-  int cap_slots_hist[NUM_QUEUES][4];
-  int cap_acc_hist[NUM_QUEUES][4];
+  int cap_beats_hist[NUM_QUEUES][CAP_HISTORY];
+  int cap_slots_hist[NUM_QUEUES][CAP_HISTORY];
+  int cap_acc_hist[NUM_QUEUES][CAP_HISTORY];
   int job_floor_beats[NUM_QUEUES][JOB_SLOTS];
   int job_floor_vectors[NUM_QUEUES][JOB_SLOTS];
   longint share_beats[NUM_QUEUES];
@@ -216,6 +225,14 @@ module tb_fair_arb_env
   int claim_count_at[NUM_QUEUES][STREAMS];
   int claim_taken_at[NUM_QUEUES][STREAMS];
   int claim_nnz_at[NUM_QUEUES][STREAMS];
+
+  // Claim and waiters of the previous cycle, the cycle of the grants whose takes arrive now
+  logic claim_valid_seen;
+  int claim_queue_seen;
+  int claim_base_seen;
+  int claim_class_seen;
+  logic [NUM_QUEUES-1:0] waiting_seen;
+  int waiting_stream_seen[NUM_QUEUES];
   int claims_made;
   int claims_served;
   int claim_wait_max;
@@ -257,7 +274,7 @@ module tb_fair_arb_env
     return base_a < end_b && base_b < end_a;
   endfunction
 
-  function automatic int max_of(input int values[4], input int floor_value);
+  function automatic int max_of(input int values[CAP_HISTORY], input int floor_value);
     int result;
     result = floor_value;
     foreach (values[i]) begin
@@ -308,6 +325,8 @@ module tb_fair_arb_env
   // Clear every model, used at each reset
   task automatic clear_models();
     claim_open = 1'b0;
+    claim_valid_seen = 1'b0;
+    waiting_seen = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int j = 0; j < JOB_SLOTS; j++) begin
         jobs[q][j] = '{default: 0};
@@ -695,8 +714,7 @@ module tb_fair_arb_env
 
   // End the wait of the first waiter when its waiting stream takes a block
   task automatic claim_served(input int q, input int s);
-    if (claim_open && q == claim_queue && u_dut.waiting[q]
-        && int'(u_dut.waiting_stream[q]) == s) begin
+    if (claim_open && q == claim_queue && waiting_seen[q] && waiting_stream_seen[q] == s) begin
       int waited;
       waited = now - claim_start;
       if (!claim_rated) begin
@@ -721,20 +739,20 @@ module tb_fair_arb_env
   // Follow the claim of the first waiter, before the takes of the cycle are counted
   task automatic follow_claim();
     begin
-      if (claim_open && (!u_dut.claim_valid || int'(u_dut.claim_queue) != claim_queue)) begin
+      if (claim_open && (!claim_valid_seen || claim_queue_seen != claim_queue)) begin
         if (claim_rated && now - claim_start > claim_limit + 2) begin
           fail($sformatf("claim of queue %0d held %0d cycles, bound %0d", claim_queue,
                          now - claim_start, claim_limit));
         end
         claim_open = 1'b0;
       end
-      if (!claim_open && u_dut.claim_valid) begin
+      if (!claim_open && claim_valid_seen) begin
         claim_open = 1'b1;
         claim_rated = 1'b0;
         claim_start = now;
-        claim_queue = int'(u_dut.claim_queue);
-        claim_base = int'(u_dut.claim_base);
-        claim_class = int'(u_dut.claim_class);
+        claim_queue = claim_queue_seen;
+        claim_base = claim_base_seen;
+        claim_class = claim_class_seen;
         claim_count_at = slice_count;
         claim_taken_at = slice_taken;
         claim_nnz_at = slice_nnz;
@@ -885,9 +903,9 @@ module tb_fair_arb_env
       grant_fire = grant.valid && grant.ready;
       follow_claim();
 
-      // Cap history, a write takes up to three cycles to act
+      // Cap history
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        for (int i = 3; i > 0; i--) begin
+        for (int i = CAP_HISTORY - 1; i > 0; i--) begin
           cap_beats_hist[q][i] = cap_beats_hist[q][i-1];
           cap_slots_hist[q][i] = cap_slots_hist[q][i-1];
           cap_acc_hist[q][i]   = cap_acc_hist[q][i-1];
@@ -931,12 +949,12 @@ module tb_fair_arb_env
             entry = held[q][s].pop_front();
             offer = entry.req;
             job_out[q][offer.job]--;
-            if ((abort.jobs[q][offer.job] && jobs_before[q][offer.job])
-                || (abort.flush[q] && flush_before[q])) begin
-              fail($sformatf("queue %0d job %0d taken a cycle or more into its abort", q, offer.job
-                   ));
+            if ((jobs_before[q][offer.job] && jobs_earlier[q][offer.job])
+                || (flush_before[q] && flush_earlier[q])) begin
+              fail($sformatf(
+                   "queue %0d job %0d granted a cycle or more into its abort", q, offer.job));
             end
-            if (entry.killed && !(abort.jobs[q][offer.job] || abort.flush[q])) begin
+            if (entry.killed && !(jobs_before[q][offer.job] || flush_before[q])) begin
               fail($sformatf(
                    "queue %0d stream %0d took a request of job %0d pushed at cycle %0d and killed by an earlier abort",
                    q,
@@ -1053,10 +1071,22 @@ module tb_fair_arb_env
         end
       end
 
-      // Abort state as the arbiter last registered it
+      // Abort state of the last two cycles
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        jobs_before[q]  = abort.jobs[q];
-        flush_before[q] = abort.flush[q];
+        jobs_earlier[q]  = jobs_before[q];
+        flush_earlier[q] = flush_before[q];
+        jobs_before[q]   = abort.jobs[q];
+        flush_before[q]  = abort.flush[q];
+      end
+
+      // Keep the claim and the waiters for the takes of the next cycle
+      claim_valid_seen = u_dut.claim_valid;
+      claim_queue_seen = int'(u_dut.claim_queue);
+      claim_base_seen  = int'(u_dut.claim_base);
+      claim_class_seen = int'(u_dut.claim_class);
+      waiting_seen     = u_dut.waiting;
+      foreach (waiting_stream_seen[q]) begin
+        waiting_stream_seen[q] = int'(u_dut.waiting_stream[q]);
       end
 
       // Grant port
@@ -1275,7 +1305,7 @@ module tb_fair_arb_env
           int index;
           index = q * STREAMS + s;
           req.push[index] <= 1'b0;
-          if (held[q][s].size() < OFFER_DEPTH && staged[q][s].size() != 0 && !chance(
+          if (held[q][s].size() < OFFER_ENTRIES && staged[q][s].size() != 0 && !chance(
                   profile[q].gap_pct
               )) begin
             entry_t entry;
