@@ -702,7 +702,16 @@ are now budgeted so that the sender's and the receiver's shares add up to one
 period (see Hingham-SpMM Architecture, Layout), and ``rst_n`` is timed after
 buffering. The change exposed input-to-output paths through units and
 handshakes gated by ``rst_n`` that had been checked against a budget they
-could not meet in the assembled block. The memory port's readies are now
-registered, every internal handshake gated by ``rst_n`` follows a registered
-copy, and the remaining paths are listed as known issues with their figures
-from ``syn/unit_timing.sh``.
+could not meet in the assembled block. No unit now has a path from an input
+to an output. Readies come from flops, with a skid at the receiver where the
+ready depended on a valid or on the abort inputs. Credits that return late
+only delay the sender, so the arbiter's take and drop are registered and each
+stream has a third offer entry to cover that cycle. Every unit drives its
+drain report from a flop, so the fault manager, which waits four cycles after
+every change of an abort before it reads the reports, sees all eight as one
+picture of the previous cycle. The configuration lookups are answered from a
+register. Every internal handshake gated by ``rst_n`` follows a registered
+copy. ``syn/unit_timing.sh`` at full size then has no failing output and no
+failing reset path in any unit, and the release sweeps
+(``race_release_sweep``, ``race_reset_release_sweep``) check aborts and queue
+resets that end at every cycle of a job's traffic.

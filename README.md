@@ -190,24 +190,11 @@ plan is missing on this revision, so `make pnr` fails.
   is the 32 FMA lanes and the 32 dequant lanes that the INT8 rate needs. The
   streamer and the arbiter miss their budgets of 200,000 and 60,000 cells, because
   their per-queue and per-stream state all works in the same cycle.
-- `make synth` times the netlist before placement. It now buffers `rst_n` and
-  the other high-fanout nets before it reports, and times every path from
-  `rst_n`, but it has not been run since that change, so the full-size table
-  above has no reset paths and predates the unit port budgets.
-- Under the unit port budgets, full-size unit timing (`syn/unit_timing.sh`) fails
-  on paths that run from one unit's input to its output, or from a register
-  through more than 625 ps of logic to an output. The worst are in
-  `hgm_fair_arb` (-724.9 ps, the allocator's `taken_base` to `req.take`),
-  `hgm_desc_fetch` (-549.7 ps, `abort.jobs` to `job.valid`), `hgm_out_writer`
-  (-524.4 ps, `final_vec.valid` to `empty.ready`), `hgm_csr_stream` (-509.1 ps,
-  `abort.jobs` to `abort.drained`), `hgm_align_conv` (-452.9 ps, `abort.jobs` to
-  `beat.ready`), `hgm_reduce` (-319.4 ps), `hgm_return_buf` (-159.5 ps) and
-  `hgm_gather_issue` (-75.1 ps). Most run from the abort interface to
-  `abort.drained` or to a ready. `hgm_regs` fails by -304.9 ps
-  (`cfg.ring_queue` to `cfg.ring_base`) when timed with its internal ports
-  budgeted as a unit (the SDC now does so, the recorded figure did not).
-  `hgm_mem_port` and `hgm_fault_mgr` meet. No reset path fails in any unit.
-  These paths must be registered in the RTL before the layout can pass.
+- `make synth` has not been run since the unit port budgets, the registered
+  drain reports and the registered take, so the full-size table above is out of
+  date. Each unit was instead synthesized at full size and timed with
+  `syn/unit_timing.sh`, which buffers and times `rst_n` as `make synth` does,
+  and none has a failing path (see Full-size unit timing).
 - `make elab` finds an array read past its last entry only at the reduced size,
   and only in an array that Yosys infers as a memory.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
