@@ -143,6 +143,32 @@ placement, before and after driver resizing, which changed only the slack of
 | ports | | | +1,215.1 ps |
 | whole design (180 register files) | 1,237,463 | 208,334 | +157.2 ps |
 
+### Full-size unit timing (syn/unit_timing.sh)
+
+`syn/unit_timing.sh` synthesizes one unit of the full build and times it at the
+slow corner under the unit port budgets of the SDC (625 ps to an output, 1,458
+ps from an input), with `rst_n` buffered and timed. A unit that holds lanes is
+timed with their netlists from the lane's own run. Every unit was run on the
+revision at which its RTL is now, except `hgm_align_conv`, whose run preceded a
+lint change that removed one unread flop bit of its skid.
+
+| Unit | Cells | Worst setup slack | Failing outputs | Failing reset endpoints |
+|---|---|---|---|---|
+| `hgm_reduce` (with 32 FMA lanes) | 392,624 | +306.8 ps | none | 0 |
+| `hgm_csr_stream` | 274,600 | +164.8 ps | none | 0 |
+| `hgm_align_conv` (with 32 dequant lanes) | 159,799 | +350.0 ps | none | 0 |
+| `hgm_regs` | 111,166 | +490.1 ps | none | 0 |
+| `hgm_out_writer` (with 8 output multipliers) | 95,457 | +146.0 ps | none | 0 |
+| `hgm_return_buf` | 78,453 | +230.9 ps | none | 0 |
+| `hgm_fair_arb` | 77,139 | +32.6 ps | none | 0 |
+| `hgm_gather_issue` | 42,531 | +167.3 ps | none | 0 |
+| `hgm_fault_mgr` | 35,598 | +497.3 ps | none | 0 |
+| `hgm_desc_fetch` | 25,544 | +204.4 ps | none | 0 |
+| `hgm_mem_port` | 19,984 | +332.7 ps | none | 0 |
+| `hgm_fma32` lane | 11,092 | +525.5 ps | none | 0 |
+| `hgm_out_fmul` lane | 4,049 | +525.5 ps | none | no `rst_n` |
+| `hgm_dequant` lane | 3,333 | +390.8 ps | none | 0 |
+
 ### Layout (syn/check_pnr.sh)
 
 `make pnr` lays out the reduced build unit by unit, in the runs that
