@@ -1204,7 +1204,11 @@ in the file do not lose it.
      - The wall-clock limit ran out. This is no verdict and fails the target
 
 The run ends with ``mutants: N killed, N waived, N survived, N gone``.
-A row leaves the table only when it is gone or does not build.
+A row leaves the table only when it is gone or does not build, or when a
+newly drawn row survives its first run and is equivalent by reading because
+its one change lets a loop run once past the end of its arrays, whose writes
+are dropped (M45 and M48, a lane loop and a queue loop of the reduction). Such
+a row is retired with that reason and replaced at once, and never waived.
 ``draw.py retire build/mutants/results.tsv`` moves such rows to
 ``retired.tsv`` with the reason, and you commit both tables.
 ``draw.py refill TEST FILE...`` then draws one new row for each retired row
