@@ -121,7 +121,10 @@ lay_out() {
   fi
 
   if [ "$abstract" = 1 ]; then
-    if flow "$work" "$@" generate_abstract > "$work/abstract.log" 2>&1; then
+    # Write the abstract from the finished results. The flow's own
+    # generate_abstract target would first lay the run out again, because a run
+    # from a netlist has no canonicalized RTL for its synthesis target.
+    if flow "$work" "$@" do-generate_abstract > "$work/abstract.log" 2>&1; then
       cp "$work/results/asap7/$run/base/$run"{.lef,_WC.lib,_BC.lib} "$abstracts/"
     else
       echo "pnr: $run abstract FAILED (see $work/abstract.log)"
