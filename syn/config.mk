@@ -147,10 +147,6 @@ export CORE_UTILIZATION = 25
 export IO_PLACER_V = M5 M7
 endif
 
-# The arbiter's glue takes the usual 40%, because without the unread table
-# windows it has 2,252 pins, which get about 0.23 um of edge each there. That is
-# about what hgm_mem_port routed with at 25%.
-
 # The streamer's refill part (1,833 pins) and row-pointer part (704 pins on 392
 # um2) would get 0.15 and 0.18 um of edge per pin at 40%, where hgm_mem_port
 # stalled, so both get about the 0.22 um that hgm_mem_port routed with at 25%.

@@ -131,12 +131,12 @@ is a module boundary of the RTL.
        at a time, down from 4,612, and routes as one run. A cut into
        ``hgm_desc_check`` and the glue is kept ready in the plan
    * - ``hgm_fair_arb``
-     - ``hgm_arb_drr`` (3,513), ``hgm_arb_share`` (2,174),
-       ``hgm_arb_acc_alloc`` (1,883), ``hgm_arb_credit_scan`` (1,675) and the
-       glue (12,150)
-     - Each part is one instance with 258 to 390 ports. The share part holds
-       the waiters and the claim, and the allocator part holds its block
-       searches and two register files
+     - One run (about 21,500 cells)
+     - The round robin decides the grant in the cycle from its inputs, so a
+       part boundary at ``hgm_arb_drr`` would carry a path from an input to an
+       output, which the port budgets do not allow (its part run missed setup
+       by 920.9 ps). The whole unit is about the size of
+       ``hgm_gather_issue``
 
 The cell counts are those of the reduced top synthesized on the revision that
 introduced this plan, except for the arbiter, whose counts are taken with the
