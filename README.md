@@ -40,7 +40,8 @@ written once and placed eight times, with a three-bit instance strap.
 Release 1.0 holds every feature above and none of the later work that the
 requirements name. It needs `make lint test elab coverage formal mutants`,
 `make synth`, `make gls` and `make pnr` to pass on one revision. `make pnr` does
-not pass yet, so release 1.0 is not signed off.
+not pass, and `make synth` and `make gls` have not been run on this revision,
+so release 1.0 is not signed off.
 
 ## Documents
 
@@ -179,32 +180,53 @@ clean run with its RTL revision in `syn/pnr_record.tsv`, and counts a recorded r
 only while the RTL and the SDC it was made from are unchanged apart from
 comments.
 
-The SDC now gives every internal unit boundary budgets that add up to one
-period (625 ps from a unit's clock to its output, 1,458 ps from its input to a
-flop, and -20 ps of output minimum delay against the receiver's 20 ps), and a
-unit's ports that are the block's own ports keep the block's 30%. Every earlier
-record is stale under it. These runs were made at revision
-f3cbb99ea5, before the block-port change of the SDC (which does not touch the
-lanes' ports, but makes their records stale by rule):
+The SDC gives every internal unit boundary budgets that add up to one period
+(625 ps from a unit's clock to its output, 1,458 ps from its input to a flop,
+and -20 ps of output minimum delay against the receiver's 20 ps), and a unit's
+ports that are the block's own ports keep the block's 30%. The runs below were
+made on the revisions named in `syn/pnr_record.tsv` (clean runs) or on the
+revision of the RTL now (failed runs), with two to four layouts and a CI run
+sharing the machine, so their times are long.
 
 | Run | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Layout time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| hgm_fma32 | 10,716 | 1,464.7 | +492.1 | +74.0 | +563.7 | +34.8 | 0 | 19 min, 3.6 GB | clean |
-| hgm_dequant | 3,427 | 405.3 | +266.6 | +37.7 | +560.8 | +27.5 | 0 | 9 min, 1.8 GB | clean |
-| hgm_out_fmul | 3,932 | 511.5 | +490.7 | +46.8 | +563.0 | +35.5 | 0 | 8 min, 1.8 GB | clean |
-| hgm_mem_port | 19,229 | 2,645.7 | -623.3 | +37.5 | -315.6 | +20.9 | 0 | 54 min, 7.6 GB | fails on 4 input-to-output paths |
-| hgm_gather_issue | 21,918 | 3,345.8 | -126.1 | +27.8 | -58.8 | +19.3 | 0 | 45 min, 7.3 GB | fails on 7 input-to-output paths |
-| hgm_return_buf | 22,860 | 5,884.6 | -200.7 | +9.2 | -98.1 | +13.4 | 0 | 53 min, 8.4 GB | fails on 6 input-to-output paths |
+| hgm_fma32 | 10,716 | 1,464.7 | +492.1 | +74.0 | +563.7 | +34.8 | 0 | 11 min, 4.1 GB | clean |
+| hgm_dequant | 3,427 | 405.3 | +266.6 | +37.7 | +560.8 | +27.5 | 0 | 16 min, 2.4 GB | clean |
+| hgm_out_fmul | 3,932 | 511.5 | +490.7 | +46.8 | +563.0 | +35.5 | 0 | 39 min, 2.6 GB | clean |
+| hgm_fault_mgr | 9,389 | 1,306.8 | +413.2 | +5.0 | +518.1 | +12.9 | 0 | 41 min, 6.6 GB | clean |
+| hgm_desc_fetch | 21,846 | 3,063.2 | +61.1 | +32.2 | +316.1 | +22.7 | 0 | 52 min, 8.1 GB | clean |
+| hgm_gather_issue | 21,764 | 3,356.6 | +106.4 | +27.8 | +387.5 | +19.3 | 0 | 52 min, 7.3 GB | clean |
+| hgm_return_buf | 22,958 | 5,893.9 | +31.0 | +8.5 | +291.6 | +8.5 | 0 | 53 min, 8.3 GB | clean |
+| hgm_regs | 28,374 | 3,721.9 | +414.1 | +41.7 | +524.9 | +31.2 | 0 | 137 min, 10.5 GB | clean |
+| hgm_align_conv_realign | 5,905 | 777.1 | +460.9 | +54.7 | +551.1 | +34.6 | 0 | 23 min, 3.8 GB | clean |
+| hgm_out_writer_out_prep | 19,021 | 3,388.3 | +482.8 | +13.4 | +555.9 | +14.5 | 0 | see below | clean |
+| hgm_out_writer_out_jobs | 10,896 | 1,570.4 | -132.7 | +43.5 | -59.7 | +31.9 | 0 | 27 min, 4.0 GB | fails, `abort_jobs` to `cpl_want` |
+| hgm_csr_stream_csr_lane | 1,267 | 166.1 | -447.5 | +45.1 | -207.1 | +32.4 | 0 | 5 min, 1.3 GB | fails, `seg_valid` to `eligible` |
+| hgm_fair_arb_arb_drr (the former cut) | 4,672 | 482.5 | -920.9 | +74.5 | -418.0 | +41.7 | 0 | 30 min, 3.4 GB | fails, `fits` to `grant` |
+%FAIR_ARB%
+%ALIGN_GLUE%
+%CSR_PARTS%
 
-In the three failing runs every register-to-register, input-to-register and
-register-to-output path meets. The failing endpoints are internal readies and
-valids that depend on another unit's outputs (`csr_rd.ar_ready` from its
-`ar_tag`, `abort.drained` from `abort.jobs`) or on `rst_n`. The memory port's
-readies are now registered, and every internal port gated by `rst_n` now
-follows a registered copy, but none of these units has been laid out again.
-The runs of `hgm_align_conv` and `hgm_out_writer` were stopped before their
-glue runs, because the reset gates changed their RTL. Every other run of the
-plan is missing on this revision, so `make pnr` fails.
+The unit runs of the table pass. A part run is timed at its own ports with the
+same budgets as a unit, but a part of a unit may sit inside a path that the
+unit closes in one cycle, and there it has a path from an input to an output
+with no budget at all. This is why the job table of `hgm_out_writer` and the
+stream lane of `hgm_csr_stream` fail, although both units meet at full size
+as a whole. The arbiter is now laid out as one run for this reason. The part
+runs of `hgm_csr_stream`, `hgm_out_writer` and `hgm_reduce` need budgets at
+their part ports that are taken from the unit's own timing, or cuts at
+registered boundaries, before they can pass.
+
+`hgm_mem_port` was stopped by the machine's out-of-memory killer at 9.1 GB in
+its third pass of detailed routing (75 minutes in), while four other jobs ran,
+and has not been laid out again. The lane groups of `hgm_reduce` were tried
+once: the group run was stopped 60% into its second pass of detailed routing
+with 816 violations, at 8.5 GB and 76 minutes, and the glue was not started.
+The part runs first wrote their abstracts through the flow's own target, which
+laid each part out a second time. `syn/pnr.sh` now writes the abstract from
+the finished layout. The time and memory of `hgm_out_writer_out_prep` were read
+from logs that the second layout had partly overwritten, so they are not
+given. `make pnr` does not pass.
 
 ## Known issues
 
@@ -225,13 +247,13 @@ plan is missing on this revision, so `make pnr` fails.
   and only in an array that Yosys infers as a memory.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
-- `make pnr` does not pass (see Layout above). Earlier real results on older
-  RTL that also still stand as open: the `hgm_fair_arb` glue and its
-  `hgm_arb_drr` part missed setup (-226.9 ps and -33.3 ps), the
-  `hgm_out_writer` glue stopped in clock tree synthesis when hold repair
-  reached the resizer's limit of buffers at the part macros' inputs, and
-  `hgm_reduce` missed hold after repair (-143.2 ps against its margin at the
-  lane outputs) and is to be cut differently, not started again the same way.
+- `make pnr` does not pass, a miss of the layout after two attempts (see
+  Layout above). Every unit meets its port budgets at full size, and the unit
+  runs laid out so far are clean, but part runs fail at part ports that lie
+  inside a path of their unit (`hgm_out_writer_out_jobs` at -132.7 ps,
+  `hgm_csr_stream_csr_lane` at -447.5 ps), `hgm_mem_port` was stopped for
+  memory, and `hgm_reduce` has no finished run. The part ports need budgets
+  taken from their unit's timing, or the cuts need registered boundaries.
 - The units are not assembled into one layout. A path between two units is
   checked in the two unit runs against port budgets that add up to one period
   (625 ps to a unit's output, 1,458 ps from a unit's input), with the skew
