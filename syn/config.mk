@@ -147,6 +147,12 @@ export CORE_UTILIZATION = 25
 export IO_PLACER_V = M5 M7
 endif
 
+# The arbiter ended at -0.4 ps of hold slack at the fast corner with the 10 ps
+# margin, while the slow corner kept 19.7 ps, so it is repaired further
+ifeq ($(HGM_UNIT),hgm_fair_arb)
+export HOLD_SLACK_MARGIN = 30
+endif
+
 # The streamer's refill part (1,833 pins) and row-pointer part (704 pins on 392
 # um2) would get 0.15 and 0.18 um of edge per pin at 40%, where hgm_mem_port
 # stalled, so both get about the 0.22 um that hgm_mem_port routed with at 25%.
