@@ -1219,8 +1219,17 @@ retired row records the ID that replaced it.
 
 Rows M36 to M43 were not drawn. They were chosen by hand in the CSR streamer's
 stream cursors, row tags, store counts and last-pointer pick, which were added
-after the draw. M42 and M43 (a row tag one bit narrow) show only in jobs of
-more than 64 rows, which the long-jobs phase of ``make unit-csr_stream`` runs.
+after the draw. M42 and M43 (a row tag one bit narrow) show only from row 128
+of a job, when the walker's row slice owns its block and needs a chunk that a
+slice without a block may not take. The long-pairs phase of
+``make unit-csr_stream`` builds that case at a chunk cap of 2 with one block
+per queue. Its jobs have 300 rows in pairs that share a beat of the column
+array, a row of 6 nonzeros from the start of the beat and a row of 10 that
+runs into the next beat. When the second row takes the block first, the first
+row's nonzeros keep the shared beat's chunk in use, and only a block owner may
+take the second chunk under the cap. A walker that misses its own block then
+hangs the queue, and the watchdog fails the test. M43 is also caught by the
+owner-tag assertion of the streamer's checker.
 
 Gate-level simulation
 ---------------------

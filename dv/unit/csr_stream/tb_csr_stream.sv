@@ -183,6 +183,7 @@ module tb_csr_stream #(
   longint unsigned cut_at[NQ];
   int cap_cuts = 0;
   int big_rows = 0;
+  bit paired_rows = 1'b0;
   bit simple_jobs = 1'b0;
   bit edge_jobs = 1'b0;
   int edge_counter = 0;
@@ -467,6 +468,10 @@ module tb_csr_stream #(
       if (f.mode == MODE_MAX) f.mode = MODE_SUM;
       edge_counter++;
     end
+    if (paired_rows) begin
+      f.col_addr = (region & ~64'd31) + 64'h1000_0000 + 32 * longint'(job_range(0, 3));
+      f.val_addr = (region & ~64'd31) + 64'h2000_0000 + 32 * longint'(job_range(0, 3));
+    end
     if (simple_jobs) begin
       dim = job_range(4, 256);
       f.window.dim = DIM_W'(dim);
@@ -502,6 +507,7 @@ module tb_csr_stream #(
     rowptr = new[rows + 1];
     rowptr[0] = job_range(1, 1000);
     if (edge_jobs && rowptr[0] % 8 == 0) rowptr[0] += job_range(1, 7);
+    if (paired_rows) rowptr[0] = 8 * job_range(1, 125);
     for (int r = 0; r < rows; r++) begin
       int nnz;
       roll = job_range(0, 99);
@@ -509,6 +515,7 @@ module tb_csr_stream #(
       else if (bag_jobs) nnz = (q == 0) ? 80 : 2;
       else if (edge_jobs) nnz = (roll < 30) ? 0 : job_range(1, 5);
       else if (cap_cut) nnz = (roll < 60) ? job_range(9, 40) : job_range(100, 200);
+      else if (paired_rows) nnz = (r % 2 == 0) ? 6 : 10;
       else if (big_rows != 0)
         nnz = (job_range(0, 1) == 0) ? job_range(1, 3) : job_range(nnz_max / 2, nnz_max);
       else if (roll < 12) nnz = 0;
@@ -921,6 +928,28 @@ module tb_csr_stream #(
         && CAP_W'(u_dut.u_pool.used[u_dut.u_pool.op_queue])
         >= u_dut.u_pool.cap_eff[u_dut.u_pool.op_queue]) begin
       over_cap_grants++;
+    end
+  end
+
+  // Count the chunk operations of block owners from row 128 on that a row
+  // slice without a block could not have made. In these the walker relies on
+  // the top bit of the row tag.
+  int high_owner_ops = 0;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_owner_ops
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_queue[q].u_walker.owner
+          && u_dut.g_queue[q].u_walker.row[hgm_csr_pkg::ROW_TAG_W-1]) begin
+        if (u_dut.g_queue[q].u_walker.op_req && u_dut.g_queue[q].u_walker.op_grant
+            && u_dut.g_queue[q].u_walker.op_type == hgm_csr_pkg::OP_ALLOC
+            && !u_dut.u_pool.alloc_other_ok[q]) begin
+          high_owner_ops++;
+        end
+        if (u_dut.g_queue[q].u_walker.seg_fire && !u_dut.g_queue[q].u_walker.open_marked
+            && !u_dut.u_pool.mark_ok[q]) begin
+          high_owner_ops++;
+        end
+      end
     end
   end
 
@@ -2030,6 +2059,25 @@ module tb_csr_stream #(
     big_rows = 0;
     wide_pct = 30;
 
+    // Rows past 128 in pairs that share a beat of the column array, 6 nonzeros
+    // from the start of the beat and 10 that run into the next beat. Both first
+    // requests land together, and when the second row takes the one block, its
+    // walk goes on only with the chunk kept back for block owners.
+    $display("%s: phase long pairs, %0d rows of 6 and 10 nonzeros at cap 2 and one block", NAME,
+             LONG_ROWS);
+    calm_traffic(1);
+    cap_value = 0;
+    queue_limit = NQ;
+    big_rows = LONG_ROWS;
+    paired_rows = 1'b1;
+    wide_pct = 0;
+    take_pct = 80;
+    jobs_left = 4;
+    wait_idle("long pairs");
+    paired_rows = 1'b0;
+    big_rows = 0;
+    wide_pct = 30;
+
     // Chunk cap cut below the chunks held, while staged rows wait for the one block
     $display("%s: phase cap cut, cap written to 0, 1 or 2 under one block per queue", NAME);
     calm_traffic(1);
@@ -2058,10 +2106,12 @@ module tb_csr_stream #(
              drops);
     $display("%s: coverage takes in the first cycle of an abort %0d", NAME, takes_at_abort);
     $display("%s: coverage rows from 128 on that take a block %0d", NAME, high_row_owners);
+    $display("%s: coverage chunk operations only a block owner may make, from row 128 on %0d",
+             NAME, high_owner_ops);
     foreach (fault_codes[c]) $display("%s: fault code %0h seen %0d times", NAME, c, fault_codes[c]);
     if (takes_empty == 0 || takes_slice == 0 || takes_split == 0 || takes_two_ranges == 0
         || block_waits == 0 || drops == 0 || fault_codes.size() < 3 || high_row_owners == 0
-        || cap_cuts == 0 || over_cap_grants == 0) begin
+        || cap_cuts == 0 || over_cap_grants == 0 || high_owner_ops == 0) begin
       $display("FAIL: %s stimulus missed a case", NAME);
       $fatal(1);
     end
