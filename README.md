@@ -205,7 +205,7 @@ sharing the machine, so their times are long.
 | hgm_fair_arb_arb_drr (the former cut) | 4,672 | 482.5 | -920.9 | +74.5 | -418.0 | +41.7 | 0 | 30 min, 3.4 GB | fails, `fits` to `grant` |
 %FAIR_ARB%
 %ALIGN_GLUE%
-%CSR_PARTS%
+| hgm_csr_stream_csr_rowptr, _walker, _store | 2,922, 3,781, 1,368 | 374.1, 470.1, 400.9 | -232.9, -459.4, -267.6 | +51.1, +55.7, +50.5 | -109.4, -217.1, -123.3 | +34.7, +38.2, +7.8 | 0 | 8, 10 and 6 min, 1.8 GB at most | fail, input to output at part ports |
 
 The unit runs of the table pass. A part run is timed at its own ports with the
 same budgets as a unit, but a part of a unit may sit inside a path that the
@@ -287,7 +287,18 @@ given. `make pnr` does not pass.
   ahead. With `CAP_CHUNKS` 2 the shares are within 0.02%. Holding owning row
   slices to the share passed the test, but moved
   `reduced_trace_weighted_shares` from 3.76% to 5.35%, over its 5% limit, so it
-  is not in this revision. The full build passes at 4.26%.
+  is not in this revision.
+- `make top-race_long_row_share` fails in the full build, where it passed at
+  4.26% before the unit boundaries were registered. Queue 0, one long row at
+  the floor of its beat cap and weight 1, gets 5.74% less than its beat share
+  in one window against the 5% limit, and the worst window is 4.66% to 6.43%
+  over three memory seeds. The queue is granted one request per turn, because
+  its cap allows one in flight, and a turn that passes while that request is
+  still in its memory round trip is lost with its deficit. The share therefore
+  follows the gather round-trip latency, which the registered drain reports
+  and skids lengthened. The supply of offers is full throughout, so the
+  registered take is not the cause. A round robin that lets a capped queue make
+  up a missed turn would remove this.
 - The per-queue watchdog of the top-level tests does not watch a disabled or
   quiesced queue, although the dispatched jobs of such a queue must now finish.
   The tests of the pause rules (`race_disable_waiters`, `quiesce`) check their
