@@ -204,7 +204,7 @@ sharing the machine, so their times are long.
 | hgm_csr_stream_csr_lane | 1,267 | 166.1 | -447.5 | +45.1 | -207.1 | +32.4 | 0 | 5 min, 1.3 GB | fails, `seg_valid` to `eligible` |
 | hgm_fair_arb_arb_drr (the former cut) | 4,672 | 482.5 | -920.9 | +74.5 | -418.0 | +41.7 | 0 | 30 min, 3.4 GB | fails, `fits` to `grant` |
 | hgm_fair_arb | 23,636 | 4,612.6 | +52.4 | +51.0 | +336.5 | +18.6 | 0 | 53 min, 8.7 GB | clean, with a 30 ps hold margin (-0.4 ps of fast-corner hold with 10 ps) |
-| hgm_align_conv_glue | 29,665 after synthesis | | | | | | | about 80 min to global routing, 1.9 GB | stopped in global routing, which had not removed its overflow after more than 30 extra iterations |
+| hgm_align_conv_glue | 29,665 after synthesis | | | | | | | | stopped in global routing, which had not removed its overflow after 32 extra iterations |
 | hgm_csr_stream_csr_rowptr, _walker, _store | 2,922, 3,781, 1,368 | 374.1, 470.1, 400.9 | -232.9, -459.4, -267.6 | +51.1, +55.7, +50.5 | -109.4, -217.1, -123.3 | +34.7, +38.2, +7.8 | 0 | 8, 10 and 6 min, 1.8 GB at most | fail, input to output at part ports |
 
 The unit runs of the table pass. A part run is timed at its own ports with the
