@@ -110,7 +110,7 @@ Figures without a note come from the `.ci/run` named under Build and test.
 | CSR offer supply (28,191 requests in 30,000 cycles) and longest gap from a take to the next offer, target 2 shape | 0.939 per cycle, 10 cycles | at least 0.473, at most 416 | `make unit-csr_stream_full` |
 | CSR offer rate, one queue BF16 dim 128 | 0.579 per cycle full, 0.304 reduced | at least 0.25 | `make unit-csr_stream_full`, `make unit-csr_stream` |
 | FMA lane against softfloatpy | about 1,063,000 vectors bit-exact | | `make unit-fma32` |
-| Accumulate loop of a lane | 7 cycles | at most 8 | `make unit-reduce` |
+| Accumulate loop of a lane | 7 cycles | at most 8 | read from the RTL (`make unit-reduce` checks the forwarding around it but does not print the loop) |
 | Model against references (26,826 chains, 380,371 primitive queries) | 0 disagreements | | `make cross-check` |
 | Coverage of lines, branches and cover points | 99.6%, 99.4%, 109 of 109 | 90%, 90%, every point | `make coverage` |
 | Formal proofs (bounded grant, and nine return-buffer proofs bounded at 10 to 18 cycles) | 10 of 10 passed | | `make formal` |
