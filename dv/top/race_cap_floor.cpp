@@ -148,3 +148,133 @@ void test_race_cap_floor_done(Harness& h) {
   if (!failures.empty()) h.fail(failures);
   h.check_counters(0);
 }
+
+namespace {
+
+const uint32_t kLongRows = 40;
+const uint64_t kSettleCycles = 32;
+
+bool in_table(const hgm_model::Window& window, uint64_t addr) {
+  return addr >= window.base && addr < window.base + static_cast<uint64_t>(window.rows) * window.stride;
+}
+
+// Gather bursts of the two jobs, and the younger job's outstanding beats once the older job has finished
+struct FloorWatch {
+  uint64_t older_bursts = 0;
+  uint64_t younger_bursts = 0;
+  uint64_t checked = 0;
+  uint64_t worst = 0;
+  uint64_t worst_before = 0;
+  uint64_t over = 0;
+  uint64_t first_over_cycle = 0;
+  uint64_t first_over_beats = 0;
+};
+
+// Queue a short window 1 job and a long window 0 job behind one doorbell at reset caps, and write one cap 2 once
+// both have bursts on the port. The older job keeps its 6-beat floor until its record, and from 32 cycles after
+// that record's B only the younger job's 2-beat floor may count, so no burst may leave more than 2 beats
+// outstanding.
+void running_phase(Harness& h, uint32_t reg, const char* name) {
+  QueueSoft& soft = h.queue(0);
+  CsrSpec older = csr(4, 4, 4, static_cast<uint16_t>(soft.tail));
+  older.window = 1;
+  uint64_t older_id = h.add_job(0, h.make_descriptor(0, older));
+  CsrSpec younger = csr(kLongRows, kRowNonzeros, kRowNonzeros, static_cast<uint16_t>(soft.tail));
+  uint64_t younger_id = h.add_job(0, h.make_descriptor(0, younger));
+
+  // Watch the gather port
+  FloorWatch watch;
+  uint64_t written = 0;
+  h.on_gather_address = [&](uint32_t, uint64_t addr, uint64_t cycle) {
+    uint64_t outstanding = h.gather->beats_outstanding();
+    if (in_table(soft.windows[1], addr)) {
+      ++watch.older_bursts;
+      return;
+    }
+    if (!in_table(soft.windows[0], addr)) h.fail(format("gather burst at %#" PRIx64 " outside both tables", addr));
+    ++watch.younger_bursts;
+    const Job& first = h.job(older_id);
+    if (written == 0 || !first.done || cycle <= std::max(written, first.record_cycle) + kSettleCycles) {
+      watch.worst_before = std::max(watch.worst_before, outstanding);
+      return;
+    }
+    ++watch.checked;
+    watch.worst = std::max(watch.worst, outstanding);
+    if (outstanding > 2 && watch.over++ == 0) {
+      watch.first_over_cycle = cycle;
+      watch.first_over_beats = outstanding;
+    }
+  };
+
+  // Lower the cap once both jobs are on the port
+  h.ring_doorbell(0);
+  h.wait_until([&] { return watch.older_bursts > 0 && watch.younger_bursts > 0; }, 20000,
+               std::string("bursts of both jobs before ") + name);
+  if (h.write_reg(HGM_Q(0, reg), 2) != kRespOkay) h.fail(std::string(name) + " write refused");
+  written = h.cycle;
+  if (reg == HGM_Q_CAP_BEATS) soft.caps.beats = 2;
+  if (reg == HGM_Q_CAP_SLOTS) soft.caps.slots = 2;
+  if (h.job(older_id).done) h.fail(std::string("test error: the window 1 job finished before the ") + name + " write");
+
+  // Run both jobs to their records
+  h.wait_until([&] { return h.job(older_id).done && h.job(younger_id).done; }, 500000,
+               std::string("both jobs under ") + name);
+  h.on_gather_address = nullptr;
+  if (h.job(older_id).faulted || h.job(younger_id).faulted) h.fail(std::string("a job faulted under ") + name);
+  const Job& first = h.job(older_id);
+  h.note(format("%s 2 written by cycle %" PRIu64 ", window 1 job's record B at %" PRIu64 ": %" PRIu64 " of %" PRIu64
+                " window 0 bursts checked, at most %" PRIu64 " beats outstanding (%" PRIu64 " before), %" PRIu64
+                " over 2",
+                name, written, first.record_cycle, watch.checked, watch.younger_bursts, watch.worst,
+                watch.worst_before, watch.over));
+  h.set_caps(0, Caps{0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF});
+
+  // Fail a check that saw too little of the younger job
+  if (watch.checked * 2 < watch.younger_bursts) {
+    h.fail(format("only %" PRIu64 " of %" PRIu64 " window 0 bursts came after the settling time under %s",
+                  watch.checked, watch.younger_bursts, name));
+  }
+  if (watch.over > 0) {
+    h.fail(format("%" PRIu64 " of %" PRIu64 " checked bursts left more than 2 beats outstanding under %s 2, worst %"
+                  PRIu64 ", first %" PRIu64 " beats at cycle %" PRIu64 " (%" PRIu64
+                  " cycles after the window 1 job's record B)",
+                  watch.over, watch.checked, name, watch.worst, watch.first_over_beats, watch.first_over_cycle,
+                  watch.first_over_cycle - first.record_cycle));
+  }
+}
+
+}  // namespace
+
+// A finished job's floor must stop counting while a younger job of its queue still runs
+void test_race_cap_floor_running(Harness& h) {
+  // Hold ARREADY high, because the settling bound holds only while it is high
+  h.gather->config().read_latency_min = 20;
+  h.gather->config().read_latency_max = 200;
+  h.gather->config().ar_ready = 1.0;
+
+  // Window 0 FP16 dimension 33 (2-beat requests), window 1 FP32 dimension 74 (6 beats)
+  h.make_table(0, 0, table(256, 33, HGM_FMT_FP16, Values::kNormal, 0));
+  h.make_table(0, 1, table(256, 74, HGM_FMT_FP32, Values::kNormal, 0));
+  h.configure_queue(0, 3);
+  const QueueSoft& soft = h.queue(0);
+  if (hgm_model::max_request_beats(soft.windows[0]) != 2 || hgm_model::max_request_beats(soft.windows[1]) != 6) {
+    h.fail("test error: the windows' largest requests are not 2 and 6 beats");
+  }
+
+  // Run both caps, and the second whatever the first found
+  std::string failures;
+  const std::pair<uint32_t, const char*> phases[] = {{HGM_Q_CAP_BEATS, "CAP_BEATS"}, {HGM_Q_CAP_SLOTS, "CAP_SLOTS"}};
+  for (const auto& phase : phases) {
+    try {
+      running_phase(h, phase.first, phase.second);
+    } catch (const TestFailure& failure) {
+      h.note(std::string("cap phase failed: ") + failure.what());
+      failures += (failures.empty() ? "" : "; ") + std::string(failure.what());
+      h.on_gather_address = nullptr;
+      h.wait_done(0, true, 500000);
+      h.set_caps(0, Caps{0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF});
+    }
+  }
+  if (!failures.empty()) h.fail(failures);
+  h.check_counters(0);
+}

@@ -190,5 +190,6 @@ void test_acc_equal_shares(Harness& h);
 void test_weighted_shares_bags(Harness& h);
 void test_target2_short_bags(Harness& h);
 void test_race_cap_floor_done(Harness& h);
+void test_race_cap_floor_running(Harness& h);
 
 #endif

@@ -1133,6 +1133,7 @@ const TestEntry kTests[] = {
     {"weighted_shares_bags", test_weighted_shares_bags, 2000000},
     {"target2_short_bags", test_target2_short_bags, 1000000},
     {"race_cap_floor_done", test_race_cap_floor_done, 1000000},
+    {"race_cap_floor_running", test_race_cap_floor_running, 1200000},
     {"race_reset_drain_bound", test_race_reset_drain_bound, 4000000},
     {"race_release_sweep", test_race_release_sweep, 4000000},
     {"race_reset_release_sweep", test_race_reset_release_sweep, 4000000},

@@ -73,10 +73,10 @@ TOP_REDUCED_TESTS += $(TOP_FAULT_TESTS)
 TOP_SOURCES += dv/top/share_bags.cpp
 TOP_FULL_TESTS += weighted_shares_bags target2_short_bags
 TOP_REDUCED_TESTS += weighted_shares_bags
-# Cap floors once the jobs that set them have finished
+# Cap floors once the jobs that set them have finished, alone or with a younger job still running
 TOP_SOURCES += dv/top/race_cap_floor.cpp
-TOP_FULL_TESTS += race_cap_floor_done
-TOP_REDUCED_TESTS += race_cap_floor_done
+TOP_FULL_TESTS += race_cap_floor_done race_cap_floor_running
+TOP_REDUCED_TESTS += race_cap_floor_done race_cap_floor_running
 # Queue reset drain to RESET_DONE, with only the reset queue carrying traffic
 TOP_SOURCES += dv/top/races_drain.cpp
 TOP_FULL_TESTS += race_reset_drain_bound
