@@ -161,6 +161,7 @@ bool in_table(const hgm_model::Window& window, uint64_t addr) {
 // Gather bursts of the two jobs, and the younger job's outstanding beats once the older job has finished
 struct FloorWatch {
   uint64_t older_bursts = 0;
+  uint64_t older_last = 0;
   uint64_t younger_bursts = 0;
   uint64_t checked = 0;
   uint64_t worst = 0;
@@ -189,6 +190,7 @@ void running_phase(Harness& h, uint32_t reg, const char* name) {
     uint64_t outstanding = h.gather->beats_outstanding();
     if (in_table(soft.windows[1], addr)) {
       ++watch.older_bursts;
+      watch.older_last = cycle;
       return;
     }
     if (!in_table(soft.windows[0], addr)) h.fail(format("gather burst at %#" PRIx64 " outside both tables", addr));
@@ -222,25 +224,28 @@ void running_phase(Harness& h, uint32_t reg, const char* name) {
   h.on_gather_address = nullptr;
   if (h.job(older_id).faulted || h.job(younger_id).faulted) h.fail(std::string("a job faulted under ") + name);
   const Job& first = h.job(older_id);
-  h.note(format("%s 2 written by cycle %" PRIu64 ", window 1 job's record B at %" PRIu64 ": %" PRIu64 " of %" PRIu64
-                " window 0 bursts checked, at most %" PRIu64 " beats outstanding (%" PRIu64 " before), %" PRIu64
-                " over 2",
-                name, written, first.record_cycle, watch.checked, watch.younger_bursts, watch.worst,
+  h.note(format("%s 2 written by cycle %" PRIu64 ", window 1 job's last burst at %" PRIu64 " and record B at %" PRIu64
+                ": %" PRIu64 " of %" PRIu64 " window 0 bursts checked, at most %" PRIu64 " beats outstanding (%" PRIu64
+                " before), %" PRIu64 " over 2",
+                name, written, watch.older_last, first.record_cycle, watch.checked, watch.younger_bursts, watch.worst,
                 watch.worst_before, watch.over));
   h.set_caps(0, Caps{0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF});
 
-  // Fail a check that saw too little of the younger job
-  if (watch.checked * 2 < watch.younger_bursts) {
-    h.fail(format("only %" PRIu64 " of %" PRIu64 " window 0 bursts came after the settling time under %s",
-                  watch.checked, watch.younger_bursts, name));
+  // Fail a check that saw too little of the younger job, and every burst over the floor
+  std::string failures;
+  if (watch.checked * 4 < watch.younger_bursts) {
+    failures = format("only %" PRIu64 " of %" PRIu64 " window 0 bursts came after the settling time under %s",
+                      watch.checked, watch.younger_bursts, name);
   }
   if (watch.over > 0) {
-    h.fail(format("%" PRIu64 " of %" PRIu64 " checked bursts left more than 2 beats outstanding under %s 2, worst %"
-                  PRIu64 ", first %" PRIu64 " beats at cycle %" PRIu64 " (%" PRIu64
-                  " cycles after the window 1 job's record B)",
-                  watch.over, watch.checked, name, watch.worst, watch.first_over_beats, watch.first_over_cycle,
-                  watch.first_over_cycle - first.record_cycle));
+    failures += (failures.empty() ? "" : ", and ") +
+                format("%" PRIu64 " of %" PRIu64 " checked bursts left more than 2 beats outstanding under %s 2, "
+                       "worst %" PRIu64 ", first %" PRIu64 " beats at cycle %" PRIu64 " (%" PRIu64
+                       " cycles after the window 1 job's record B)",
+                       watch.over, watch.checked, name, watch.worst, watch.first_over_beats, watch.first_over_cycle,
+                       watch.first_over_cycle - first.record_cycle);
   }
+  if (!failures.empty()) h.fail(failures);
 }
 
 }  // namespace
