@@ -345,7 +345,12 @@ given. `make pnr` does not pass.
   its queue has had nothing to request for 15 cycles. While another job of the
   queue still has requests to come, a finished job's larger floor goes on
   counting until its slot is dispatched again. Removing this needs a per-job
-  backlog from the streamer.
+  backlog from the streamer. `make top-race_cap_floor_running` fails on it in
+  both builds. There a job of 6-beat requests and a long job of 2-beat
+  requests run together on one queue, with `CAP_BEATS` or `CAP_SLOTS` written
+  2, and after the older job's record the younger job still holds up to 6
+  beats outstanding (1,221 of 1,236 checked bursts over 2 under `CAP_BEATS` in
+  the full build).
 - The streamer's fault collector holds one fault per job slot, 12,542 cells at
   full size against 6,785 for the per-queue collector it replaced.
 - `.ci/run` took 60 minutes on 8 cores with layout runs beside it, and 27
