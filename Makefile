@@ -186,12 +186,39 @@ test-builds: $(TEST_BUILDS)
 
 test-logs: $(RUN_ORDER)
 
+# Start the index wrap run as soon as the reduced binary is built, beside the
+# other builds, because no other chain of build and run is as long. Two sub-makes
+# share the job server, and the rest of the runs start once every binary is built
+EARLY_LOGS := $(filter $(TEST_LOGS),$(LOG_DIR)/top-reduced_index_wrap.log)
+EARLY_BUILDS := $(if $(EARLY_LOGS),$(TOP_DIR)/reduced/Vhgm_top)
+
+.PHONY: test-all test-early-builds test-other-builds test-early-logs test-other-logs
+test-all: test-early-logs test-other-logs
+
+test-early-builds:
+ifneq ($(EARLY_BUILDS),)
+	@$(MAKE) --no-print-directory -k $(EARLY_BUILDS); true
+endif
+
+test-other-builds:
+	@$(MAKE) --no-print-directory -k $(filter-out $(EARLY_BUILDS),$(TEST_BUILDS)); true
+
+# Run the early logs only on an up-to-date binary, so that a failed build is
+# retried by one make alone
+test-early-logs: test-early-builds
+ifneq ($(EARLY_LOGS),)
+	@if $(MAKE) --no-print-directory -q $(EARLY_BUILDS); then \
+	  $(MAKE) --no-print-directory -k $(EARLY_LOGS); fi; true
+endif
+
+test-other-logs: test-early-builds test-other-builds
+	@$(MAKE) --no-print-directory -k $(filter-out $(EARLY_LOGS),$(RUN_ORDER)); true
+
 test:
 	@rm -rf $(LOG_DIR) $(COV_DIR)
-	@echo "test: building $(words $(TEST_BUILDS)) binaries with $(JOBS) jobs"
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-builds; true
-	@echo "test: running $(words $(TEST_LOGS)) test groups with $(JOBS) jobs, longest first"
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-logs; true
+	@echo "test: building $(words $(TEST_BUILDS)) binaries and running $(words $(TEST_LOGS)) test groups" \
+	  "with $(JOBS) jobs, longest first"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-all; true
 	@for log in $(TEST_LOGS); do \
 	  name=$$(basename $$log .log); \
 	  name=$${name#unit-}; name=$${name#top-}; \
