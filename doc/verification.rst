@@ -1338,10 +1338,11 @@ targets, each timed: ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and
 foreground, because its proofs have a wall-clock time-out that a loaded machine
 could reach.
 
-``make test`` builds every binary under one make job server with ``JOBS`` jobs
-(default: the number of cores) before it starts any run, and then starts the
-runs in the order of ``LONG_RUNS`` in the ``Makefile``, longest first, so that
-the long runs overlap the short ones. When you add a long test, add it to that
+``make test`` runs every build and run under one make job server with ``JOBS``
+jobs (default: the number of cores). ``reduced_index_wrap``, the longest run,
+starts as soon as the reduced binary is built, beside the other builds. The
+other runs start once every binary is built, in the order of ``LONG_RUNS`` in
+the ``Makefile``, longest first, so that the long runs overlap the short ones. When you add a long test, add it to that
 list. Top-level builds compile the model code at ``-Os``, which runs the long
 tests faster than ``-O2`` with the same results. Unit builds compile it at
 ``-O1``, or at ``-O0`` for the units whose runs stay within a few seconds.

@@ -60,7 +60,20 @@ targets and fails at the end if any failed. On an 8-core machine, `.ci/run` from
 3,576 s, with `make test` at 3,298 s (190 passed, 0 failed, eight known
 failures still failing). One or two layout runs shared the machine for most of
 that time, so on an idle machine it takes less. The slowest single run is
-`make top-reduced_index_wrap` at 1,350 s.
+`make top-reduced_index_wrap`, at 1,350 s in that run and 585 s alone on a
+lightly loaded machine (2,782,955 cycles). `make test` now starts it as soon as
+the reduced binary is built, beside the other builds.
+
+The figures below were measured one at a time on the same 8 cores, with other
+builds and layout runs beside them (load average 2 to 10), so they are upper
+bounds for an idle machine.
+
+| Step | Time | Measured by |
+|---|---|---|
+| Reduced top-level build, empty compiler cache, `JOBS=2` | 147 s (18 s of it in Verilator), 274 s of CPU time | `make build/top/reduced/Vhgm_top` |
+| Full top-level build, empty compiler cache, `JOBS=2` | 233 s (37 s of it in Verilator), 428 s of CPU time | `make build/top/full/Vhgm_top` |
+| All 16 unit builds, runtime objects cached, `JOBS=2` | 1,268 s of CPU time | `make build/unit/NAME/sim` |
+| The next 26 runs of `LONG_RUNS`, one at a time | 4,260 s in all, the longest 364 s (`util_sweep_wide`) | `make build/logs/top-NAME.log` |
 Failures listed in `dv/known_failures.txt` are reported but do not fail a target.
 
 | Target | What it runs | Needs |
