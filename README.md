@@ -74,6 +74,7 @@ bounds for an idle machine.
 | Full top-level build, empty compiler cache, `JOBS=2` | 233 s (37 s of it in Verilator), 428 s of CPU time | `make build/top/full/Vhgm_top` |
 | All 16 unit builds, runtime objects cached, `JOBS=2` | 1,268 s of CPU time | `make build/unit/NAME/sim` |
 | The next 26 runs of `LONG_RUNS`, one at a time | 4,260 s in all, the longest 364 s (`util_sweep_wide`) | `make build/logs/top-NAME.log` |
+
 Failures listed in `dv/known_failures.txt` are reported but do not fail a target.
 
 | Target | What it runs | Needs |
