@@ -59,7 +59,6 @@ module hgm_arb_drr #(
   logic [NUM_QUEUES-1:0] passed;
   logic [NUM_QUEUES-1:0] at_pointer;
   logic own_turn;
-  logic holder_blocked;
   logic fill_turn;
   logic none_ready;
   logic found;
@@ -133,16 +132,14 @@ module hgm_arb_drr #(
     end
   end
 
-  // Keep the turn while its queue has a request within its deficit. A queue with work and
-  // deficit but no ready request also keeps it, and another queue may take the cycle from
-  // its own deficit, so credit that a turn could not use is not cut at the next credit.
+  // Keep the turn while its queue has a request within its deficit. Otherwise serve a queue
+  // with a ready request within the deficit it kept, and move the turn only when there is
+  // none, so a queue that missed its turn spends that credit before the next pass cuts it.
   always_comb begin
     own_turn = 1'b0;
-    holder_blocked = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (at_pointer[q]) begin
         own_turn = turn_active && any_own[q];
-        holder_blocked = turn_active && work[q] && stalled[q] && deficit[q] != '0;
       end
     end
     none_ready = stalled == '1;
@@ -150,7 +147,7 @@ module hgm_arb_drr #(
     fill_high = below_first(fill & above);
     fill_first = ((fill & above) != '0) ? fill & above & ((fill_high << 1) | NUM_QUEUES'(1))
         : fill & ((below_first(fill) << 1) | NUM_QUEUES'(1));
-    fill_turn = !own_turn && holder_blocked && fill != '0;
+    fill_turn = !own_turn && fill != '0;
   end
 
   // Otherwise find the next queue after the pointer, the pointer's own queue last
