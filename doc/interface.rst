@@ -1685,9 +1685,11 @@ which is the larger of ``max_beats`` and the largest ``write_beats`` of an empty
 slice, ``(min(dim, 256) * osize + 62) / 32`` rounded down, over its dispatched
 jobs. A queue that cannot use its turn, because of its caps, its accumulator
 space or requests not yet prepared, therefore gets back at most one round of
-credit. A queue with work and credit but no ready request keeps its turn, and
-in such a cycle another queue with a ready request within its own credit is
-granted. No queue gains credit in a cycle in which no queue has a ready
+credit. Whenever the queue that holds the turn has no ready request within its
+credit, another queue with a ready request within the credit it kept is granted,
+and the turn moves on only when there is none. A queue that missed its turn,
+for example because its beat cap holds its only request in flight, therefore
+spends the credit it kept later in the round. No queue gains credit in a cycle in which no queue has a ready
 request. A queue is backlogged while a dispatched job has requests still to be
 granted and its next job waits in its ring. Over time, backlogged queues
 receive gather beats in proportion to their weights. Within a queue, the four CSR streams are served

@@ -130,15 +130,21 @@ again in the next cycle. A large request is therefore never starved of IDs or
 slots by small ones. A held request that stops being ready (a cap, its block, an abort)
 ends the turn at once.
 
-A queue that holds the turn with work and deficit left but no ready head at all
-keeps the turn. In such a cycle another queue with a ready head within its own
-deficit is chosen instead, the first after the pointer, and it spends its own
-deficit without gaining credit. Only when no such queue exists does the turn
-change. A high-weight queue whose streams run short of prepared requests for a
-few cycles therefore keeps the credit of its turn. In a cycle in which no queue
-has a ready head, the pointer and every deficit stay as they are, except that a
-queue without work is cleared, so idle cycles do not top every queue up to its
-limit and pull the shares towards equal.
+Before the turn changes, the deficit that other queues kept is used. In any
+cycle in which the queue that holds the turn has no ready head within its
+deficit, another queue with a ready head within its own deficit is chosen
+instead, the first after the pointer, and it spends its own deficit without
+gaining credit. The turn changes only when no such queue exists. This is how a
+queue makes up a turn that it could not use. A queue whose beat cap allows one
+request in flight, for example, is passed with its credit kept while the
+request is out, and it is granted again as soon as the request has returned,
+at the latest when the turn next changes. Without this its kept credit would
+be cut at the limit by the next pass. A high-weight queue whose streams run
+short of prepared requests for a few cycles keeps the turn while other queues
+spend what they kept, and keeps its credit when the turn changes. In a cycle in which no queue has a ready head, the pointer and
+every deficit stay as they are, except that a queue without work is cleared,
+so idle cycles do not top every queue up to its limit and pull the shares
+towards equal.
 
 The caps, the free counts and the block candidates all include the grant of the
 previous cycle, so back-to-back grants can never overrun them. Each queue keeps
@@ -187,7 +193,8 @@ row slice, and at least one beat. The deficit changes as follows:
 
    * - Event
      - New deficit
-   * - Grant within the queue's own turn
+   * - Grant within the queue's own turn, or in another queue's turn from
+       the deficit it kept
      - Deficit minus cost
    * - Queue wins a new turn
      - ``min(deficit + credit, limit)``, minus the cost if granted at once
@@ -207,9 +214,10 @@ no queue can take a new turn, every queue is passed. The limit is one credit
 plus the queue's largest request, which is the largest, over its two job
 slots, of ``max_beats`` and the largest ``write_beats`` of an empty slice,
 ``(min(dim, 256) * osize + 62) / 32`` rounded down. The deficit therefore never
-exceeds ``WEIGHT * QUANTUM`` plus the largest request, and a queue that could
-not use its turn (caps, blocks, offers still being prepared) gets at most one
-round of credit back. There is no catch-up allowance beyond this bound.
+exceeds ``WEIGHT * QUANTUM`` plus the largest request. A queue that could not
+use its turn (caps, blocks, offers still being prepared) keeps its credit up to
+this bound and spends it in later turns of other queues, as described under
+Pipeline. Credit beyond the bound is lost.
 
 The register block stores 1 for a weight or quantum written 0, so every
 queue's credit is at least one beat and every queue with work is served in
@@ -598,8 +606,8 @@ Timing and area
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
 arbiter and times it at the slow corner before placement, with the port budgets
-of ``syn/constraint.sdc``. It gives 77,139 cells (13,302 um2) and a worst slack
-of +32.6 ps at 2,083 ps, before any driver is resized, on the path from
+of ``syn/constraint.sdc``. It gives 76,534 cells (13,246 um2) and a worst slack
+of +42.7 ps, before any driver is resized, on the path from
 ``u_acc_alloc.taken_base`` back to itself. No output port fails, and no reset
 endpoint fails. The arbiter is budgeted at 60,000 ``make synth`` cells at full
 size and misses it. The full ``make synth`` has not been run on this arbiter.

@@ -98,6 +98,7 @@ Figures without a note come from the `.ci/run` named under Build and test.
 | Abort with beats outstanding, last gather beat to fault record B | 1,178 cycles full, 1,010 reduced | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
 | Second fault of one queue, worst fault to record B (1,000 fault records) | 305 cycles | 2,000 cycles | `make top-race_second_fault_pairs` |
 | Weighted shares at weights 1 to 4, worst relative share error | 2.89% full, 2.17% reduced | under 5% | `make top-trace_weighted_shares`, `make top-reduced_trace_weighted_shares` |
+| Long row at the floor of its beat cap (one request in flight) beside fifteen backlogged queues, worst relative share error | 1.42% | under 5% | `make top-race_long_row_share`, run on its own after the last `.ci/run` |
 | Weighted shares with bags of 1 to 80 nonzeros, worst relative share error | 10.27% full, 34.97% reduced | under 5% | `make top-weighted_shares_bags`, `make top-reduced_weighted_shares_bags`, known failures |
 | Weight or quantum write to the start of the last turn at the old credit on `m_gather` AR | at most 16 cycles full, at most 16 reduced | 20 cycles | `make top-trace_weight_latency`, `make top-reduced_trace_weight_latency` |
 | Beat shares in each 100,000-cycle window after WEIGHT or QUANTUM is written 0 on half of the queues, worst relative error | 2.33% full, 0.26% reduced | under 5% | `make top-race_weight_chunks`, `make top-reduced_race_weight_chunks` |
@@ -160,7 +161,7 @@ lint change that removed one unread flop bit of its skid.
 | `hgm_regs` | 111,166 | +490.1 ps | none | 0 |
 | `hgm_out_writer` (with 8 output multipliers) | 95,457 | +146.0 ps | none | 0 |
 | `hgm_return_buf` | 78,453 | +230.9 ps | none | 0 |
-| `hgm_fair_arb` | 77,139 | +32.6 ps | none | 0 |
+| `hgm_fair_arb` | 76,534 | +42.7 ps | none | 0 |
 | `hgm_gather_issue` | 42,531 | +167.3 ps | none | 0 |
 | `hgm_fault_mgr` | 35,598 | +497.3 ps | none | 0 |
 | `hgm_desc_fetch` | 25,544 | +204.4 ps | none | 0 |
@@ -288,17 +289,6 @@ given. `make pnr` does not pass.
   slices to the share passed the test, but moved
   `reduced_trace_weighted_shares` from 3.76% to 5.35%, over its 5% limit, so it
   is not in this revision.
-- `make top-race_long_row_share` fails in the full build, where it passed at
-  4.26% before the unit boundaries were registered. Queue 0, one long row at
-  the floor of its beat cap and weight 1, gets 5.74% less than its beat share
-  in one window against the 5% limit, and the worst window is 4.66% to 6.43%
-  over three memory seeds. The queue is granted one request per turn, because
-  its cap allows one in flight, and a turn that passes while that request is
-  still in its memory round trip is lost with its deficit. The share therefore
-  follows the gather round-trip latency, which the registered drain reports
-  and skids lengthened. The supply of offers is full throughout, so the
-  registered take is not the cause. A round robin that lets a capped queue make
-  up a missed turn would remove this.
 - The per-queue watchdog of the top-level tests does not watch a disabled or
   quiesced queue, although the dispatched jobs of such a queue must now finish.
   The tests of the pause rules (`race_disable_waiters`, `quiesce`) check their
