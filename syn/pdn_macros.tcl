@@ -32,6 +32,33 @@ define_pdn_grid -name {laid_out} -voltage_domains {CORE} -macro -cells $laid_out
   -halo {2.0 2.0 2.0 2.0}
 add_pdn_connect -grid {laid_out} -layers {M6 M7}
 
+# Find macros that place macros of their own
+# Such a macro (a lane group of hgm_reduce) is powered through its own M7
+# straps, so its power pins are on M7 and block the parent's M7 straps there.
+set nested 0
+foreach macro $laid_out {
+  set master [[ord::get_db] findMaster $macro]
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ni {POWER GROUND}} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[[$box getTechLayer] getName] eq "M7"} {
+          set nested 1
+        }
+      }
+    }
+  }
+}
+
+# Reach M7 power pins from M8 straps
+if {$nested} {
+  add_pdn_stripe -grid {top} -layer {M8} -width {0.288} -spacing {0.096} -pitch {10.8} -offset {2.0}
+  add_pdn_connect -grid {top} -layers {M7 M8}
+  add_pdn_connect -grid {laid_out} -layers {M7 M8}
+}
+
 # Register-file macros of the platform, with their pins on M4
 define_pdn_grid -name {CORE_macro_grid_1} -voltage_domains {CORE} -macro \
   -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0} -default
