@@ -6,6 +6,7 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 record="$root/syn/pnr_record.tsv"
 top_file=rtl/hgm_top.sv
 timing_file=syn/constraint.sdc
+budget_file=syn/part_budget.tcl
 export TMPDIR=/tmp
 
 # Read the plan as run, unit, kind and module
@@ -41,7 +42,8 @@ run_view() {
 
 # List the files a run's netlist comes from at a revision: the RTL that slang
 # reads for the run's module, for a part also its unit's file and the packages
-# that set its parameters there, the top for every run cut from it, and the SDC
+# that set its parameters there, the top for every run cut from it, the SDC and
+# for a part the script that budgets its ports
 sources() {
   local unit="$1" kind="$2" module="$3" revision="$4" tree status=0
   tree="$(mktemp -d)"
@@ -61,13 +63,14 @@ sources() {
   ) | sort -u | xargs echo || status=1
   rm -rf "$tree"
   echo "$timing_file"
+  [ "$kind" = part ] && echo "$budget_file"
   return "$status"
 }
 
 # Drop comments and blank lines, which no netlist depends on
 code_view() {
   local comment='//'
-  [[ "$1" == *.sdc ]] && comment='#'
+  [[ "$1" == *.sdc || "$1" == *.tcl ]] && comment='#'
   sed -e "s|$comment.*\$||" -e 's/[ \t]*$//' | grep -v '^$'
 }
 

@@ -92,6 +92,13 @@ ifneq ($(HGM_PNR_NETLIST),)
 export SYNTH_NETLIST_FILES = $(HGM_PNR_NETLIST)
 export VERILOG_FILES = $(HGM_PNR_NETLIST)
 endif
+
+# A part is timed with the port budgets that syn/part_budget.tcl takes from its
+# unit's timing, because a path of the unit can pass through the part
+ifneq ($(HGM_PNR_SDC),)
+export SDC_FILE = $(HGM_PNR_SDC)
+endif
+
 ifneq ($(HGM_PNR_MACROS),)
 export HGM_PNR_MACROS
 export ADDITIONAL_LEFS += $(foreach macro,$(HGM_PNR_MACROS),$(HGM_PNR_ABSTRACTS)/$(macro).lef)

@@ -136,8 +136,8 @@ lay_out() {
 
 # Find the abstract of a lane or part. One laid out in another copy of the tree
 # (a pnr folder named in HGM_PNR_FROM) is taken when it was made from the same
-# RTL revision as this pass, or for a part from the same netlist and timing
-# constraints. Such a part keeps the floorplan settings of its own run. The
+# RTL revision as this pass, or for a part from the same netlist, port budgets
+# and timing constraints. Such a part keeps the floorplan settings of its own run. The
 # source attributes name the copy's own path and are not compared.
 take_abstract() {
   local macro="$1" netlists="$2" source theirs made same
@@ -150,6 +150,8 @@ take_abstract() {
     if [ -f "$netlists/$macro.v" ]; then
       [ -f "$theirs" ] && cmp -s <(grep -v '^ *(\*' "$netlists/$macro.v") <(grep -v '^ *(\*' "$theirs") ||
         continue
+      cmp -s <(grep -v '^source ' "$netlists/$macro.sdc" 2>/dev/null) \
+        <(grep -v '^source ' "${theirs%.v}.sdc" 2>/dev/null) || continue
       [[ "$made" =~ ^[0-9a-f]{40}$ ]] &&
         git -C "$root" diff --quiet "$made" HEAD -- syn/constraint.sdc 2>/dev/null && same=1
     fi
@@ -209,12 +211,69 @@ for unit in "${units[@]}"; do
   # Stop at the plan when asked
   [ "$plan_only" = 1 ] && continue
 
+  # Budget the part ports from the timing of the whole unit before its parts
+  # are laid out, with every lane placed from its abstract
+  parts=()
+  unit_lanes=()
+  budgeted=1
+  while read -r name cells role macros; do
+    if [ "$role" = part ] && { [[ " ${wanted[*]} " == *" $unit "* ]] || [[ " ${wanted[*]} " == *" $name "* ]]; }; then
+      parts+=("$name")
+    fi
+    for macro in $macros; do
+      [[ " ${lanes[*]} " == *" $macro "* ]] && unit_lanes+=("$macro")
+    done
+  done <<< "$cut"
+  if [ "${#parts[@]}" -gt 0 ]; then
+    budgeted=0
+    all_parts="$(awk '$3 == "part" {print $1}' <<< "$cut" | xargs)"
+    missing=()
+    for lane in $(printf '%s\n' "${unit_lanes[@]}" | sort -u); do
+      take_abstract "$lane" "$netlists" || missing+=("$lane")
+    done
+    if [ "${#missing[@]}" -gt 0 ]; then
+      echo "pnr: the part budgets of $unit need the abstracts of ${missing[*]}"
+    else
+      echo "pnr: budgeting the part ports of $unit"
+      glue_settings=(HGM_UNIT="${unit}_glue" HGM_PNR_NETLIST="$netlists/${unit}_glue.v"
+        HGM_PNR_MACROS="$(printf '%s\n' "${unit_lanes[@]}" | sort -u | xargs)" HGM_PNR_ABSTRACTS="$abstracts")
+      setting() {
+        make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$pnr_dir/${unit}_glue" \
+          "${glue_settings[@]}" "print-$1" | sed -n "s/^$1: //p"
+      }
+      rm -rf "$netlists.budget"
+      mkdir -p "$netlists.budget"
+      if CORNERS="$(setting CORNERS)" WC_LIB_FILES="$(setting WC_LIB_FILES)" BC_LIB_FILES="$(setting BC_LIB_FILES)" \
+        HGM_LEFS="$(setting TECH_LEF) $(setting SC_LEF) $(setting ADDITIONAL_LEFS)" \
+        HGM_NETLIST="$netlists/${unit}_glue.v $(for part in $all_parts; do printf '%s ' "$netlists/$part.v"; done)" \
+        HGM_TOP="${unit}_glue" HGM_PARTS="$all_parts" HGM_SDC="$root/syn/constraint.sdc" \
+        HGM_BUDGETS="$netlists.budget" openroad -no_init -no_splash -exit "$root/syn/part_budget.tcl" \
+        > "$netlists.budget.log" 2>&1; then
+        grep "^part_budget: .* \(ports\|slack\)" "$netlists.budget.log" | sed "s/^part_budget:/pnr:/"
+        for budget in "$netlists.budget"/*.sdc; do
+          cmp -s "$budget" "$netlists/${budget##*/}" || mv "$budget" "$netlists/"
+        done
+        budgeted=1
+      else
+        tail -5 "$netlists.budget.log"
+        echo "pnr: the part budgets of $unit FAILED (see $netlists.budget.log)"
+      fi
+      rm -rf "$netlists.budget"
+    fi
+  fi
+
   while read -r name cells role macros; do
     if [[ " ${wanted[*]} " != *" $unit "* ]] && [[ " ${wanted[*]} " != *" $name "* ]]; then
       continue
     fi
     settings=(HGM_UNIT="$name" HGM_PNR_NETLIST="$netlists/$name.v")
-    [ "$role" = part ] && settings+=(HGM_PNR_MACRO_RUN=1)
+    if [ "$role" = part ]; then
+      if [ "$budgeted" = 0 ]; then
+        failed+=("$name")
+        continue
+      fi
+      settings+=(HGM_PNR_MACRO_RUN=1 HGM_PNR_SDC="$netlists/$name.sdc")
+    fi
     missing=()
     for macro in $macros; do
       take_abstract "$macro" "$netlists" || missing+=("$macro")
