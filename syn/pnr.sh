@@ -208,11 +208,9 @@ for unit in "${units[@]}"; do
   rm -rf "$netlists.new"
   sed "s/^/pnr: plan /" <<< "$cut"
 
-  # Stop at the plan when asked
-  [ "$plan_only" = 1 ] && continue
-
   # Budget the part ports from the timing of the whole unit before its parts
-  # are laid out, with every lane placed from its abstract
+  # are laid out, with every lane placed from its abstract. The glue run places
+  # the laid-out parts and times every path across their ports as assembled.
   parts=()
   unit_lanes=()
   budgeted=1
@@ -261,6 +259,9 @@ for unit in "${units[@]}"; do
       rm -rf "$netlists.budget"
     fi
   fi
+
+  # Stop at the plan and the budgets when asked
+  [ "$plan_only" = 1 ] && continue
 
   while read -r name cells role macros; do
     if [[ " ${wanted[*]} " != *" $unit "* ]] && [[ " ${wanted[*]} " != *" $name "* ]]; then

@@ -59,6 +59,68 @@ split and not end to end, so the sum holds only if the top-level tree delivers
 the clock to every unit's flops at the same time. Skew between the units and
 the wire between them are not budgeted.
 
+Part budgets
+~~~~~~~~~~~~
+
+A part can lie inside a path that its unit closes in one cycle, for example a
+path from a register of the glue through the job table of ``hgm_out_writer`` to
+another register of the glue. With the unit budgets above, such a path has no
+time left inside the part, and the job table missed setup by 132.7 ps from
+``abort_jobs`` to ``cpl_want``. Every part run is therefore timed with port
+budgets taken from the timing of its own unit.
+
+Before the parts of a unit are laid out, ``make pnr`` times the whole unit with
+``syn/part_budget.tcl`` in OpenROAD. It reads the glue netlist with the part
+netlists below it and every lane from its abstract, buffers the reset and the
+high-fanout nets as placement will, and times the unit with the SDC at both
+corners. At each port of a part it reads the leaf pins across the port (the
+loads inside the part for an input, the loads outside it for an output,
+top-level ports included) and takes the latest arrival, the earliest required
+time and the earliest arrival at either corner. The unit is then timed a second
+time with its own port delays at zero, which leaves the logic delay before and
+after the port on the worst path through it.
+
+The setup slack of that path is shared along it in proportion to logic delay.
+The unit's own port budgets are fixed amounts, which layout does not change, so
+they take no share. The side outside the part takes at most half of a positive
+slack, because a port that drives a flop directly has no logic in the part but
+still needs wire and clock skew in its layout. Half of the hold slack is left
+to the part. The figures are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Figure
+     - Input of the part
+     - Output of the part
+   * - Maximum delay
+     - A + x
+     - T - R + x
+   * - Minimum delay
+     - E - H / 2
+     - -(E - H / 2)
+
+Here T is the clock period, A the latest arrival and R the earliest required
+time at the port, and S = R - A its slack. The share x is S times the logic
+delay outside the part divided by the logic delay of the whole path, and at
+most S / 2 when S is positive. E is the earliest arrival and H the hold slack
+at the port, taken as zero when negative. A path through the part gets its
+share on both sides, so the part keeps the slack in proportion to the logic
+inside it. When a part has several instances, the most demanding figure of any
+instance is taken. A port through which no path is timed in the unit (an input
+that nothing in the part reads, or one that a constant or the instance strap
+drives) is a false path in the part run.
+
+The SDC that the script writes for a part sources ``syn/constraint.sdc`` and
+then sets these delays from the same reference flop. The part run is laid out
+and checked against it. The budgets are an estimate from the netlist before
+layout, so they are not the sign-off of the paths that cross a part port. The
+glue run places the laid-out parts from their abstracts, whose timing models
+hold every path from a port to a register and from a port to a port, and it
+times every path of the unit across the part ports as assembled, at both
+corners. That glue run is the sign-off of those paths.
+
 Macros and the power grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -134,8 +196,8 @@ is a module boundary of the RTL.
      - One run (about 21,500 cells)
      - The round robin decides the grant in the cycle from its inputs, so a
        part boundary at ``hgm_arb_drr`` would carry a path from an input to an
-       output, which the port budgets do not allow (its part run missed setup
-       by 920.9 ps). The whole unit is about the size of
+       output. With the unit budgets at its ports, before part budgets, that
+       part run missed setup by 920.9 ps. The whole unit is about the size of
        ``hgm_gather_issue``
 
 The cell counts are those of the reduced top synthesized on the revision that
@@ -313,8 +375,10 @@ netlist comes from: the RTL that slang reads to elaborate the run's module,
 rewiring one unit leaves the runs of the others standing. A part also lists its
 unit's file and the packages that the unit uses, for the parameters that it is
 given, and there only the parameter lines and the part's own instances are
-compared, so a change to the rest of the glue leaves the parts standing.
-Comments and blank lines are left out of every comparison, because no netlist
+compared, so a change to the rest of the glue leaves the parts standing. A part
+also lists ``syn/part_budget.tcl``. Its budgets depend on the rest of the unit
+as well, which the record does not follow, because the glue run times every
+path across the part ports again. Comments and blank lines are left out of every comparison, because no netlist
 depends on them. You commit the record with the rest of the tree.
 
 ``make pnr-check`` checks every run of the plan. A run is taken from a run
@@ -335,13 +399,14 @@ single runs of the plan, for example
 the lane's run, either in the same call or from an earlier one. A glue run needs
 the abstracts of its parts. ``HGM_PNR_FROM`` names the pnr folders
 of other copies of the tree, from which abstracts made from the same RTL
-revision and the same part netlist are taken, so that the parts of a unit can be
+revision, or from the same part netlist and port budgets, are taken, so that the parts of a unit can be
 laid out in two copies at once and the glue in a third. A run whose netlist and
 settings are unchanged resumes from the steps that it has finished.
 
 With ``HGM_PNR_PLAN_ONLY=1``, ``make pnr`` synthesizes the reduced top, cuts the
-selected units and prints the cells and pins of each of their runs, and lays
-nothing out, for example
+selected units, prints the cells and pins of each of their runs, writes the
+part budgets of every unit whose lane abstracts are at hand, and lays nothing
+out, for example
 ``make pnr HGM_PNR_RUNS=hgm_fair_arb HGM_PNR_PLAN_ONLY=1``.
 
 The reduced top is synthesized again whenever a call selects a unit that the
