@@ -182,7 +182,11 @@ comments.
 The SDC gives every internal unit boundary budgets that add up to one period
 (625 ps from a unit's clock to its output, 1,458 ps from its input to a flop,
 and -20 ps of output minimum delay against the receiver's 20 ps), and a unit's
-ports that are the block's own ports keep the block's 30%. The runs below were
+ports that are the block's own ports keep the block's 30%. A part run is timed
+instead with port budgets that `syn/part_budget.tcl` takes from the timing of
+its whole unit before layout. The glue run, which places the laid-out parts
+from their abstracts and times every path across their ports as assembled, is
+the sign-off of those paths. The runs below were
 made on the revisions named in `syn/pnr_record.tsv` (clean runs) or on the
 revision of the RTL now (failed runs), with two to four layouts and a CI run
 sharing the machine, so their times are long.
@@ -191,30 +195,29 @@ sharing the machine, so their times are long.
 |---|---|---|---|---|---|---|---|---|---|
 | hgm_fma32 | 10,716 | 1,464.7 | +492.1 | +74.0 | +563.7 | +34.8 | 0 | 11 min, 4.1 GB | clean |
 | hgm_dequant | 3,427 | 405.3 | +266.6 | +37.7 | +560.8 | +27.5 | 0 | 16 min, 2.4 GB | clean |
-| hgm_out_fmul | 3,932 | 511.5 | +490.7 | +46.8 | +563.0 | +35.5 | 0 | 39 min, 2.6 GB | clean |
+| hgm_out_fmul | 3,932 | 511.5 | +490.7 | +46.8 | +563.0 | +35.5 | 0 | 9 min, 1.9 GB | clean |
 | hgm_fault_mgr | 9,389 | 1,306.8 | +413.2 | +5.0 | +518.1 | +12.9 | 0 | 41 min, 6.6 GB | clean |
 | hgm_desc_fetch | 21,846 | 3,063.2 | +61.1 | +32.2 | +316.1 | +22.7 | 0 | 52 min, 8.1 GB | clean |
 | hgm_gather_issue | 21,764 | 3,356.6 | +106.4 | +27.8 | +387.5 | +19.3 | 0 | 52 min, 7.3 GB | clean |
 | hgm_return_buf | 22,958 | 5,893.9 | +31.0 | +8.5 | +291.6 | +8.5 | 0 | 53 min, 8.3 GB | clean |
 | hgm_regs | 28,374 | 3,721.9 | +414.1 | +41.7 | +524.9 | +31.2 | 0 | 137 min, 10.5 GB | clean |
 | hgm_align_conv_realign | 5,905 | 777.1 | +460.9 | +54.7 | +551.1 | +34.6 | 0 | 23 min, 3.8 GB | clean |
-| hgm_out_writer_out_prep | 19,021 | 3,388.3 | +482.8 | +13.4 | +555.9 | +14.5 | 0 | see below | clean |
-| hgm_out_writer_out_jobs | 10,896 | 1,570.4 | -132.7 | +43.5 | -59.7 | +31.9 | 0 | 27 min, 4.0 GB | fails, `abort_jobs` to `cpl_want` |
+| hgm_out_writer_out_prep | 18,919 | 3,377.5 | +294.5 | +11.5 | +560.3 | +11.1 | 0 | 36 min, 6.6 GB | clean, with part budgets |
+| hgm_out_writer_out_jobs | 10,883 | 1,567.1 | +291.7 | +34.2 | +528.3 | +19.3 | 0 | 21 min, 4.2 GB | clean, with part budgets (-132.7 ps from `abort_jobs` to `cpl_want` with unit budgets) |
 | hgm_csr_stream_csr_lane | 1,267 | 166.1 | -447.5 | +45.1 | -207.1 | +32.4 | 0 | 5 min, 1.3 GB | fails, `seg_valid` to `eligible` |
 | hgm_fair_arb_arb_drr (the former cut) | 4,672 | 482.5 | -920.9 | +74.5 | -418.0 | +41.7 | 0 | 30 min, 3.4 GB | fails, `fits` to `grant` |
 | hgm_fair_arb | 23,636 | 4,612.6 | +52.4 | +51.0 | +336.5 | +18.6 | 0 | 53 min, 8.7 GB | clean, with a 30 ps hold margin (-0.4 ps of fast-corner hold with 10 ps) |
 | hgm_align_conv_glue | 29,665 after synthesis | | | | | | | | stopped in global routing, which had not removed its overflow after 32 extra iterations |
 | hgm_csr_stream_csr_rowptr, _walker, _store | 2,922, 3,781, 1,368 | 374.1, 470.1, 400.9 | -232.9, -459.4, -267.6 | +51.1, +55.7, +50.5 | -109.4, -217.1, -123.3 | +34.7, +38.2, +7.8 | 0 | 8, 10 and 6 min, 1.8 GB at most | fail, input to output at part ports |
 
-The unit runs of the table pass. A part run is timed at its own ports with the
-same budgets as a unit, but a part of a unit may sit inside a path that the
-unit closes in one cycle, and there it has a path from an input to an output
-with no budget at all. This is why the job table of `hgm_out_writer` and the
-stream lane of `hgm_csr_stream` fail, although both units meet at full size
-as a whole. The arbiter is now laid out as one run for this reason. The part
-runs of `hgm_csr_stream`, `hgm_out_writer` and `hgm_reduce` need budgets at
-their part ports that are taken from the unit's own timing, or cuts at
-registered boundaries, before they can pass.
+The unit runs of the table pass. The streamer's part rows were made with the
+unit budgets at their part ports, where a path of the unit that passes through
+a part has no time left inside it. The parts of `hgm_out_writer` were laid out
+again with part budgets and pass, but its glue run, which signs off the paths
+across their ports, has not been made. The streamer's part budgets are written
+by `make pnr HGM_PNR_RUNS=hgm_csr_stream HGM_PNR_PLAN_ONLY=1` (worst slack
+through a part port before layout 171.7 to 495.4 ps), and its parts have not
+been laid out with them.
 
 `hgm_mem_port` was stopped by the machine's out-of-memory killer at 9.1 GB in
 its third pass of detailed routing (75 minutes in), while four other jobs ran,
@@ -223,9 +226,7 @@ once: the group run was stopped 60% into its second pass of detailed routing
 with 816 violations, at 8.5 GB and 76 minutes, and the glue was not started.
 The part runs first wrote their abstracts through the flow's own target, which
 laid each part out a second time. `syn/pnr.sh` now writes the abstract from
-the finished layout. The time and memory of `hgm_out_writer_out_prep` were read
-from logs that the second layout had partly overwritten, so they are not
-given. `make pnr` does not pass.
+the finished layout. `make pnr` does not pass.
 
 ## Known issues
 
@@ -248,11 +249,11 @@ given. `make pnr` does not pass.
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
 - `make pnr` does not pass, a miss of the layout after two attempts (see
   Layout above). Every unit meets its port budgets at full size, and the unit
-  runs laid out so far are clean, but part runs fail at part ports that lie
-  inside a path of their unit (`hgm_out_writer_out_jobs` at -132.7 ps,
-  `hgm_csr_stream_csr_lane` at -447.5 ps), `hgm_mem_port` was stopped for
-  memory, and `hgm_reduce` has no finished run. The part ports need budgets
-  taken from their unit's timing, or the cuts need registered boundaries.
+  runs laid out so far are clean. Part runs are now budgeted from their unit's
+  timing, and both parts of `hgm_out_writer` pass with it, but no glue run has
+  been made, so no path across a part port is signed off. The streamer's parts
+  have not been laid out with their budgets, `hgm_mem_port` was stopped for
+  memory, and `hgm_reduce` has no finished run.
 - The units are not assembled into one layout. A path between two units is
   checked in the two unit runs against port budgets that add up to one period
   (625 ps to a unit's output, 1,458 ps from a unit's input), with the skew
