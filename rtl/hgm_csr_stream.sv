@@ -822,4 +822,30 @@ module hgm_csr_stream
     end
   end
 
+  // Tell it the same per job slot, from the dispatch on, so the slot's cap floors can end
+  // once the job has nothing left to push
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [JOB_SLOTS-1:0] active;
+      active = '0;
+      if (job.valid && job.qid == QUEUE_W'(q)) begin
+        active[job.slot] = 1'b1;
+      end
+      if (dispatch_valid && dispatch_queue == QUEUE_BITS'(q)) begin
+        active[dispatch_slot] = 1'b1;
+      end
+      if (write_valid && write_queue == QUEUE_BITS'(q)) begin
+        active[write_slot] = 1'b1;
+      end
+      if (walker_busy[q]) begin
+        active[walker_job[q]] = 1'b1;
+      end
+      if (!rst_n) begin
+        req.job_backlog[q] <= '0;
+      end else begin
+        req.job_backlog[q] <= (active | queue_holds[q] | queued[q]) & ~drop_jobs[q];
+      end
+    end
+  end
+
 endmodule

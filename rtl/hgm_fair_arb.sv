@@ -63,8 +63,6 @@ module hgm_fair_arb
 
   // Job limits and effective settings
   logic [COST_W-1:0] dispatch_largest;
-  logic [JOB_SLOTS-1:0] retire[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] quiet;
   logic [BEATS_W-1:0] beats_floor[NUM_QUEUES];
   logic [ACC_CLASS_W-1:0] class_floor[NUM_QUEUES];
   logic [CAP_HELD_W-1:0] cap[NUM_QUEUES][RESOURCES];
@@ -272,15 +270,6 @@ module hgm_fair_arb
         : COST_W'(job.fields.max_beats);
   end
 
-  // Jobs end at the release of their abort, or once their queue has nothing left to request
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      retire[q] = abort.release_q[q] ? sweep_jobs[q] : '0;
-      quiet[q] = !req.backlog[q] && !backlog[q] && head_valid[q] == '0
-          && req.push[q*STREAMS+:STREAMS] == '0 && !(job.valid && job.qid == QUEUE_W'(q));
-    end
-  end
-
   // Effective caps
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -318,8 +307,8 @@ module hgm_fair_arb
       .dispatch_beats  (job.fields.max_beats),
       .dispatch_class  (job.fields.max_acc_class),
       .dispatch_largest(dispatch_largest),
-      .retire          (retire),
-      .quiet           (quiet),
+      .job_backlog     (req.job_backlog),
+      .live_jobs       (live_jobs),
       .beats_floor     (beats_floor),
       .class_floor     (class_floor),
       .credit          (credit),

@@ -7,8 +7,7 @@ module hgm_arb_credit_scan
     parameter int COST_W = 7,
     localparam int CREDIT_W = WEIGHT_W + QUANTUM_W,
     localparam int DEFICIT_W = CREDIT_W + 1,
-    localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
-    localparam int IDLE_W = 4
+    localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,15 +15,15 @@ module hgm_arb_credit_scan
     input logic [ WEIGHT_W-1:0] weight [NUM_QUEUES],
     input logic [QUANTUM_W-1:0] quantum[NUM_QUEUES],
 
-    // Limits of a dispatched job, and the ends of jobs
+    // Limits of a dispatched job, and the jobs with requests still to push or in offers
     input logic                   dispatch_valid,
     input logic [QUEUE_BITS-1:0]  dispatch_queue,
     input logic [   JSLOT_W-1:0]  dispatch_slot,
     input logic [   BEATS_W-1:0]  dispatch_beats,
     input logic [ACC_CLASS_W-1:0] dispatch_class,
     input logic [    COST_W-1:0]  dispatch_largest,
-    input logic [ JOB_SLOTS-1:0]  retire [NUM_QUEUES],
-    input logic [NUM_QUEUES-1:0]  quiet,
+    input logic [ JOB_SLOTS-1:0]  job_backlog[NUM_QUEUES],
+    input logic [ JOB_SLOTS-1:0]  live_jobs  [NUM_QUEUES][STREAMS],
 
     output logic [   BEATS_W-1:0] beats_floor[NUM_QUEUES],
     output logic [ACC_CLASS_W-1:0] class_floor[NUM_QUEUES],
@@ -32,12 +31,11 @@ module hgm_arb_credit_scan
     output logic [ DEFICIT_W-1:0] limit      [NUM_QUEUES]
 );
 
-  // Job limits, and the quiet cycles of each queue
+  // Job limits, and the job slots with a request left to grant
   logic [BEATS_W-1:0] job_beats[NUM_QUEUES][JOB_SLOTS];
   logic [ACC_CLASS_W-1:0] job_class[NUM_QUEUES][JOB_SLOTS];
   logic [COST_W-1:0] largest[NUM_QUEUES][JOB_SLOTS];
-  logic [IDLE_W-1:0] quiet_cycles[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] idle;
+  logic [JOB_SLOTS-1:0] running[NUM_QUEUES];
 
   // Settings as last read, and queues whose register has moved since
   logic [WEIGHT_W-1:0] seen_weight[NUM_QUEUES];
@@ -94,26 +92,19 @@ module hgm_arb_credit_scan
     end
   end
 
-  // Count the quiet cycles of each queue. A job's first requests reach the backlog five
-  // cycles after its dispatch, so a queue counts as idle only after fifteen quiet cycles.
-  always_ff @(posedge clk) begin
+  // Find the jobs that still have a request to push or an offer not yet taken or dropped.
+  // The streamer's backlog covers a job from the cycle after its dispatch through the cycle
+  // of its last push, and the offer registers hold that push from the next cycle.
+  always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (!rst_n || !quiet[q]) begin
-        quiet_cycles[q] <= '0;
-      end else if (!idle[q]) begin
-        quiet_cycles[q] <= quiet_cycles[q] + 1'b1;
+      running[q] = job_backlog[q];
+      for (int s = 0; s < STREAMS; s++) begin
+        running[q] = running[q] | live_jobs[q][s];
       end
     end
   end
 
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      idle[q] = quiet_cycles[q] == '1;
-    end
-  end
-
-  // Store job limits at dispatch, and clear them once the job has ended. An idle queue has
-  // no request left to come, so none of its jobs can need its floor any more.
+  // Store job limits at dispatch, and clear them once the job has no request left to grant
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int j = 0; j < JOB_SLOTS; j++) begin
@@ -126,7 +117,7 @@ module hgm_arb_credit_scan
           job_beats[q][j] <= dispatch_beats;
           job_class[q][j] <= dispatch_class;
           largest[q][j]   <= dispatch_largest;
-        end else if (retire[q][j] || idle[q]) begin
+        end else if (!running[q][j]) begin
           job_beats[q][j] <= '0;
           job_class[q][j] <= '0;
           largest[q][j]   <= '0;

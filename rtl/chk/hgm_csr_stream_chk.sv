@@ -25,6 +25,12 @@ module hgm_csr_stream_chk
     input logic     [         JOB_SLOTS-1:0] drop_jobs    [        NUM_QUEUES],
     input logic     [        NUM_QUEUES-1:0] release_q,
 
+    // Dispatches and the job backlog that the arbiter's cap floors follow
+    input logic                              job_valid,
+    input logic     [           QUEUE_W-1:0] job_qid,
+    input logic     [           JSLOT_W-1:0] job_slot,
+    input logic     [         JOB_SLOTS-1:0] job_backlog  [        NUM_QUEUES],
+
     // Walk position and block ownership of every stream
     input logic       [        NUM_QUEUES-1:0] walker_busy,
     input row_entry_t                          walker_entry  [        NUM_QUEUES],
@@ -163,6 +169,38 @@ module hgm_csr_stream_chk
       end
     end
 
+    // Job slots dispatched in this cycle and the one before, and slots whose backlog has
+    // ended since their dispatch
+    logic [JOB_SLOTS-1:0] dispatching;
+    logic [JOB_SLOTS-1:0] dispatched;
+    logic [JOB_SLOTS-1:0] backlog_before;
+    logic [JOB_SLOTS-1:0] backlog_ended;
+
+    always_comb begin
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        dispatching[j] = job_valid && job_qid == QUEUE_W'(q) && job_slot == JSLOT_W'(j)
+            && !drop_jobs[q][j];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        dispatched <= '0;
+        backlog_before <= '0;
+        backlog_ended <= '0;
+      end else begin
+        dispatched <= dispatching;
+        backlog_before <= job_backlog[q];
+        backlog_ended <= (backlog_ended | (backlog_before & ~job_backlog[q])) & ~dispatching;
+      end
+    end
+
+    // The backlog covers a job from the cycle after its dispatch to its last push, in one span
+    a_backlog_from_dispatch :
+    assert property (@(posedge clk) disable iff (!rst_n) (dispatched & ~job_backlog[q]) == '0);
+    a_backlog_one_span :
+    assert property (@(posedge clk) disable iff (!rst_n) (backlog_ended & job_backlog[q]) == '0);
+
     for (genvar s = 0; s < STREAMS; s++) begin : g_stream
       localparam int L = q * STREAMS + s;
       localparam int SENT_W = $clog2(OFFERS + 2);
@@ -273,6 +311,8 @@ module hgm_csr_stream_chk
           push[L] |-> push_payload.row[STREAM_W-1:0] == STREAM_W'(s) || offer[L].empty);
       a_push_not_dropped :
       assert property (@(posedge clk) disable iff (!rst_n) push[L] |-> !drop_last[offer[L].job]);
+      a_push_in_backlog :
+      assert property (@(posedge clk) disable iff (!rst_n) push[L] |-> job_backlog[q][offer[L].job]);
       a_empty_alone :
       assert property (@(posedge clk) disable iff (!rst_n)
           push[L] && offer[L].empty |-> offer[L].first && offer[L].last && offer[L].beats == '0
@@ -370,6 +410,10 @@ bind hgm_csr_stream hgm_csr_stream_chk #(
     .drop            (req.drop),
     .drop_jobs       (drop_jobs),
     .release_q       (abort.release_q),
+    .job_valid       (job.valid),
+    .job_qid         (job.qid),
+    .job_slot        (job.slot),
+    .job_backlog     (req.job_backlog),
     .walker_busy     (walker_busy),
     .walker_entry    (row_entry),
     .lane_owner      (lane_owner),

@@ -40,7 +40,7 @@ module hgm_fair_arb_chk
     input logic     [    NUM_OFFERS-1:0] req_drop,
     input logic     [    NUM_OFFERS-1:0] take_now,
     input logic     [    NUM_OFFERS-1:0] drop_now,
-    input logic     [    NUM_QUEUES-1:0] req_backlog,
+    input logic     [     JOB_SLOTS-1:0] req_job_backlog[NUM_QUEUES],
 
     input logic   grant_valid,
     input logic   grant_ready,
@@ -103,8 +103,10 @@ module hgm_fair_arb_chk
   localparam int CREDIT_SETTLE = NUM_QUEUES + 3;
   localparam int AGE_MAX = 1 << 20;
 
-  // A job's limits count until its queue has had nothing to request for QUIET_END cycles
-  localparam int QUIET_END = 15;
+  // A job's limits count until it has had no request left to grant for FLOOR_END cycles. The
+  // arbiter sees an abort two cycles after this checker, and its caps follow the floors three
+  // cycles later.
+  localparam int FLOOR_END = 6;
 
   // Entries of a stream's offer register queue, one more than OFFER_DEPTH because take and
   // drop leave a cycle after the pop
@@ -146,9 +148,9 @@ module hgm_fair_arb_chk
   int credit_max[NUM_QUEUES];
   logic [JOB_SLOTS-1:0] jobs_seen[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] flush_seen;
-  logic [NUM_QUEUES-1:0] backlog_before;
   logic none_ready;
-  int quiet_for[NUM_QUEUES];
+  int ended_for[NUM_QUEUES][JOB_SLOTS];
+  logic [JOB_SLOTS-1:0] running_before[NUM_QUEUES];
 
   // Charge of a request in beats
   function automatic int cost_of(input logic empty, input logic [WRITE_BEATS_W-1:0] write_beats,
@@ -165,11 +167,12 @@ module hgm_fair_arb_chk
     return (elems * ((out_fmt == OUT_BF16) ? 2 : 4) + 31 + 31) / 32;
   endfunction
 
-  function automatic int floor_of(input int values[JOB_SLOTS]);
+  function automatic int floor_of(input int values[JOB_SLOTS],
+                                  input logic [JOB_SLOTS-1:0] counted = '1);
     int result;
     result = 0;
     for (int j = 0; j < JOB_SLOTS; j++) begin
-      if (values[j] > result) begin
+      if (counted[j] && values[j] > result) begin
         result = values[j];
       end
     end
@@ -309,9 +312,8 @@ module hgm_fair_arb_chk
       end
       if (commit) begin
         expect_qid[(expect_read+expect_count)%EXPECT_DEPTH] <= QUEUE_W'(commit_queue);
-        expect_req[(expect_read+expect_count)%EXPECT_DEPTH] <= join_request(
-            taken, stored[taken_index][taken.slot], STREAM_W'(taken_index % STREAMS)
-        );
+        expect_req[(expect_read+expect_count)%EXPECT_DEPTH] <= join_request(taken,
+            stored[taken_index][taken.slot], STREAM_W'(taken_index % STREAMS));
         count++;
       end
       expect_count <= count;
@@ -406,16 +408,21 @@ module hgm_fair_arb_chk
   end
 
   // Returns that the design's counts may not hold yet, releases that start a sweep, and the
-  // quiet cycles of each queue (no backlog, offer, push or dispatch)
+  // cycles since each job had a request to push or an offer of its own not under abort
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic busy;
-      busy = !rst_n || req_backlog[q] || backlog_before[q] || (job_valid && int'(job_qid) == q);
-      for (int s = 0; s < STREAMS; s++) begin
-        busy |= req_push[q*STREAMS+s] || shadow_count[q*STREAMS+s] != 0;
+      logic [JOB_SLOTS-1:0] running;
+      running = req_job_backlog[q];
+      for (int i = q * STREAMS; i < (q + 1) * STREAMS; i++) begin
+        for (int e = 0; e < shadow_count[i]; e++) begin
+          running[shadow[i][e].job] |= !abort_jobs[q][shadow[i][e].job] && !abort_flush[q];
+        end
       end
-      backlog_before[q] <= rst_n && req_backlog[q];
-      quiet_for[q] <= busy ? 0 : (quiet_for[q] < QUIET_END) ? quiet_for[q] + 1 : QUIET_END;
+      running_before[q] <= running;
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        running[j] |= !rst_n || (job_valid && int'(job_qid) == q && int'(job_slot) == j);
+        ended_for[q][j] <= running[j] ? 0 : ended_for[q][j] + int'(ended_for[q][j] < FLOOR_END);
+      end
       beat_back[q] <= free_beat_valid && int'(free_beat_queue) == q;
       resetting_before[q] <= rst_n && abort_state[q] == QSTATE_RESETTING;
       slot_back[q] <= free_slot_valid && int'(free_slot_queue) == q;
@@ -438,13 +445,14 @@ module hgm_fair_arb_chk
       none_ready &= ready[q] == '0;
       index = OFFER_BITS'(q * STREAMS + int'(waiting_stream[q]));
       beats = head[index].empty ? 0 : int'(head[index].beats);
-      floor_beats = floor_of(job_beats[q]);
+      floor_beats = floor_of(job_beats[q], running_before[q]);
       beats_fit = beats_out[q] + int'(beat_back[q]) + beats <=
           cap_of(cap_beats_seen[q], floor_beats, 1'b1);
       slots_fit = slots_held[q] + int'(slot_back[q]) + beats <=
           cap_of(cap_slots_seen[q], floor_beats, 1'b1);
       vectors_fit = acc_held[q] + returned_before[q][0] + returned_before[q][1]
-          + (1 << head[index].acc_class) <= cap_of(cap_acc_seen[q], floor_of(job_vectors[q]), 1'b1);
+          + (1 << head[index].acc_class)
+          <= cap_of(cap_acc_seen[q], floor_of(job_vectors[q], running_before[q]), 1'b1);
       sure_eligible[q] = waiting[q] && settled && shadow_count[index] > 0
           && abort_jobs[q] == '0 && jobs_seen[q] == '0 && !abort_flush[q] && !flush_seen[q]
           && since_release[q] > ACC_VECTORS + 4 && beats_fit && slots_fit && vectors_fit;
@@ -543,11 +551,7 @@ module hgm_fair_arb_chk
         beats_out[q]  <= beats_out[q] + beats_delta;
         slots_held[q] <= slots_held[q] + held_delta;
         for (int j = 0; j < JOB_SLOTS; j++) begin
-          if (abort_release[q] && abort_flush[q]) begin
-            job_beats[q][j]   <= 0;
-            job_vectors[q][j] <= 0;
-            job_largest[q][j] <= 0;
-          end else if (job_valid && int'(job_qid) == q && int'(job_slot) == j) begin
+          if (job_valid && int'(job_qid) == q && int'(job_slot) == j) begin
             int largest;
             largest = write_bound(int'(job_dim), job_out_fmt);
             if (int'(job_max_beats) > largest) begin
@@ -559,9 +563,10 @@ module hgm_fair_arb_chk
             if (largest > largest_max[q]) begin
               largest_max[q] <= largest;
             end
-          end else if (quiet_for[q] >= QUIET_END) begin
+          end else if (ended_for[q][j] >= FLOOR_END) begin
             job_beats[q][j]   <= 0;
             job_vectors[q][j] <= 0;
+            job_largest[q][j] <= 0;
           end
         end
       end
@@ -692,9 +697,8 @@ module hgm_fair_arb_chk
       commit && commit_needs_block
       |-> (int'(commit_block) & ((1 << taken.acc_class) - 1)) == 0);
   a_block_free :
-  assert property (@(posedge clk) disable iff (!rst_n) commit && commit_needs_block |-> block_free(
-      used, int'(commit_block), 1 << taken.acc_class
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && commit_needs_block |-> block_free(used, int'(commit_block), 1 << taken.acc_class));
   a_block_region :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit && commit_needs_block
@@ -761,9 +765,9 @@ module hgm_fair_arb_chk
 
     // A request within the largest of its job
     a_push_largest :
-    assert property (@(posedge clk) disable iff (!rst_n) req_push[i] |-> cost_of(
-        req_offer[i].empty, req_offer[i].write_beats, req_offer[i].beats
-    ) <= job_largest[Queue][req_offer[i].job]);
+    assert property (@(posedge clk) disable iff (!rst_n) req_push[i]
+        |-> cost_of(req_offer[i].empty, req_offer[i].write_beats, req_offer[i].beats)
+            <= job_largest[Queue][req_offer[i].job]);
 
     // Nothing of a job aborted since the previous cycle is granted
     a_no_aborted_take :
@@ -897,7 +901,7 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .req_drop          (req.drop[NUM_QUEUES*STREAMS-1:0]),
     .take_now          (take_now),
     .drop_now          (drop_now),
-    .req_backlog       (req.backlog[NUM_QUEUES-1:0]),
+    .req_job_backlog   (req.job_backlog[0:NUM_QUEUES-1]),
     .grant_valid       (grant.valid),
     .grant_ready       (grant.ready),
     .grant_info        (grant.info),

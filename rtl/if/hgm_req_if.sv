@@ -35,12 +35,19 @@ interface hgm_req_if #(
   // keeps its deficit while the next offer is being prepared
   logic [NUM_QUEUES-1:0] backlog;
 
+  // Job slot has requests not yet pushed, from the cycle after its dispatch through the
+  // cycle of its last push, and never again before the slot is dispatched anew. The
+  // arbiter drops the slot's cap floors once this is low and no offer of the job is left.
+  logic [JOB_SLOTS-1:0] job_backlog[NUM_QUEUES];
+
   modport stream(
       output push, offer, payload_valid, payload_index, payload_slot, payload, backlog,
+      output job_backlog,
       input take, drop
   );
   modport arb(
       input push, offer, payload_valid, payload_index, payload_slot, payload, backlog,
+      input job_backlog,
       output take, drop
   );
 endinterface
