@@ -792,6 +792,25 @@ module tb_fair_arb_env
     end
   end
 
+  // Report each job slot whose job has requests not yet pushed, through the cycle of its last
+  // push, as the streamer does. A request pushed in this cycle is on the wire until the next.
+  function automatic logic [JOB_SLOTS-1:0] job_backlog_of(input int q);
+    logic [JOB_SLOTS-1:0] result;
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      result[j] = jobs[q][j].dispatched && jobs[q][j].known && !jobs[q][j].pushed_all
+          && !job_aborted[q][j];
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      foreach (staged[q][s][i]) result[staged[q][s][i].req.job] = 1'b1;
+      foreach (held[q][s][i]) begin
+        if (held[q][s][i].pushed_at == now) begin
+          result[held[q][s][i].req.job] = 1'b1;
+        end
+      end
+    end
+    return result;
+  endfunction
+
   function automatic bit queue_holds(input int q);
     for (int s = 0; s < STREAMS; s++) begin
       if (held[q][s].size() != 0 || staged[q][s].size() != 0) begin
@@ -886,6 +905,9 @@ module tb_fair_arb_env
       grant.ready <= 1'b0;
       req.push <= '0;
       req.payload_valid <= 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        req.job_backlog[q] <= '0;
+      end
       job.valid <= dispatch_at_release;
       if (dispatch_at_release) begin
         job.qid <= '0;
@@ -1322,6 +1344,11 @@ module tb_fair_arb_env
       // A dispatched job may push from the next cycle on
       if (q_dispatch >= 0) begin
         jobs[q_dispatch][j_dispatch].known = 1'b1;
+      end
+
+      // Report the job backlog after this cycle's pushes
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        req.job_backlog[q] <= job_backlog_of(q);
       end
     end
   end

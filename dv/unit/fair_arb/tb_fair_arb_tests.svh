@@ -641,6 +641,76 @@ task automatic test_finished_floor();
   end_test("finished_floor", errors_before);
 endtask
 
+// A job of 6-beat requests runs under CAP_BEATS 2 while a job of 2-beat requests waits in the
+// other slot. Once the first job's requests are all granted and its beats are back, the waiting
+// job runs on, and the finished job must no longer hold the cap up although its queue still
+// has requests to come.
+task automatic test_floor_next_job();
+  int errors_before;
+  int first;
+  int peak;
+  longint grants_before;
+  errors_before = errors;
+  begin_test("floor_next_job");
+  latency_min = 20;
+  latency_max = 200;
+  set_queue(0, 1, DEFAULT_QUANTUM, 2, 16'hffff, 16'hffff);
+  profile[0].beats_min = 6;
+  profile[0].beats_max = 6;
+  profile[0].nnz_min = 4;
+  profile[0].nnz_max = 4;
+  profile[0].empty_pct = 0;
+  profile[0].rows_min = 4;
+  profile[0].rows_max = 4;
+  profile[0].slices_max = 1;
+  dispatch_budget[0] = 1;
+  profile[0].enable = 1'b1;
+
+  // Start the first job, then dispatch the second with 2-beat requests
+  first = -1;
+  while (first < 0) begin
+    @(posedge clk);
+    for (int j = 0; j < JOB_SLOTS; j++) begin
+      if (jobs[0][j].current) begin
+        first = j;
+      end
+    end
+  end
+  profile[0].beats_min = 2;
+  profile[0].beats_max = 2;
+  profile[0].nnz_min = 40;
+  profile[0].nnz_max = 40;
+  dispatch_budget[0] = 1;
+
+  // Wait for the first job's last take and for its beats to come back
+  while (!jobs[0][first].pushed_all || job_out[0][first] != 0) begin
+    @(posedge clk);
+  end
+  $display("[%s] floor_next_job: last request of the 6-beat job taken at cycle %0d", NAME, now);
+  repeat (latency_max + free_delay_max + 64) @(posedge clk);
+
+  grants_before = grants_total;
+  peak = 0;
+  repeat (3000) begin
+    @(posedge clk);
+    if (beats_out[0] > peak) begin
+      peak = beats_out[0];
+    end
+  end
+  $display("[%s] floor_next_job: %0d grants of the 2-beat job, at most %0d beats outstanding",
+           NAME, grants_total - grants_before, peak);
+  if (peak > 2) begin
+    fail($sformatf("queue 0 held %0d beats outstanding under CAP_BEATS 2 after the 6-beat job",
+                   peak));
+  end
+  if (grants_total == grants_before) begin
+    fail("no grant of the 2-beat job under CAP_BEATS 2");
+  end
+  set_queue(0, 1, DEFAULT_QUANTUM, 16'hffff, 16'hffff, 16'hffff);
+  drain(40000);
+  end_test("floor_next_job", errors_before);
+endtask
+
 // Queues 0 and 1 at weights 1 and 4 have work but nothing ready for 600 cycles, then both
 // offer one-beat requests. A queue with work gains no credit while no queue has a ready
 // request, so the grants that follow come in rounds of the credits, 8 and 32 beats. Credit
@@ -772,6 +842,9 @@ task automatic run_tests();
     end
     if (selected("finished_floor")) begin
       test_finished_floor();
+    end
+    if (selected("floor_next_job")) begin
+      test_floor_next_job();
     end
     if (selected("idle_credit")) begin
       test_idle_credit();
