@@ -1554,10 +1554,16 @@ Arbitration and caps
      - The order of waiters that join in one cycle is free, and a block freed
        in that cycle can go to either of them or to the first waiter
    * - Cap lowered below the largest request of a dispatched job
-     - The effective cap of the running jobs is the larger of the register
-       and that request (and at least 2 chunks). The full cut applies from
-       the next dispatch, which fails with ``DESC_CAP`` if the job does not
-       fit
+     - The effective cap is the larger of the register and the largest
+       request of every job of the queue that still has a request to be
+       granted (and at least 2 chunks). A job stops counting once each of its
+       requests has been granted or dropped. While ``m_gather_arready`` is
+       high, every burst that the queue issues more than 32 cycles after a
+       job's last request was granted, and after that job's completion record
+       B, keeps the queue's outstanding beats within the larger of
+       ``CAP_BEATS`` and the ``max_beats`` of the queue's other jobs that have
+       not yet written their records. The full cut applies from the next
+       dispatch, which fails with ``DESC_CAP`` if the job does not fit
    * - Cap written in the cycle a descriptor of the queue is validated
      - The check uses either the old or the new cap. The order is free. A
        job checked against the old cap runs under the effective cap of the
@@ -1703,8 +1709,10 @@ and ``CAP_SLOTS``. The first request of a row slice, which takes the slice's
 accumulator block, is granted only if the queue's held vectors then stay within
 ``CAP_ACC``. The other requests of the slice take no accumulator space and do
 not look at ``CAP_ACC``. A job is dispatched only if its largest request fits
-the caps (otherwise ``DESC_CAP``), and while it runs its caps never act below
-that request.
+the caps (otherwise ``DESC_CAP``), and until its last request has been granted
+its caps never act below that request. Once every request of the job has been
+granted or dropped, the job no longer holds the caps up, whatever the other
+jobs of the queue do (see `Arbitration and caps`_).
 
 CSR staging
 ~~~~~~~~~~~

@@ -98,6 +98,10 @@ driven from flops, one cycle after the arbiter grants or drops the entry:
    * - ``backlog``
      - From the streamer, per queue. The queue has a running job whose
        requests are not all pushed yet
+   * - ``job_backlog``
+     - From the streamer, per queue and job slot. The slot's job has
+       requests not yet pushed, from the cycle after its dispatch through
+       the cycle of its last push
 
 Each stream is taken oldest first, so CSR order within a stream holds. An
 entry can be granted from the cycle after its push. The push that refills a
@@ -263,16 +267,23 @@ request is also granted only if the queue's held accumulator vectors
 row slice take no vectors and do not look at ``CAP_ACC``, so a lowered
 ``CAP_ACC`` stops new blocks only, and the held vectors fall to it as the row
 slices that hold blocks finish. A cap never acts below the
-largest request of the queue's dispatched jobs. For beats and slots this floor
+largest request of the queue's running jobs. For beats and slots this floor
 is the larger ``max_beats`` of the two job slots, and for vectors it is
 ``2^max_acc_class``. The floors are taken from each dispatch on ``job_if``, so
-a lowered cap takes full effect from the next dispatch. A job slot's floors and
-largest request are cleared when its abort is released, and for every slot of
-a queue once the queue has had no backlog, offer, push or dispatch for 15
-cycles (the streamer raises backlog 5 cycles after a dispatch). A finished
-job's floor therefore still counts while another job of its queue has
-requests to come, until its slot is dispatched again. Cap writes act within
-four cycles of the register change. A cap is held saturated at 2,047, which
+a lowered cap takes full effect from the next dispatch.
+
+A job slot's floors and largest request count only while its job has a request
+left to grant. ``hgm_arb_credit_scan`` clears them in the first cycle in which
+``req.job_backlog`` of the slot is low and no offer register of the queue
+holds a live entry of the job. The streamer holds ``job_backlog`` from the
+cycle after the dispatch through the cycle of the job's last push, and the
+push is in an offer register from the next cycle, so there is no cycle between
+dispatch and the last take or drop in which the slot is cleared. The other jobs
+of the queue play no part. An aborted job's entries are killed and dropped and
+its backlog falls with the abort, so its floors end during the abort, and a
+queue reset ends the floors of both slots the same way. The caps follow a
+cleared floor two cycles later, and a grant decided from the third cycle on
+obeys them. Cap writes act within four cycles of the register change. A cap is held saturated at 2,047, which
 changes no room because no count exceeds 1,023 at full size. Returns are
 registered, so a freed beat, slot or vector counts one cycle after it arrives.
 
@@ -528,6 +539,15 @@ computed from the models, not from the design.
        latency 150 to 400 cycles and a slow ring head
      - Slots held at half of the aborts or more, and queue 1 never over 12
        slots
+   * - ``finished_floor``
+     - Reduced size, two jobs of 6-beat requests run to their end, then
+       ``CAP_BEATS`` is written 2 and one job of 2-beat requests runs
+     - At most 2 beats outstanding, and grants under the new cap
+   * - ``floor_next_job``
+     - Reduced size, ``CAP_BEATS`` 2, a job of 6-beat requests runs while a
+       job of 2-beat requests waits in the other slot
+     - Once the first job's requests are granted and its beats are back, at
+       most 2 beats outstanding while the second job runs
    * - ``grant_rate``
      - Full size, short latency, one queue of 1-beat requests alone, then
        fifteen queues of 1-beat and one of 17-beat requests

@@ -203,6 +203,9 @@ grant a cycle over its four streams.
        aborted or its queue flushed
    * - ``backlog[q]``
      - Queue ``q`` has a job whose requests are not all pushed yet
+   * - ``job_backlog[q][j]``
+     - Job slot ``j`` of queue ``q`` has a dispatched job whose requests are
+       not all pushed yet
 
 Each stream's requests enter its register queue in CSR order, and the arbiter
 takes the oldest entry first, so every row slice is granted first to last. A
@@ -215,6 +218,15 @@ A stream does not push a request of a job that has stopped on a fault, or of a
 job that was under abort in the cycle before. An entry pushed in the first
 cycle of an abort is dropped by the arbiter. ``req.backlog[q]`` is registered,
 ignores jobs under abort and does not count requests already in the arbiter.
+
+``req.job_backlog[q][j]`` is the same view for one job slot, except that it
+also covers the dispatch pipeline. It is high from the cycle after the
+dispatch on ``job_if`` through the cycle in which the job's last request is
+pushed, in one unbroken span, and it is low while the job is under abort or its
+queue is flushed. The arbiter keeps the slot's cap floors while this is high or
+an offer of the job waits in its registers, so a gap in the span would let a
+cap act below a request still to come. The checker asserts the span, and that
+every push falls inside it.
 
 Row starts across jobs
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -341,11 +341,6 @@ given. `make pnr` does not pass.
   rows wait for accumulator blocks, which are held about 1,400 cycles behind a
   full return buffer and the reduction's accumulate interlock, so in many turns
   they have no request that can be granted.
-- A finished job's cap floors stop counting when its abort is released or when
-  its queue has had nothing to request for 15 cycles. While another job of the
-  queue still has requests to come, a finished job's larger floor goes on
-  counting until its slot is dispatched again. Removing this needs a per-job
-  backlog from the streamer.
 - The streamer's fault collector holds one fault per job slot, 12,542 cells at
   full size against 6,785 for the per-queue collector it replaced.
 - `.ci/run` took 60 minutes on 8 cores with layout runs beside it, and 27
