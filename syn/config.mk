@@ -198,12 +198,31 @@ export HGM_PNR_ARRAY = 2 2 30 10 12
 export HGM_PNR_ARRAY_INDEX = g_group
 HGM_ARRAY_MACRO = hgm_reduce_reduce_group
 endif
+
+# The aligner's glue places its 32 dequant lanes as an array of 4 rows of 8 and
+# its 4 realignment parts as one row in the middle, each part centred under two
+# columns. Every channel and the core edge are 20 um wide. The macro placer
+# packed the lanes 8 um apart against the core edge, so the ports and the lane
+# pins that faced the edge had only those channels to escape through, and
+# global routing did not remove the overflow.
+ifeq ($(HGM_UNIT),hgm_align_conv_glue)
+export HGM_PNR_ARRAY = 8 4 20 20 20
+export HGM_PNR_PART_ROW = hgm_align_conv_realign 2
+HGM_ARRAY_MACRO = hgm_dequant
+endif
+
 ifneq ($(HGM_ARRAY_MACRO),)
 export HOLD_SLACK_MARGIN = 40
 export MACRO_PLACEMENT_TCL = $(HGM_ROOT)/syn/pnr_array.tcl
 HGM_ARRAY_SIZE := $(shell awk '$$1 == "SIZE" {print $$2, $$4; exit}' $(HGM_PNR_ABSTRACTS)/$(HGM_ARRAY_MACRO).lef 2>/dev/null)
 HGM_CORE_SIZE := $(shell echo $(HGM_ARRAY_SIZE) $(HGM_PNR_ARRAY) | awk 'NF == 7 {printf "%.3f %.3f", \
   $$3 * $$1 + $$3 / 2 * $$5 + ($$3 / 2 + 1) * $$6, $$4 * $$2 + ($$4 + 1) * $$7}')
+# Add a row of parts and its channel
+ifneq ($(HGM_PNR_PART_ROW),)
+HGM_PART_HEIGHT := $(shell awk '$$1 == "SIZE" {print $$4; exit}' $(HGM_PNR_ABSTRACTS)/$(firstword $(HGM_PNR_PART_ROW)).lef 2>/dev/null)
+HGM_CORE_SIZE := $(shell echo $(HGM_CORE_SIZE) $(HGM_PART_HEIGHT) $(lastword $(HGM_PNR_ARRAY)) | awk 'NF == 4 {printf "%.3f %.3f", \
+  $$1, $$2 + $$3 + $$4}')
+endif
 export CORE_UTILIZATION =
 export CORE_AREA = 1 1 $(shell echo $(HGM_CORE_SIZE) | awk '{printf "%.3f %.3f", $$1 + 1, $$2 + 1}')
 export DIE_AREA = 0 0 $(shell echo $(HGM_CORE_SIZE) | awk '{printf "%.3f %.3f", $$1 + 2, $$2 + 2}')

@@ -25,6 +25,10 @@ proc by_column {first second} {
   return [expr {[index_of $first g_column] - [index_of $second g_column]}]
 }
 
+proc by_name {first second} {
+  return [string compare [$first getName] [$second getName]]
+}
+
 proc size_of {inst} {
   set master [$inst getMaster]
   set dbu [[ord::get_db_block] getDbUnitsPerMicron]
@@ -32,15 +36,26 @@ proc size_of {inst} {
     [expr {double([$master getHeight]) / $dbu}]]
 }
 
-# Split the macros into lanes and register files
+# Take the master and place of a row of parts, none by default
+set part_master ""
+set part_row -1
+if {[info exists ::env(HGM_PNR_PART_ROW)]} {
+  lassign $::env(HGM_PNR_PART_ROW) part_master part_row
+}
+
+# Split the macros into lanes, parts and register files
 set lanes {}
+set parts {}
 set files {}
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
   }
-  if {[string match fakeregfile_* [[$inst getMaster] getName]]} {
+  set master [[$inst getMaster] getName]
+  if {[string match fakeregfile_* $master]} {
     lappend files $inst
+  } elseif {$master eq $part_master} {
+    lappend parts $inst
   } else {
     lappend lanes $inst
   }
@@ -65,11 +80,48 @@ proc column_x {column} {
     $column / 2 * $channel}]
 }
 
+# A row of parts, when there is one, stands between two rows of lanes and
+# moves the rows above it up by its height and one row channel
+set part_height 0
+if {[llength $parts] > 0} {
+  lassign [size_of [lindex $parts 0]] part_width part_height
+}
+
+proc row_y {row} {
+  upvar bottom bottom row_channel row_channel lane_height lane_height part_row part_row \
+    part_height part_height
+  set y [expr {$bottom + $row_channel + $row * ($lane_height + $row_channel)}]
+  if {$part_row >= 0 && $row >= $part_row} {
+    set y [expr {$y + $part_height + $row_channel}]
+  }
+  return $y
+}
+
 foreach inst $lanes {
   set lane [index_of $inst $::macro_index]
   set x [column_x [expr {$lane % $columns}]]
-  set y [expr {$bottom + $row_channel + ($lane / $columns) * ($lane_height + $row_channel)}]
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
+  place_macro -macro_name [$inst getName] -location [list $x [row_y [expr {$lane / $columns}]]] \
+    -orientation R0
+}
+
+# Centre each part under its own share of the columns, in name order
+if {[llength $parts] > 0} {
+  set parts [lsort -command by_name $parts]
+  set span [expr {$columns / [llength $parts]}]
+  if {$span < 1 || $span * [llength $parts] != $columns} {
+    error "pnr_array: [llength $parts] parts do not share $columns columns evenly"
+  }
+  set y [expr {$bottom + $row_channel + $part_row * ($lane_height + $row_channel)}]
+  puts "pnr_array: placing [llength $parts] parts of $part_width by $part_height um\
+    after lane row $part_row"
+  set index 0
+  foreach inst $parts {
+    set first [expr {$index * $span}]
+    set center [expr {([column_x $first] + [column_x [expr {$first + $span - 1}]] + $lane_width) / 2}]
+    place_macro -macro_name [$inst getName] -location [list [expr {$center - $part_width / 2}] $y] \
+      -orientation R0
+    incr index
+  }
 }
 
 # Each register file holds the bits of two neighbouring lanes. Place it in the
@@ -85,7 +137,6 @@ foreach inst $files {
   set lane [expr {[index_of $inst g_column] * $per_file}]
   set column [expr {$lane % $columns + $per_file - 1}]
   set x [expr {[column_x $column] - $halo_x - $file_width}]
-  set y [expr {$bottom + $row_channel + ($lane / $columns) * ($lane_height + $row_channel) +
-    ($lane_height - $file_height) / 2}]
+  set y [expr {[row_y [expr {$lane / $columns}]] + ($lane_height - $file_height) / 2}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
 }
