@@ -205,6 +205,7 @@ module hgm_fair_arb
   logic commit_read;
   logic commit_needs_block;
   logic [ACC_BITS-1:0] commit_block;
+  logic [ACC_BITS-1:0] head_block[NUM_QUEUES][STREAMS];
   logic [BEATS_W-1:0] commit_beats;
   logic [BURSTS_W-1:0] commit_bursts;
   logic [SLOT_BITS-1:0] commit_slot;
@@ -393,6 +394,8 @@ module hgm_fair_arb
         gather_beats[q][s] = head_offer[q][s].empty ? '0 : head_offer[q][s].beats;
         gather_bursts[q][s] = head_offer[q][s].empty ? '0 : head_offer[q][s].bursts;
         head_class[q][s] = acc_class;
+        head_block[q][s] = own_fit[q][acc_class] ? own_base[q][acc_class]
+            : cand_ok[acc_class] ? cand_base[acc_class] : claim_base;
         usage[q][s][ROOM_GATHER] = ROOM_W'(gather_beats[q][s]);
         usage[q][s][ROOM_ACC] = needs_block[q][s] ? ROOM_W'(1) << acc_class : '0;
         head_cost[q][s] = head_offer[q][s].empty ? head_offer[q][s].write_beats
@@ -523,12 +526,11 @@ module hgm_fair_arb
     commit_beats = commit_offer.empty ? '0 : commit_offer.beats;
     commit_bursts = commit_offer.empty ? '0 : commit_offer.bursts;
     commit_slot = commit_offer.empty ? '0 : slot_head;
-    if (own_fit[commit_queue][acc_class]) begin
-      commit_block = own_base[commit_queue][acc_class];
-    end else if (cand_ok[acc_class]) begin
-      commit_block = cand_base[acc_class];
-    end else begin
-      commit_block = claim_base;
+    commit_block = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        commit_block = commit_block | (chosen[q][s] ? head_block[q][s] : '0);
+      end
     end
     chosen_use[ROOM_GATHER] = ROOM_W'(commit_beats);
     chosen_use[ROOM_ACC] = commit_needs_block ? ROOM_W'(1) << acc_class : '0;
