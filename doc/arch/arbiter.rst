@@ -626,10 +626,13 @@ Timing and area
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
 arbiter and times it at the slow corner before placement, with the port budgets
-of ``syn/constraint.sdc``. It gives 76,534 cells (13,246 um2) and a worst slack
-of +42.7 ps, before any driver is resized, on the path from
-``u_acc_alloc.taken_base`` back to itself. No output port fails, and no reset
-endpoint fails. The arbiter is budgeted at 60,000 ``make synth`` cells at full
+of ``syn/constraint.sdc``. It gives 80,686 cells (13,711 um2) and a worst slack
+of +91.4 ps, before any driver is resized, on the path from
+``u_acc_alloc.taken_queue`` to the waiter list of ``u_share``. No output port
+fails, and no reset endpoint fails. The accumulator block of every head is
+picked before the round robin's choice, which only selects it. When the block
+was selected through the chosen queue's index and then its class, the path
+from ``u_acc_alloc.taken_base`` back to itself ended at -102.2 ps. The arbiter is budgeted at 60,000 ``make synth`` cells at full
 size and misses it. The full ``make synth`` has not been run on this arbiter.
 
 Weighted sharing added 1,226 cells to the 71,467 of the arbiter before it: the

@@ -175,7 +175,7 @@ lint change that removed one unread flop bit of its skid.
 | `hgm_regs` | 111,166 | +490.1 ps | none | 0 |
 | `hgm_out_writer` (with 8 output multipliers) | 95,457 | +146.0 ps | none | 0 |
 | `hgm_return_buf` | 78,453 | +230.9 ps | none | 0 |
-| `hgm_fair_arb` | 76,534 | +42.7 ps | none | 0 |
+| `hgm_fair_arb` | 80,686 | +91.4 ps | none | 0 |
 | `hgm_gather_issue` | 42,531 | +167.3 ps | none | 0 |
 | `hgm_fault_mgr` | 35,598 | +497.3 ps | none | 0 |
 | `hgm_desc_fetch` | 25,544 | +204.4 ps | none | 0 |
@@ -208,10 +208,11 @@ sharing the machine, so their times are long.
 
 | Run | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Layout time, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| hgm_fma32 | 10,716 | 1,464.7 | +492.1 | +74.0 | +563.7 | +34.8 | 0 | 11 min, 4.1 GB | clean |
-| hgm_dequant | 3,427 | 405.3 | +266.6 | +37.7 | +560.8 | +27.5 | 0 | 16 min, 2.4 GB | clean |
+| hgm_fma32 | 10,716 | 1,464.7 | +492.1 | +74.0 | +563.7 | +34.8 | 0 | 16 min, 3.9 GB | clean |
+| hgm_dequant | 3,427 | 405.3 | +266.6 | +37.7 | +560.8 | +27.5 | 0 | 10 min, 1.8 GB | clean |
 | hgm_out_fmul | 3,932 | 511.5 | +490.7 | +46.8 | +563.0 | +35.5 | 0 | 9 min, 1.9 GB | clean |
 | hgm_fault_mgr | 9,389 | 1,306.8 | +413.2 | +5.0 | +518.1 | +12.9 | 0 | 41 min, 6.6 GB | clean |
+| hgm_mem_port | 21,060 | 2,966.8 | +251.7 | +49.3 | +453.7 | +29.0 | 0 | 50 min, 8.6 GB | clean |
 | hgm_desc_fetch | 21,846 | 3,063.2 | +61.1 | +32.2 | +316.1 | +22.7 | 0 | 52 min, 8.1 GB | clean |
 | hgm_gather_issue | 21,764 | 3,356.6 | +106.4 | +27.8 | +387.5 | +19.3 | 0 | 52 min, 7.3 GB | clean |
 | hgm_return_buf | 22,958 | 5,893.9 | +31.0 | +8.5 | +291.6 | +8.5 | 0 | 53 min, 8.3 GB | clean |
@@ -222,26 +223,40 @@ sharing the machine, so their times are long.
 | hgm_csr_stream_csr_lane | 1,267 | 166.1 | -447.5 | +45.1 | -207.1 | +32.4 | 0 | 5 min, 1.3 GB | fails, `seg_valid` to `eligible` |
 | hgm_fair_arb_arb_drr (the former cut) | 4,672 | 482.5 | -920.9 | +74.5 | -418.0 | +41.7 | 0 | 30 min, 3.4 GB | fails, `fits` to `grant` |
 | hgm_fair_arb | 23,636 | 4,612.6 | +52.4 | +51.0 | +336.5 | +18.6 | 0 | 53 min, 8.7 GB | clean, with a 30 ps hold margin (-0.4 ps of fast-corner hold with 10 ps) |
-| hgm_align_conv_glue | 29,665 after synthesis | | | | | | | | stopped in global routing, which had not removed its overflow after 32 extra iterations |
+| hgm_reduce_reduce_group | 9,899 | 33,294.4 | +72.3 | +70.2 | +336.3 | +25.7 | 0 | 30 min, 10.2 GB | clean |
+| hgm_reduce_glue | 8,269 after synthesis | | | | | | | | fails, see below |
+| hgm_out_writer_glue | 32,558 after synthesis | | | | | | | | fails, hold repair stopped at the buffer limit (RSZ-0060) after 9,872 buffers |
+| hgm_align_conv_glue | 29,487 after synthesis | | | | | | | | not run on the new floorplan |
 | hgm_csr_stream_csr_rowptr, _walker, _store | 2,922, 3,781, 1,368 | 374.1, 470.1, 400.9 | -232.9, -459.4, -267.6 | +51.1, +55.7, +50.5 | -109.4, -217.1, -123.3 | +34.7, +38.2, +7.8 | 0 | 8, 10 and 6 min, 1.8 GB at most | fail, input to output at part ports |
 
 The unit runs of the table pass. The streamer's part rows were made with the
 unit budgets at their part ports, where a path of the unit that passes through
-a part has no time left inside it. The parts of `hgm_out_writer` were laid out
-again with part budgets and pass, but its glue run, which signs off the paths
-across their ports, has not been made. The streamer's part budgets are written
-by `make pnr HGM_PNR_RUNS=hgm_csr_stream HGM_PNR_PLAN_ONLY=1` (worst slack
-through a part port before layout 171.7 to 495.4 ps), and its parts have not
-been laid out with them.
+a part has no time left inside it, and on RTL that has changed since. Its part
+budgets are written by `make pnr HGM_PNR_RUNS=hgm_csr_stream
+HGM_PNR_PLAN_ONLY=1` (worst slack through a part port before layout 171.7 to
+495.4 ps), and its parts have not been laid out with them.
 
-`hgm_mem_port` was stopped by the machine's out-of-memory killer at 9.1 GB in
-its third pass of detailed routing (75 minutes in), while four other jobs ran,
-and has not been laid out again. The lane groups of `hgm_reduce` were tried
-once: the group run was stopped 60% into its second pass of detailed routing
-with 816 violations, at 8.5 GB and 76 minutes, and the glue was not started.
-The part runs first wrote their abstracts through the flow's own target, which
-laid each part out a second time. `syn/pnr.sh` now writes the abstract from
-the finished layout. `make pnr` does not pass.
+No glue run has passed, so no path across a part port is signed off.
+
+- `hgm_reduce_glue` first stopped in its power grid (PDN-0233), because the
+  lane groups carry their power pins on M7, where the glue's own straps are
+  blocked. The glue now adds M8 straps over such macros. Global routing then
+  overflowed 286 M3 cells, all on one net: an input placed on the bottom edge
+  under a group, with its buffer in the gap between the rows, routed straight
+  across the group. Keeping the top and bottom pins to the middle channel
+  raised the overflow to 1,444, and wider channels (40 um, margins 20 um, rows
+  30 um apart) stopped in hold repair at the buffer limit after 4,909 buffers.
+  The plan keeps the first floorplan.
+- `hgm_out_writer_glue` stopped in hold repair after clock tree synthesis. Its
+  hold violations lie at the data inputs of the job table's register files
+  (up to -50 ps), and the repair reached the flow's buffer limit.
+- `hgm_align_conv_glue` now places its 32 lanes as an array of 4 rows of 8,
+  with the realignment parts in one row in the middle and 20 um channels. An
+  untimed placement of this floorplan routed globally with 532 overflowed
+  cells, against 51,776 for the macro placer's floorplan, but the glue has not
+  been laid out through the flow.
+
+`make pnr` does not pass.
 
 ## Known issues
 
@@ -263,12 +278,12 @@ the finished layout. `make pnr` does not pass.
 - `make gls` checks a netlist of the reduced build, because Icarus needs more than
   18 GB for the full-size netlist. It has not been run since the credit scan marks.
 - `make pnr` does not pass, a miss of the layout after two attempts (see
-  Layout above). Every unit meets its port budgets at full size, and the unit
-  runs laid out so far are clean. Part runs are now budgeted from their unit's
-  timing, and both parts of `hgm_out_writer` pass with it, but no glue run has
-  been made, so no path across a part port is signed off. The streamer's parts
-  have not been laid out with their budgets, `hgm_mem_port` was stopped for
-  memory, and `hgm_reduce` has no finished run.
+  Layout above). Every unit run laid out is clean, and both parts of
+  `hgm_out_writer` pass with part budgets taken from their unit's timing. The
+  glue runs of `hgm_reduce` and `hgm_out_writer` fail (global routing across
+  the lane groups, and hold repair at register-file inputs), the aligner's glue
+  has not been laid out on its new floorplan, and the streamer's parts and glue
+  have not been laid out with budgets. No path across a part port is signed off.
 - The units are not assembled into one layout. A path between two units is
   checked in the two unit runs against port budgets that add up to one period
   (625 ps to a unit's output, 1,458 ps from a unit's input), with the skew
