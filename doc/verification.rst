@@ -201,7 +201,8 @@ bursts and larger quanta that the tests use.
        ``race_cap_acc``, ``race_second_fault_pairs``,
        ``race_second_fault_sweep``, ``race_disable_desc_read``,
        ``race_quiesce_desc_read``, ``race_reset_doorbell``,
-       ``race_reset_enable``, ``race_cap_floor_done``
+       ``race_reset_enable``, ``race_cap_floor_done``,
+       ``race_cap_floor_running``
      - full, some both
      - Requests that meet on one register, address or resource, each in the
        same or an adjacent cycle where the ports allow it. The case of each
@@ -355,6 +356,17 @@ bursts and larger quanta that the tests use.
        33 rows runs
      - At most 2 beats outstanding on the gather port, and no two rows
        holding 2-vector blocks overlap from first AR to last R beat
+   * - ``race_cap_floor_running``
+     - both
+     - An FP32 ``dim`` 74 job of 4 rows (6-beat requests) and an FP16
+       ``dim`` 33 job of 40 rows of 40 nonzeros (2-beat requests) run
+       together on queue 0, with ``CAP_BEATS`` and then ``CAP_SLOTS`` written
+       2 while both run. Gather latency 20 to 200 cycles, ``m_gather_arready``
+       held high
+     - Every burst of the queue issued more than 32 cycles after the older
+       job's record and the write leaves at most 2 beats outstanding, at
+       least a quarter of the younger job's bursts are checked, and both jobs
+       match the model
    * - ``race_release_sweep``
      - both
      - Queues 1 and 2 keep twelve jobs of FP32, BF16 and FP16 rows in their
