@@ -758,9 +758,9 @@ Timing
 
 ``syn/unit_timing.sh hgm_csr_stream rtl/csr.f`` synthesizes the full-size
 streamer and times it at the slow corner at 2,083 ps, with the port budgets of
-``syn/constraint.sdc``. It gives 274,600 cells (51,919 um2) and a worst slack
-of +164.8 ps before any driver is resized, on the path from ``abort.flush`` to
-the round-robin pointer of the refill pipeline. No output port and no reset
+``syn/constraint.sdc``. It gives 274,983 cells (52,289 um2) and a worst slack
+of +196.7 ps before any driver is resized, on the path from ``abort.flush`` to
+the chunk marks of the pool. No output port and no reset
 endpoint fails.
 
 The stores and the row-pointer landing queue apply a drop one cycle after the

@@ -170,7 +170,7 @@ lint change that removed one unread flop bit of its skid.
 | Unit | Cells | Worst setup slack | Failing outputs | Failing reset endpoints |
 |---|---|---|---|---|
 | `hgm_reduce` (with 32 FMA lanes) | 392,624 | +306.8 ps | none | 0 |
-| `hgm_csr_stream` | 274,600 | +164.8 ps | none | 0 |
+| `hgm_csr_stream` | 274,983 | +196.7 ps | none | 0 |
 | `hgm_align_conv` (with 32 dequant lanes) | 159,799 | +350.0 ps | none | 0 |
 | `hgm_regs` | 111,166 | +490.1 ps | none | 0 |
 | `hgm_out_writer` (with 8 output multipliers) | 95,457 | +146.0 ps | none | 0 |
