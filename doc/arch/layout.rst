@@ -128,7 +128,9 @@ A run whose abstract is placed by another run (a lane or a part) routes only
 up to M6, because its abstract blocks every layer that it uses. A run that places
 such macros takes its power grid from ``syn/pdn_macros.tcl``. It is the
 platform's grid with M7 straps added, and the M7 straps cross the macros and
-connect to their M6 power pins. The register-file macros keep the platform's
+connect to their M6 power pins. A macro that places macros of its own (a lane
+group of ``hgm_reduce``) has its power pins on M7, so over such a macro the
+grid adds M8 straps that connect down to them. The register-file macros keep the platform's
 connection from M4 to M5. A glue run places its macros with a 4 um halo instead
 of 2 um, because with 2 um the macro placer left a channel 1.4 um tall between
 two macros of the output writer's glue, and the power grid stopped on it
@@ -208,9 +210,10 @@ made its realignment a module, and ``hgm_reduce``, counted on the revision
 that made its lane group a module. Each other unit is one run of 8,000 to
 28,000 cells.
 
-None of the arbiter's runs has been made. The unit has 21,395 cells. Laid out
-whole before this cut, it stopped on time or memory in detailed routing twice,
-with 8,491 and 6,118 violations after the first pass. The unit has 4,421 ports,
+The arbiter is laid out as one run of 25,356 cells, in 51 minutes and 8.7 GB
+(see the README's Layout table). Laid out whole before an earlier cut, it
+stopped on time or memory in detailed routing twice, with 8,491 and 6,118
+violations after the first pass. The unit has 4,421 ports,
 because its configuration and job interfaces bring in every table window and
 descriptor field. Its glue leaves out the ports that it does not read (see
 below) and has 2,252 pins, so it is laid out at the usual 40%, where each pin
@@ -274,11 +277,12 @@ The glue places the four groups in the same way as an array of 2 rows of 2,
 with its own logic in a 30 um channel between the columns. The core of both
 runs is sized in ``syn/config.mk`` from the abstract that the run places.
 
-Neither run has finished. A trial of the group run beside two other layouts,
-with ``JOBS=2``, had no global routing overflow (0.98 GB) and ended the first
-pass of detailed routing with 1,113 violations after about 45 minutes. It was
-stopped 60% into the second pass (816 violations) at 8.5 GB and 76 minutes in
-all. The glue run has not been made.
+The group run is clean (30 minutes, 10.2 GB). The glue run fails in global
+routing, where an input pin placed on the bottom edge under a group was routed
+straight across it (286 overflowed M3 cells on that one net). Keeping the top
+and bottom pins to the middle channel raised the overflow to 1,444, and wider
+channels (40 um, 20 um to the core edge, rows 30 um apart) stopped in hold
+repair at the flow's buffer limit, so the first floorplan is kept.
 
 The whole unit was laid out as one run before it was cut. Its 32 lanes and 16
 register files were placed as one array, in a core of 715 by 369 um with 24 um

@@ -56,13 +56,15 @@ and CI, and the Design review the cases found in the plan and their tests.
 
 The test command is `make lint test elab coverage formal mutants`. CI runs it as
 `.ci/run`, which installs ccache and the Python reference packages, runs the six
-targets and fails at the end if any failed. On an 8-core machine, `.ci/run` from a fresh copy with an empty HOME took
-3,576 s, with `make test` at 3,298 s (190 passed, 0 failed, eight known
-failures still failing). One or two layout runs shared the machine for most of
-that time, so on an idle machine it takes less. The slowest single run is
-`make top-reduced_index_wrap`, at 1,350 s in that run and 585 s alone on a
-lightly loaded machine (2,782,955 cycles). `make test` now starts it as soon as
-the reduced binary is built, beside the other builds.
+targets and fails at the end if any failed. On an 8-core machine, `.ci/run` from
+a fresh copy with an empty HOME took 3,266 s, with `make test` at 3,015 s (193
+passed, 0 failed, seven known failures still failing), `make elab` 369 s,
+`make formal` 106 s and `make mutants` 141 s. Two layout runs and a full-size unit
+synthesis shared the machine for most of that time, so on an idle machine it
+takes less. The slowest single run is `make top-reduced_index_wrap`, at 992 s
+in that run and 585 s alone on a lightly loaded machine (2,782,955 cycles).
+`make test` starts it as soon as the reduced binary is built, beside the other
+builds.
 
 The figures below were measured one at a time on the same 8 cores, with other
 builds and layout runs beside them (load average 2 to 10), so they are upper
@@ -105,17 +107,17 @@ Figures without a note come from the `.ci/run` named under Build and test.
 | Item | Result | Limit | Measured by |
 |---|---|---|---|
 | Target 1, gather utilisation, one queue BF16 dim 128 | 94.22% | at least 90% | `make top-target1_util` |
-| Target 2, worst relative share error | 0.18% | under 5% | `make top-target2_fair` |
-| Target 2 with two-nonzero bags on the dimension-32 queues, worst relative share error | 81.3% (queue 0 at 11.0% and 11.7%) | under 5% | `make top-target2_short_bags`, a known failure |
-| Target 3, share change and worst abort time with one queue faulting (26 aborts, outputs bit-identical) | 0.15%, 418 cycles | under 2%, 2,000 cycles | `make top-target3_isolation` |
-| Target 4, loaded over unloaded latency (4,808 over 1,940 cycles) | 2.48 | at most 4 | `make top-target4_latency` |
-| Abort with beats outstanding, last gather beat to fault record B | 1,178 cycles full, 1,010 reduced | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
+| Target 2, worst relative share error | 0.08% | under 5% | `make top-target2_fair` |
+| Target 2 with two-nonzero bags on the dimension-32 queues, worst relative share error | 77.16% (queue 0 at 10.8% and 11.3%) | under 5% | `make top-target2_short_bags`, a known failure |
+| Target 3, share change and worst abort time with one queue faulting (26 aborts, outputs bit-identical) | 0.22%, 432 cycles | under 2%, 2,000 cycles | `make top-target3_isolation` |
+| Target 4, loaded over unloaded latency (3,428 over 1,940 cycles) | 1.77 | at most 4 | `make top-target4_latency` |
+| Abort with beats outstanding, last gather beat to fault record B | 1,112 cycles full, 1,062 reduced | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
 | Second fault of one queue, worst fault to record B (1,000 fault records) | 305 cycles | 2,000 cycles | `make top-race_second_fault_pairs` |
-| Weighted shares at weights 1 to 4, worst relative share error | 2.89% full, 2.17% reduced | under 5% | `make top-trace_weighted_shares`, `make top-reduced_trace_weighted_shares` |
-| Long row at the floor of its beat cap (one request in flight) beside fifteen backlogged queues, worst relative share error | 1.42% | under 5% | `make top-race_long_row_share`, run on its own after the last `.ci/run` |
-| Weighted shares with bags of 1 to 80 nonzeros, worst relative share error | 10.27% full, 34.97% reduced | under 5% | `make top-weighted_shares_bags`, `make top-reduced_weighted_shares_bags`, known failures |
-| Weight or quantum write to the start of the last turn at the old credit on `m_gather` AR | at most 16 cycles full, at most 16 reduced | 20 cycles | `make top-trace_weight_latency`, `make top-reduced_trace_weight_latency` |
-| Beat shares in each 100,000-cycle window after WEIGHT or QUANTUM is written 0 on half of the queues, worst relative error | 2.33% full, 0.26% reduced | under 5% | `make top-race_weight_chunks`, `make top-reduced_race_weight_chunks` |
+| Weighted shares at weights 1 to 4, worst relative share error | 0.70% full, 1.32% reduced | under 5% | `make top-trace_weighted_shares`, `make top-reduced_trace_weighted_shares` |
+| Long row at the floor of its beat cap (one request in flight) beside fifteen backlogged queues, worst relative share error | 1.42% | under 5% | `make top-race_long_row_share` |
+| Weighted shares with bags of 1 to 80 nonzeros, worst relative share error | 9.10% full, 20.58% reduced | under 5% | `make top-weighted_shares_bags`, `make top-reduced_weighted_shares_bags`, known failures |
+| Weight or quantum write to the start of the last turn at the old credit on `m_gather` AR | at most 16 cycles full, at most 20 reduced | 20 cycles | `make top-trace_weight_latency`, `make top-reduced_trace_weight_latency` |
+| Beat shares in each 100,000-cycle window after WEIGHT or QUANTUM is written 0 on half of the queues, worst relative error | 1.91% full, 0.26% reduced | under 5% | `make top-race_weight_chunks`, `make top-reduced_race_weight_chunks` |
 | Queue reset, last AXI transfer of the only busy queue to `RESET_DONE` (98 resets full, 120 reduced) | at most 499 cycles full, 83 reduced | 768 and 128 | `make top-race_reset_drain_bound`, `make top-reduced_race_reset_drain_bound` |
 | Utilisation, one-beat rows: FP32 dim 16, BF16 dim 32 | 42.20%, 42.20% | 90% | `make top-util_sweep_short`, a known failure |
 | Utilisation, two-beat rows: FP32 dim 16 at a 4-byte offset, FP32 dim 32, BF16 dim 64 | 80.95%, 81.07%, 80.59% | 90% | `make top-util_sweep_short`, a known failure |
@@ -129,8 +131,8 @@ Figures without a note come from the `.ci/run` named under Build and test.
 | Model against references (26,826 chains, 380,371 primitive queries) | 0 disagreements | | `make cross-check` |
 | Coverage of lines, branches and cover points | 99.6%, 99.4%, 109 of 109 | 90%, 90%, every point | `make coverage` |
 | Formal proofs (bounded grant, and nine return-buffer proofs bounded at 10 to 18 cycles) | 10 of 10 passed | | `make formal` |
-| Largest module (`hgm_fair_arb`) | 600 lines of logic | 600 | `make lint-size` |
-| Test command | 190 passed, 0 failed, with `util_sweep_short`, `acc_weighted_shares` (both builds), `weighted_shares_bags` (both builds), `race_long_row_share` (both builds) and `target2_short_bags` the known failures | | `.ci/run` |
+| Largest module (`hgm_fair_arb_chk`) | 600 lines of logic | 600 | `make lint-size` |
+| Test command | 193 passed, 0 failed, with `util_sweep_short`, `acc_weighted_shares` (both builds), `weighted_shares_bags` (both builds), `reduced_race_long_row_share` and `target2_short_bags` the known failures | | `.ci/run` |
 | Mutants (11 rows retired, because their lines are gone or, for two new draws, because they are equivalent by reading, each replaced) | 36 killed, 2 waived as equivalent, 0 survived | 0 survived, at most 2 waived | `make mutants` |
 | Gate-level reset from X, reduced netlist of 807,210 cells | Handshakes and `irq` 0 in reset, every control output known for the 288 cycles after it, ID read correct in the first cycle | | `make gls`, on an earlier revision |
 | Gate-level top-level test `formats`, reduced netlist | Passed, 42 records in 63,942 cycles | | `make gls`, on an earlier revision |
@@ -222,7 +224,7 @@ sharing the machine, so their times are long.
 | hgm_out_writer_out_jobs | 10,883 | 1,567.1 | +291.7 | +34.2 | +528.3 | +19.3 | 0 | 21 min, 4.2 GB | clean, with part budgets (-132.7 ps from `abort_jobs` to `cpl_want` with unit budgets) |
 | hgm_csr_stream_csr_lane | 1,267 | 166.1 | -447.5 | +45.1 | -207.1 | +32.4 | 0 | 5 min, 1.3 GB | fails, `seg_valid` to `eligible` |
 | hgm_fair_arb_arb_drr (the former cut) | 4,672 | 482.5 | -920.9 | +74.5 | -418.0 | +41.7 | 0 | 30 min, 3.4 GB | fails, `fits` to `grant` |
-| hgm_fair_arb | 23,636 | 4,612.6 | +52.4 | +51.0 | +336.5 | +18.6 | 0 | 53 min, 8.7 GB | clean, with a 30 ps hold margin (-0.4 ps of fast-corner hold with 10 ps) |
+| hgm_fair_arb | 25,356 | 4,766.5 | +38.8 | +46.0 | +314.5 | +29.4 | 0 | 51 min, 8.7 GB | clean, with a 30 ps hold margin |
 | hgm_reduce_reduce_group | 9,899 | 33,294.4 | +72.3 | +70.2 | +336.3 | +25.7 | 0 | 30 min, 10.2 GB | clean |
 | hgm_reduce_glue | 8,269 after synthesis | | | | | | | | fails, see below |
 | hgm_out_writer_glue | 32,558 after synthesis | | | | | | | | fails, hold repair stopped at the buffer limit (RSZ-0060) after 9,872 buffers |
@@ -293,13 +295,15 @@ No glue run has passed, so no path across a part port is signed off.
   which holds about 15 of its 64 chunks as reserves.
 - Accumulator space beyond each queue's eight reserved vectors is shared by
   weight, with waiter claims and a stated wait bound, but the time-averaged
-  shares miss the 5% asked in `make top-acc_weighted_shares` (worst 76.64% full,
-  66.43% reduced, in phase 1, after two attempts), because a block stays with its
-  row slice for the slice's whole life and weight-1 queues hold theirs about
-  four times as long. A balance of held space against share reached 47.9% but
-  failed the beat share and was not kept. The beat shares in the same phase are now within 3.65% (full) and
-  2.90% (reduced); on an earlier revision queue 0 got 5.03% less than its beat
-  share in window 1 of the full build.
+  shares miss the 5% asked in `make top-acc_weighted_shares` (worst 92.81% full,
+  94.17% reduced, in phase 1, and 66.43% to 76.64% on the revision before the
+  arbiter let queues spend their kept deficit, after two attempts), because a
+  block stays with its row slice for the slice's whole life and weight-1 queues
+  hold theirs about four times as long. A balance of held space against share
+  reached 47.9% but failed the beat share and was not kept. The beat shares in
+  the same phase are within 3.40% in the reduced build, but in the full build
+  queue 8 gets 5.77% less than its beat share (3.65% before, and 5.03% for
+  queue 0 on an earlier revision), over the 5% limit.
 - A queue reset ends only when the queue holds no resource, so `RESET_DONE`
   also waits for the return buffer to drop the queue's dead slots when the ring
   head reaches them. That part of the reset depends on the beats of other queues
@@ -312,10 +316,10 @@ No glue run has passed, so no path across a part port is signed off.
   because that pool already compared the slice. The test checks completion, but
   it has not been shown to catch the cycle it is written for.
 - `reduced_race_long_row_share` fails. With its `CAP_CHUNKS` at the reset value,
-  the queue of a dimension-1,024 row at its beat-cap floor gets 33.2% of the
+  the queue of a dimension-1,024 row at its beat-cap floor gets 35.7% of the
   gather beats against a weight share of 7.7%, because the row slice that owns
   a block is not held to the chunk pool's share and stages most of the pool
-  ahead. With `CAP_CHUNKS` 2 the shares are within 0.02%. Holding owning row
+  ahead. With `CAP_CHUNKS` 2 the shares are within 0.03%. Holding owning row
   slices to the share passed the test, but moved
   `reduced_trace_weighted_shares` from 3.76% to 5.35%, over its 5% limit, so it
   is not in this revision.
@@ -346,15 +350,15 @@ No glue run has passed, so no path across a part port is signed off.
 - `make top-weighted_shares_bags` (both builds) fails, a miss of the
   requirements' sharing by weight on a workload they allow, after two attempts
   in the arbiter. With weights 1 to 4 and bags of 1 to 80 nonzeros the worst
-  share error is 10.27% (full) and 34.97% (reduced) against 5% in `.ci/run`
-  (13.6% to 17.9% and 20.9% to 28.2% on earlier revisions), from 19.3% and 42.0% before
+  share error is 9.10% (full) and 20.58% (reduced) against 5% in `.ci/run`
+  (10.27% to 17.9% and 20.9% to 34.97% on earlier revisions), from 19.3% and 42.0% before
   the turn of a queue with nothing ready was kept and idle cycles stopped adding
   credit. The high-weight queues have no prepared request in
   about a quarter of cycles while the port waits for gather IDs. The second
   attempt (early credit for the queue that fills the cycle, turns for queues with
   nothing ready) was worse and was not kept.
 - `make top-target2_short_bags` fails, a miss of target 2 with two-nonzero bags
-  on the dimension-32 queues: queue 0 gets 11.0% and 11.7% of the beats (in the two halves) against 6.25%
+  on the dimension-32 queues: queue 0 gets 10.8% and 11.3% of the beats (in the two halves) against 6.25%
   (18.6% before the arbiter change). Two attempts on the chunk pool (no share
   limit for rows without a block, and none for the short queues alone) moved it
   by less than the noise, because the pool is not the limit. The short queues'
@@ -363,6 +367,8 @@ No glue run has passed, so no path across a part port is signed off.
   they have no request that can be granted.
 - The streamer's fault collector holds one fault per job slot, 12,542 cells at
   full size against 6,785 for the per-queue collector it replaced.
-- `.ci/run` took 60 minutes on 8 cores with layout runs beside it, and 27
-  minutes on an earlier revision that it ran alone on, against the half hour it aims at.
-  `make top-reduced_index_wrap` alone takes over 20 minutes of it.
+- `.ci/run` took 54 minutes on 8 cores with two layout runs and a full-size unit
+  synthesis beside it, and 27 minutes on an earlier revision that it ran alone
+  on, against the half hour it aims at. `make top-reduced_index_wrap` alone
+  takes about 10 minutes on a lightly loaded machine, and no register lets a
+  test start the ring index near its wrap.
