@@ -222,21 +222,22 @@ sharing the machine, so their times are long.
 | hgm_align_conv_realign | 5,905 | 777.1 | +460.9 | +54.7 | +551.1 | +34.6 | 0 | 23 min, 3.8 GB | clean |
 | hgm_out_writer_out_prep | 18,919 | 3,377.5 | +294.5 | +11.5 | +560.3 | +11.1 | 0 | 36 min, 6.6 GB | clean, with part budgets |
 | hgm_out_writer_out_jobs | 10,883 | 1,567.1 | +291.7 | +34.2 | +528.3 | +19.3 | 0 | 21 min, 4.2 GB | clean, with part budgets (-132.7 ps from `abort_jobs` to `cpl_want` with unit budgets) |
-| hgm_csr_stream_csr_lane | 1,267 | 166.1 | -447.5 | +45.1 | -207.1 | +32.4 | 0 | 5 min, 1.3 GB | fails, `seg_valid` to `eligible` |
 | hgm_fair_arb_arb_drr (the former cut) | 4,672 | 482.5 | -920.9 | +74.5 | -418.0 | +41.7 | 0 | 30 min, 3.4 GB | fails, `fits` to `grant` |
 | hgm_fair_arb | 25,356 | 4,766.5 | +38.8 | +46.0 | +314.5 | +29.4 | 0 | 51 min, 8.7 GB | clean, with a 30 ps hold margin |
-| hgm_reduce_reduce_group | 9,899 | 33,294.4 | +72.3 | +70.2 | +336.3 | +25.7 | 0 | 30 min, 10.2 GB | clean |
+| hgm_reduce_reduce_group | 9,899 | 33,294.4 | +72.3 | +70.2 | +336.3 | +25.7 | 0 | 30 min, 10.2 GB | clean, but laid out before part budgets, so `syn/check_pnr.sh` counts it stale |
 | hgm_reduce_glue | 8,269 after synthesis | | | | | | | | fails, see below |
 | hgm_out_writer_glue | 32,558 after synthesis | | | | | | | | fails, hold repair stopped at the buffer limit (RSZ-0060) after 9,872 buffers |
 | hgm_align_conv_glue | 29,487 after synthesis | | | | | | | | not run on the new floorplan |
-| hgm_csr_stream_csr_rowptr, _walker, _store | 2,922, 3,781, 1,368 | 374.1, 470.1, 400.9 | -232.9, -459.4, -267.6 | +51.1, +55.7, +50.5 | -109.4, -217.1, -123.3 | +34.7, +38.2, +7.8 | 0 | 8, 10 and 6 min, 1.8 GB at most | fail, input to output at part ports |
+| hgm_csr_stream_csr_lane | 1,167 | 153.3 | +118.1 | +47.7 | +186.6 | +18.6 | 0 | 3 min, 2.2 GB | clean, with part budgets (-447.5 ps with unit budgets) |
+| hgm_csr_stream_csr_rowptr | 2,788 | 352.0 | +89.7 | +55.0 | +227.8 | +28.5 | 0 | 4 min, 3.1 GB | clean, with part budgets |
+| hgm_csr_stream_csr_walker | 3,566 | 452.8 | +6.2 | +47.0 | +61.3 | +5.9 | 0 | 5 min, 3.2 GB | clean, with part budgets |
+| hgm_csr_stream_csr_store | 1,291 | 394.3 | +59.3 | +49.9 | +247.3 | +21.2 | 0 | 3 min, 2.7 GB | clean, with part budgets |
 
-The unit runs of the table pass. The streamer's part rows were made with the
-unit budgets at their part ports, where a path of the unit that passes through
-a part has no time left inside it, and on RTL that has changed since. Its part
-budgets are written by `make pnr HGM_PNR_RUNS=hgm_csr_stream
-HGM_PNR_PLAN_ONLY=1` (worst slack through a part port before layout 171.7 to
-495.4 ps), and its parts have not been laid out with them.
+The unit runs of the table pass. Four of the streamer's parts were laid out
+on the final revision with part budgets and pass. Its refill and pool parts and
+its glue have not been laid out with them (worst slack through a part port
+before layout 171.7 to 495.4 ps, from `make pnr HGM_PNR_RUNS=hgm_csr_stream
+HGM_PNR_PLAN_ONLY=1`).
 
 No glue run has passed, so no path across a part port is signed off.
 
@@ -284,8 +285,8 @@ No glue run has passed, so no path across a part port is signed off.
   `hgm_out_writer` pass with part budgets taken from their unit's timing. The
   glue runs of `hgm_reduce` and `hgm_out_writer` fail (global routing across
   the lane groups, and hold repair at register-file inputs), the aligner's glue
-  has not been laid out on its new floorplan, and the streamer's parts and glue
-  have not been laid out with budgets. No path across a part port is signed off.
+  has not been laid out on its new floorplan, and the streamer's refill and
+  pool parts and its glue have not been laid out with budgets. No path across a part port is signed off.
 - The units are not assembled into one layout. A path between two units is
   checked in the two unit runs against port budgets that add up to one period
   (625 ps to a unit's output, 1,458 ps from a unit's input), with the skew
