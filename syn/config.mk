@@ -196,12 +196,18 @@ endif
 # columns. The core of each run is sized from the abstract that it places.
 # The first routed run of the whole unit missed hold by 11.3 ps (WC) and 8.6 ps
 # (BC) after repair to the usual 10 ps margin, so both runs aim at 40 ps.
+# In the glue, an input on the bottom edge under a group was routed straight
+# across it and global routing overflowed there, so the glue's channel is 40 um,
+# its margins 20 um and its rows 30 um apart. With those, hold repair first
+# stopped at the buffer limit, as in the output writer's glue, so the groups
+# are clocked early as there.
 ifeq ($(HGM_UNIT),hgm_reduce_reduce_group)
 export HGM_PNR_ARRAY = 4 2 20 10 12
 HGM_ARRAY_MACRO = hgm_fma32
 endif
 ifeq ($(HGM_UNIT),hgm_reduce_glue)
-export HGM_PNR_ARRAY = 2 2 30 10 12
+export HGM_PNR_ARRAY = 2 2 40 20 30
+export PRE_CTS_TCL = $(HGM_ROOT)/syn/pnr_macro_clock.tcl
 export HGM_PNR_ARRAY_INDEX = g_group
 HGM_ARRAY_MACRO = hgm_reduce_reduce_group
 endif
