@@ -191,6 +191,11 @@ void test_acc_equal_shares(Harness& h);
 void test_weighted_shares_bags(Harness& h);
 void test_target2_short_bags(Harness& h);
 void test_weighted_short_bags(Harness& h);
+void test_target2_short_bags_weighted(Harness& h);
+void test_slot_share_fast_queue(Harness& h);
+void test_slot_share_fast_pair(Harness& h);
+void test_slot_share_progress(Harness& h);
+void test_slot_share_progress_changes(Harness& h);
 void test_race_cap_floor_done(Harness& h);
 void test_race_cap_floor_running(Harness& h);
 

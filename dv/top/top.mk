@@ -73,6 +73,11 @@ TOP_REDUCED_TESTS += $(TOP_FAULT_TESTS)
 TOP_SOURCES += dv/top/share_bags.cpp
 TOP_FULL_TESTS += weighted_shares_bags target2_short_bags weighted_short_bags
 TOP_REDUCED_TESTS += weighted_shares_bags weighted_short_bags
+# Target 2's short bags at weights 1 to 4, and return-buffer slots shared by weight
+TOP_SLOT_SHARE_TESTS := target2_short_bags_weighted slot_share_fast_queue slot_share_fast_pair slot_share_progress \
+  slot_share_progress_changes
+TOP_FULL_TESTS += $(TOP_SLOT_SHARE_TESTS)
+TOP_REDUCED_TESTS += $(TOP_SLOT_SHARE_TESTS)
 # Cap floors once the jobs that set them have finished, alone or with a younger job still running
 TOP_SOURCES += dv/top/race_cap_floor.cpp
 TOP_FULL_TESTS += race_cap_floor_done race_cap_floor_running
