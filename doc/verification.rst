@@ -367,6 +367,39 @@ bursts and larger quanta that the tests use.
      - Every queue's beat share over 40,000 cycles (full) or 60,000
        (reduced), after 8,000, is within 5% of ``WEIGHT`` over the sum of
        weights. Outputs match the model
+   * - ``target2_short_bags_weighted``
+     - both
+     - The mix of ``target2_short_bags`` at ``WEIGHT`` of q mod 4 + 1, so the
+       queue of ``dim`` 1,024 rows has weight 1
+     - Every queue's beat share in one 100,000-cycle window after 8,000
+       cycles is within 5% of ``WEIGHT`` over the sum of weights. Outputs
+       match the model
+   * - ``slot_share_fast_queue``, ``slot_share_fast_pair``
+     - both
+     - Queue 0 at weight 1 runs the rows of target 1 (eight jobs of 16 rows
+       in its ring) beside every other queue (``fast_queue``) or queue 3
+       alone (``fast_pair``) at ``WEIGHT`` of q mod 4 + 1. The other queues
+       run jobs of two rows of 1 to 8 nonzeros with ``CAP_BEATS`` at their
+       4-beat request and ``CAP_ACC`` at its 4-vector block, so they hold
+       few slots while queue 0 keeps the return buffer short of free slots.
+       After 30,000 cycles (full) or 40,000 (reduced) together, the other
+       queues drain and queue 0 runs alone for the same time
+     - The gather port carries a beat in at least 90% of the cycles together
+       in the full build, and in the reduced build no more than 5% fewer
+       beats per cycle than with queue 0 alone. Queue 0's beat share is at
+       least its weight share less 5%. Outputs and counters match the model
+   * - ``slot_share_progress``, ``slot_share_progress_changes``
+     - both
+     - Every queue at ``WEIGHT`` of q mod 4 + 1 with four jobs in its ring.
+       Weight-1 queues run BF16 ``dim`` 1,024 rows of 20 to 80 nonzeros,
+       weight-4 queues jobs of 32 one-beat rows of 1 to 4 nonzeros, and the
+       others both in turn, for 60,000 cycles. In ``_changes``, every weight
+       w becomes 5 - w after 20,000 cycles, and queue 0 is reset under
+       traffic after 40,000 cycles, enabled again and run for 20,000 more
+     - No queue with a job outstanding goes more than 20,000 cycles (the
+       harness's progress limit) without a burst on ``m_gather`` AR. Every
+       dispatched job finishes after quiesce, and outputs, records, head
+       registers and counters match the model
    * - ``race_cap_floor_done``
      - both
      - Two FP32 ``dim`` 74 jobs run to their records, then ``CAP_BEATS``,
@@ -1070,7 +1103,12 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        shows the slot share. ``acc_weighted_shares`` measures each queue's
        shared accumulator vectors against its weight share with blocks of
        one, two and eight vectors. ``unit-fair_arb`` checks the waiter order
-       and bounds the wait for a block
+       and bounds the wait for a block. ``target2_short_bags`` and
+       ``target2_short_bags_weighted`` need the slots shared by weight,
+       ``slot_share_fast_queue`` and ``slot_share_fast_pair`` check that the
+       share does not cost port rate when other queues cannot use their
+       slots, and ``slot_share_progress`` and ``_changes`` that no queue
+       stops while slots are short
    * - Waits for shared accumulator space
      - ``acc_passed_over`` (waiters held by their own cap, by an abort and
        by a queue reset are passed over and leave), ``acc_claim_bound`` (the
