@@ -1108,7 +1108,7 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        ``slot_share_fast_queue`` and ``slot_share_fast_pair`` check that the
        share does not cost port rate when other queues cannot use their
        slots, and ``slot_share_progress`` and ``_changes`` that no queue
-       stops while slots are short
+       stops in a mix of long and short rows at weights 1 to 4
    * - Waits for shared accumulator space
      - ``acc_passed_over`` (waiters held by their own cap, by an abort and
        by a queue reset are passed over and leave), ``acc_claim_bound`` (the
