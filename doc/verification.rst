@@ -400,6 +400,56 @@ bursts and larger quanta that the tests use.
        harness's progress limit) without a burst on ``m_gather`` AR. Every
        dispatched job finishes after quiesce, and outputs, records, head
        registers and counters match the model
+   * - ``gap_credit_bursts``
+     - both
+     - Queue 0 at ``WEIGHT`` 4 runs jobs of two rows of 32 to 48 one-beat
+       nonzeros (FP32 ``dim`` 16, BF16 outputs), so both of its job slots
+       wait for their records between jobs. Queues 1 to 3 at weights 1 to 3
+       are always backlogged with jobs of 16 rows. Gather latency 400 to 800
+       ns, memory port 200 to 400 ns
+     - Over 60,000 cycles after 10,000, no run of consecutive gather bursts
+       of queue 0 is longer than twice its credit plus its largest request
+       (the credit it kept, spent once the previous turn runs out, and its
+       own turn), and no backlogged queue waits for more than ``(L + 2) * (1
+       + sum over the other queues of (credit + L'))`` bursts of other
+       queues. Queue 0 must have had a gap. The longest run of every queue
+       is printed
+   * - ``gap_credit_latency``
+     - both
+     - Target 4 with gap-prone load: every queue at ``WEIGHT`` 4, odd queues
+       on jobs of two rows of one-beat nonzeros, even queues on FP32 ``dim``
+       256 jobs of 8 rows of 20 to 40 nonzeros, at the target memory. Queue
+       0 runs eight-nonzero BF16 ``dim`` 128 jobs, four unloaded and eight
+       loaded at random phases
+     - The worst loaded latency is at most four times the mean unloaded
+       latency
+   * - ``gap_credit_restart``
+     - both
+     - The traffic of ``gap_credit_bursts``. In three rounds queue 0 is
+       stopped in a gap between its jobs and started again, by a queue
+       reset, by a job whose first column equals ``W_ROWS`` (resumed after
+       its record), and by clearing ``ENABLE`` until ``Q_STATE.IDLE``
+     - In the 6,000 cycles after each start, and after its first start
+       beside backlogged queues, no run of queue 0 is longer than twice its
+       credit plus its largest request. Fault records and registers as the
+       Interface gives them, outputs against the model
+   * - ``gap_credit_weight_cut``
+     - both
+     - The traffic of ``gap_credit_bursts`` with queue 0 at ``WEIGHT`` 8.
+       In twelve trials ``WEIGHT`` is written 1 in a gap of queue 0 and
+       written 8 again 3,000 cycles later
+     - Every run of queue 0 that starts more than 20 cycles after the write
+       is at most twice the new credit plus its largest request (20 bursts).
+       At least half of the trials see such runs
+   * - ``gap_credit_shares``
+     - both
+     - ``WEIGHT`` of q mod 4 + 1, FP32 ``dim`` 32. Queues with q mod 4 of 0
+       or 1 run jobs of one or two rows of 24 to 48 nonzeros, the others
+       jobs of 16 rows of 8 to 24, four jobs always in each ring, at the
+       target memory
+     - Every queue's beat share in each of two windows of 25,000 cycles
+       (full) or 30,000 (reduced), after 20,000, is within 5% (relative) of
+       its weight share. Outputs match the model
    * - ``race_cap_floor_done``
      - both
      - Two FP32 ``dim`` 74 jobs run to their records, then ``CAP_BEATS``,

@@ -198,5 +198,10 @@ void test_slot_share_progress(Harness& h);
 void test_slot_share_progress_changes(Harness& h);
 void test_race_cap_floor_done(Harness& h);
 void test_race_cap_floor_running(Harness& h);
+void test_gap_credit_bursts(Harness& h);
+void test_gap_credit_latency(Harness& h);
+void test_gap_credit_restart(Harness& h);
+void test_gap_credit_weight_cut(Harness& h);
+void test_gap_credit_shares(Harness& h);
 
 #endif

@@ -1144,6 +1144,11 @@ const TestEntry kTests[] = {
     {"race_reset_drain_bound", test_race_reset_drain_bound, 4000000},
     {"race_release_sweep", test_race_release_sweep, 4000000},
     {"race_reset_release_sweep", test_race_reset_release_sweep, 4000000},
+    {"gap_credit_bursts", test_gap_credit_bursts, 600000},
+    {"gap_credit_latency", test_gap_credit_latency, 600000},
+    {"gap_credit_restart", test_gap_credit_restart, 1500000},
+    {"gap_credit_weight_cut", test_gap_credit_weight_cut, 800000},
+    {"gap_credit_shares", test_gap_credit_shares, 600000},
 };
 
 uint64_t seed_of(const std::string& name) {

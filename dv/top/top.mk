@@ -90,6 +90,11 @@ TOP_REDUCED_TESTS += race_reset_drain_bound
 TOP_SOURCES += dv/top/races_release.cpp
 TOP_FULL_TESTS += race_release_sweep race_reset_release_sweep
 TOP_REDUCED_TESTS += race_release_sweep race_reset_release_sweep
+# Gather credit across job gaps: bursts, target 4, restarts, weight cuts and shares
+TOP_SOURCES += dv/top/credit_gaps.cpp
+TOP_GAP_TESTS := gap_credit_bursts gap_credit_latency gap_credit_restart gap_credit_weight_cut gap_credit_shares
+TOP_FULL_TESTS += $(TOP_GAP_TESTS)
+TOP_REDUCED_TESTS += $(TOP_GAP_TESTS)
 TOP_TARGET_TESTS := target1_util target2_fair target3_isolation target4_latency util_sweep_short util_sweep_wide
 TOP_TESTS := $(TOP_FULL_TESTS) $(addprefix reduced_,$(TOP_REDUCED_TESTS)) $(TOP_TARGET_TESTS)
 
