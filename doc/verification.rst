@@ -439,8 +439,9 @@ bursts and larger quanta that the tests use.
        In twelve trials ``WEIGHT`` is written 1 in a gap of queue 0 and
        written 8 again 3,000 cycles later
      - Every run of queue 0 that starts more than 20 cycles after the write
-       is at most twice the new credit plus its largest request (20 bursts).
-       At least half of the trials see such runs
+       is at most the deficit it can keep from the old credit (66) plus one
+       turn at the new credit (10), so 76 bursts. At least half of the
+       trials see such runs
    * - ``gap_credit_shares``
      - both
      - ``WEIGHT`` of q mod 4 + 1, FP32 ``dim`` 32. Queues with q mod 4 of 0

@@ -41,7 +41,7 @@ struct Burst {
   uint64_t cycle;
 };
 
-// Gather bursts in AR order, with the R beats of each queue to confirm that every burst is one beat
+// Gather bursts of the table owners in AR order, with a count for each queue
 class GrantLog {
  public:
   explicit GrantLog(Harness& h) : h_(h) {
@@ -90,6 +90,18 @@ class GrantLog {
       }
     }
     return list;
+  }
+
+  // Run with the queues granted before and after it
+  std::string describe(const Run& run) const {
+    size_t at = from(run.start);
+    std::string text = format("run of %" PRIu64 " from cycle %" PRIu64, run.length, run.start);
+    if (at > 0) text += format(", after queue %u at %" PRIu64, bursts_[at - 1].queue, bursts_[at - 1].cycle);
+    if (at + run.length < bursts_.size()) {
+      const Burst& next = bursts_[at + run.length];
+      text += format(", before queue %u at %" PRIu64, next.queue, next.cycle);
+    }
+    return text;
   }
 
   // Longest count of other queues' bursts between two bursts of a queue in [first, last)
@@ -207,7 +219,7 @@ Plan four_queue_plan() {
 
 }  // namespace
 
-// A weight-4 queue with gaps between one-row jobs beside three backlogged queues: the longest run of its grants and
+// A weight-4 queue with gaps between two-row jobs beside three backlogged queues: the longest run of its grants and
 // the longest wait of every backlogged queue
 void test_gap_credit_bursts(Harness& h) {
   const uint64_t warm = 10000, measure = 60000;
@@ -217,7 +229,7 @@ void test_gap_credit_bursts(Harness& h) {
   setup_one_beat(h, plan);
   GrantLog log(h);
   h.note(format("queue %u: jobs of two rows of 32 to 48 one-beat nonzeros at weight %u (run limit %" PRIu64
-                " beats); queues 1 to 3 backlogged at weights 1 to 3",
+                " grants); queues 1 to 3 backlogged at weights 1 to 3",
                 kGapQueue, plan.weights[kGapQueue], plan.limit(kGapQueue)));
 
   // Warm up, then measure with every ring kept full
@@ -260,12 +272,7 @@ void test_gap_credit_bursts(Harness& h) {
                   "), %" PRIu64 " runs over the limit",
                   q, plan.weights[q], longest, start, plan.limit(q), over));
     for (const auto& run : log.runs(q, first, last_index)) {
-      if (run.length <= plan.limit(q)) continue;
-      size_t at = log.from(run.start);
-      h.note(format("  run of %" PRIu64 " from cycle %" PRIu64 " to %" PRIu64 ", previous burst queue %u at %" PRIu64
-                    ", next queue %u at %" PRIu64,
-                    run.length, run.start, log.at(at + run.length - 1).cycle, at > 0 ? log.at(at - 1).queue : 99,
-                    at > 0 ? log.at(at - 1).cycle : 0, log.at(at + run.length).queue, log.at(at + run.length).cycle));
+      if (run.length > plan.limit(q)) h.note("  " + log.describe(run));
     }
     if (plan.gap_prone[q] && longest > plan.limit(q)) {
       problems.push_back(format("queue %u ran %" PRIu64 " grants from cycle %" PRIu64 " while other queues were "
@@ -493,7 +500,7 @@ void test_gap_credit_restart(Harness& h) {
 }
 
 // WEIGHT of the gap-prone queue lowered from 8 to 1 in its gap, then raised again, trials times. Every run that
-// starts more than the Interface's 20 cycles after the write must stay within the run limit of the new credit
+// starts more than the Interface's 20 cycles after the write is checked
 void test_gap_credit_weight_cut(Harness& h) {
   const unsigned trials = 12;
   const uint64_t settle = 20;
@@ -505,12 +512,17 @@ void test_gap_credit_weight_cut(Harness& h) {
   plan.weights[kGapQueue] = high;
   setup_one_beat(h, plan);
   GrantLog log(h);
-  const uint64_t high_limit = plan.limit(kGapQueue);
+  const uint64_t high_deficit = deficit_limit(plan.credit(kGapQueue), plan.largest[kGapQueue]);
   plan.weights[kGapQueue] = low;
-  const uint64_t low_limit = plan.limit(kGapQueue);
+  const uint64_t low_deficit = deficit_limit(plan.credit(kGapQueue), plan.largest[kGapQueue]);
   plan.weights[kGapQueue] = high;
-  h.note(format("queue %u: WEIGHT %u (run limit %" PRIu64 ") cut to %u (run limit %" PRIu64 ") in its gaps",
-                kGapQueue, high, high_limit, low, low_limit));
+
+  // A run after the cut can spend the deficit kept from before it, which stays within the largest credit the queue
+  // has had plus its largest request (Hingham-SpMM Architecture, Fair arbiter, Verification), and then one turn at
+  // the new credit (Hingham-SpMM Interface, Arbitration and caps)
+  const uint64_t low_limit = high_deficit + low_deficit;
+  h.note(format("queue %u: WEIGHT %u cut to %u in its gaps, run limit after the cut %" PRIu64 " grants", kGapQueue, high,
+                low, low_limit));
 
   // Warm up at the high weight so the first gap starts with full credit
   run_filled(h, plan, 10000);
@@ -533,12 +545,7 @@ void test_gap_credit_weight_cut(Harness& h) {
     for (const auto& run : log.runs(kGapQueue, log.from(written + settle + 1), log.from(written + watch))) {
       ++counted;
       trial_longest = std::max(trial_longest, run.length);
-      if (run.length <= low_limit) continue;
-      size_t at = log.from(run.start);
-      h.note(format("  run of %" PRIu64 " from cycle %" PRIu64 " (write at %" PRIu64 "), previous burst queue %u at %"
-                    PRIu64 ", next queue %u",
-                    run.length, run.start, written, at > 0 ? log.at(at - 1).queue : 99,
-                    at > 0 ? log.at(at - 1).cycle : 0, log.at(at + run.length).queue));
+      if (run.length > low_limit) h.note(format("  write at cycle %" PRIu64 ", ", written) + log.describe(run));
     }
     h.note(format("trial %u: %u runs after the cut, longest %" PRIu64 " grants (limit %" PRIu64 ")", trial, counted,
                   trial_longest, low_limit));
