@@ -410,10 +410,10 @@ bursts and larger quanta that the tests use.
      - Over 60,000 cycles after 10,000, no run of consecutive gather bursts
        of queue 0 is longer than twice its credit plus its largest request
        (the credit it kept, spent once the previous turn runs out, and its
-       own turn), and no backlogged queue waits for more than ``(L + 2) * (1
-       + sum over the other queues of (credit + L'))`` bursts of other
-       queues. Queue 0 must have had a gap. The longest run of every queue
-       is printed
+       own turn). No backlogged queue waits for more than
+       ``(L + 2) * (1 + sum over the other queues of (credit + L'))`` bursts
+       of other queues, the bound of the arbiter's checker. Queue 0 must
+       have had a gap. The longest run of every queue is printed
    * - ``gap_credit_latency``
      - both
      - Target 4 with gap-prone load: every queue at ``WEIGHT`` 4, odd queues
