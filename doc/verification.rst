@@ -431,7 +431,9 @@ bursts and larger quanta that the tests use.
        its record), and by clearing ``ENABLE`` until ``Q_STATE.IDLE``
      - In the 6,000 cycles after each start, and after its first start
        beside backlogged queues, no run of queue 0 is longer than twice its
-       credit plus its largest request. Fault records and registers as the
+       credit plus its largest request. The longest run before the queue's
+       first gap after the start is printed apart, because only it can hold
+       credit from before the stop. Fault records and registers as the
        Interface gives them, outputs against the model
    * - ``gap_credit_weight_cut``
      - both

@@ -426,13 +426,20 @@ void test_gap_credit_restart(Harness& h) {
       fill(h, plan);
       h.run(200);
     }
-    uint64_t longest = 0, first_run = 0;
+    // Split the runs at the queue's first gap, so that credit kept from before the start shows apart from credit
+    // kept in later gaps
+    uint64_t longest = 0, first_run = 0, before_gap = 0, last = 0;
+    bool gapped = false;
     for (const auto& run : log.runs(kGapQueue, log.from(started), log.size())) {
       if (first_run == 0) first_run = run.length;
+      if (last != 0 && run.start - last > 300) gapped = true;
+      if (!gapped) before_gap = std::max(before_gap, run.length);
       longest = std::max(longest, run.length);
+      last = log.at(log.from(run.start) + run.length - 1).cycle;
     }
-    h.note(format("%s: first run %" PRIu64 " grants, longest %" PRIu64 " in %" PRIu64 " cycles (limit %" PRIu64 ")",
-                  what.c_str(), first_run, longest, watch, limit));
+    h.note(format("%s: first run %" PRIu64 " grants, longest %" PRIu64 " before the first gap and %" PRIu64
+                  " in %" PRIu64 " cycles (limit %" PRIu64 ")",
+                  what.c_str(), first_run, before_gap, longest, watch, limit));
     if (first_run == 0) problems.push_back(what + ": test error, no burst after the start");
     if (longest > limit) {
       problems.push_back(format("%s: run of %" PRIu64 " grants, limit %" PRIu64, what.c_str(), longest, limit));
