@@ -426,6 +426,7 @@ void test_gap_credit_restart(Harness& h) {
       fill(h, plan);
       h.run(200);
     }
+
     // Split the runs at the queue's first gap, so that credit kept from before the start shows apart from credit
     // kept in later gaps
     uint64_t longest = 0, first_run = 0, before_gap = 0, last = 0;
