@@ -33,7 +33,7 @@ module hgm_arb_slot_share_formal
     input logic [NUM_QUEUES-1:0]                   work,
     input logic [NUM_QUEUES-1:0][     BEATS_W-1:0] largest_bus,
     input logic [                SLOT_COUNT_W-1:0] slots_free,
-    input logic [NUM_QUEUES-1:0]                   acc_waiting
+    input logic [NUM_QUEUES-1:0]                   waiting
 );
 
   logic [WEIGHT_W-1:0] weight[NUM_QUEUES];
@@ -87,7 +87,7 @@ module hgm_arb_slot_share_formal
       .weight_sum (weight_sum),
       .largest    (largest),
       .slots_free (slots_free),
-      .acc_waiting(acc_waiting),
+      .waiting    (waiting),
       .share      (share),
       .slot_limit (slot_limit)
   );
@@ -115,15 +115,15 @@ module hgm_arb_slot_share_formal
   // Slot limit
 
   logic [1:0] run_seen;
-  logic [1:0] short_seen;
+  logic [1:0] limit_seen;
   logic [BEATS_W-1:0] largest_before[NUM_QUEUES];
   logic [SHARE_W-1:0] share_before[NUM_QUEUES];
   logic [SHARE_W+1:0] limit_eighths[NUM_QUEUES];
 
-  // Keep reset, shortage, request and share of the cycles before
+  // Keep reset, limiting, request and share of the cycles before
   always_ff @(posedge clk) begin
     run_seen <= {run_seen[0], rst_n} & {2{started}};
-    short_seen <= {short_seen[0], int'(slots_free) < RB_SLOTS / 4};
+    limit_seen <= {limit_seen[0], int'(slots_free) < RB_SLOTS / 4 && waiting != '0};
     largest_before <= largest;
     share_before <= share;
   end
@@ -216,9 +216,9 @@ module hgm_arb_slot_share_formal
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
 
-    // Check the limit of the cycle after a short one against the floor and the share
+    // Check the limit of the cycle after a limiting one against the floor and the share
     always_ff @(posedge clk) begin
-      if (started && run_seen == 2'b11 && short_seen[1]) begin
+      if (started && run_seen == 2'b11 && limit_seen[1]) begin
         a_limit_floor : assert (slot_limit[q] >= LIMIT_W'(largest_before[q]));
         a_limit_share :
         assert (slot_limit[q] == LIMIT_W'(largest_before[q])
@@ -227,9 +227,9 @@ module hgm_arb_slot_share_formal
       end
     end
 
-    // Check the limit open two cycles after slots stop being short and after reset
+    // Check the limit open two cycles after limiting stops and after reset
     always_ff @(posedge clk) begin
-      if (started && (run_seen != 2'b11 || !short_seen[1])) begin
+      if (started && (run_seen != 2'b11 || !limit_seen[1])) begin
         a_limit_open : assert (slot_limit[q] == '1);
       end
     end

@@ -25,24 +25,24 @@ The first cycle is in reset and `rst_n` is free after that.
 | `weight_sum` | The sum of the weights of the queues with work, two cycles after them (one cycle with `SUM_LAG` 0) |
 | `largest` | Any request size, changing in any cycle |
 | `slots_free` | Any count up to `RB_SLOTS` |
-| `acc_waiting` | Free |
+| `waiting` | Any queues waiting for an accumulator block |
 
 ## Properties
 
-Slots are short in a cycle in which `slots_free` is below `RB_SLOTS / 4`.
-The module registers that flag and then the limit, so the limit of cycle t
-follows the free slots of cycle t - 2, and the share and largest request of
-cycle t - 1. The exact share of queue q is `RB_SLOTS * WEIGHT[q] / W` in
+The module limits in a cycle in which `slots_free` is below `RB_SLOTS / 4`
+and some queue waits for an accumulator block. It registers that flag and
+then the limit, so the limit of cycle t follows the free slots and waiters of
+cycle t - 2, and the share and largest request of cycle t - 1. The exact share of queue q is `RB_SLOTS * WEIGHT[q] / W` in
 slots, where `W` is the sum of the weights of the queues with work and
 counts q itself. A share is exact when it equals that value rounded down to
 an eighth of a slot.
 
 | Assertion | Proof | Meaning |
 |-----------|-------|---------|
-| `a_limit_floor` | `limit` | After a short cycle the limit is at least the largest request of the cycle before, so no queue is stopped by its share |
-| `a_limit_share` | `limit` | After a short cycle the limit is the share plus half the largest request, rounded down to a whole slot, or the largest request if that is more |
-| `a_limit_closed` | `limit` | After a short cycle the limit is never all ones |
-| `a_limit_open` | `limit` | The limit is all ones from the second cycle after slots stop being short, and in the two cycles after reset |
+| `a_limit_floor` | `limit` | After a limiting cycle the limit is at least the largest request of the cycle before, so no queue is stopped by its share |
+| `a_limit_share` | `limit` | After a limiting cycle the limit is the share plus half the largest request, rounded down to a whole slot, or the largest request if that is more |
+| `a_limit_closed` | `limit` | After a limiting cycle the limit is never all ones |
+| `a_limit_open` | `limit` | The limit is all ones from the second cycle after limiting stops, and in the two cycles after reset |
 | `a_visit_*` | `visits`, `visits_aligned` | The harness follows the rotation exactly, and counts the new shares whose read saw the whole sum: at least one in every 4 cycles from cycle `VISIT_FIRST` (9) after a change of work or weight, none before cycle 6 |
 | `a_share_max` | `share`, `share_aligned` | No share exceeds `RB_SLOTS` |
 | `a_share_halved` | `share`, `share_aligned` | After v counted visits a share is less than 2^(9 - v) eighths of a slot from exact |
@@ -67,11 +67,11 @@ other jobs.
 
 | Proof | Weight sum | Result | Time |
 |-------|------------|--------|------|
-| `limit.sby` | Two cycles late | Pass | 45 s |
-| `visits.sby` | Two cycles late | Pass | 31 s |
-| `visits_aligned.sby` | Same cycle | Pass | 15 s |
-| `share.sby` | Two cycles late | Fail, `a_share_max` at step 8 | 21 s |
-| `share_aligned.sby` | Same cycle | Pass | 82 s |
+| `limit.sby` | Two cycles late | Pass | 22 s |
+| `visits.sby` | Two cycles late | Pass | 16 s |
+| `visits_aligned.sby` | Same cycle | Pass | 9 s |
+| `share.sby` | Two cycles late | Fail, `a_share_max` at step 8 | 11 s |
+| `share_aligned.sby` | Same cycle | Pass | 40 s |
 
 The shares are exact and settle within `SETTLE` cycles when the weight sum is
 taken in the same cycle as the work and weights. With the sum two cycles
