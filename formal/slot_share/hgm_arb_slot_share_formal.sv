@@ -214,6 +214,38 @@ module hgm_arb_slot_share_formal
     end
   end
 
+  // Step
+
+  logic [1:0] step_within;
+  logic [1:0] step_exact;
+
+  // Take each read whose sum counts its own weight, and the reads of a share already exact
+  always_ff @(posedge clk) begin
+    logic [PRODUCT_W-1:0] read_held;
+    logic [PRODUCT_W-1:0] read_fair;
+    read_held = PRODUCT_W'(u_slot_share.read_share) * PRODUCT_W'(u_slot_share.read_sum);
+    read_fair = PRODUCT_W'(u_slot_share.read_weight) << (SLOT_BITS + 3);
+    step_within[0] <= u_slot_share.read_valid && u_slot_share.read_weight != '0
+        && WEIGHT_SUM_W'(u_slot_share.read_weight) <= u_slot_share.read_sum
+        && int'(u_slot_share.read_share) <= RB_SLOTS << 3;
+    step_exact[0] <= u_slot_share.read_valid && u_slot_share.read_sum != '0
+        && read_held <= read_fair && read_fair < read_held + PRODUCT_W'(u_slot_share.read_sum);
+    step_within[1] <= step_within[0];
+    step_exact[1] <= step_exact[0];
+  end
+
+  // Check the step of each such read two cycles later, for any weights
+  always_ff @(posedge clk) begin
+    if (started && rst_n && u_slot_share.gap_valid) begin
+      if (step_within[1]) begin
+        a_step_max : assert (int'(u_slot_share.next_share) <= RB_SLOTS << 3);
+      end
+      if (step_exact[1]) begin
+        a_step_exact : assert (u_slot_share.next_share == u_slot_share.gap_share);
+      end
+    end
+  end
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
 
     // Check the limit of the cycle after a limiting one against the floor and the share

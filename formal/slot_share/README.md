@@ -8,7 +8,9 @@ harness `hgm_arb_slot_share_formal` drives every input of the module and
 builds `weight_sum` from work and weights as the arbiter does, two cycles
 late. It sees the ports of the module and its rotation counter `scan_queue`,
 and it assumes the write lag of 4 cycles (`WRITE_LAG`), so you must change
-that value if the module's pipeline changes.
+that value if the module's pipeline changes. The step proof also reads the
+read stage (`read_*`), the gap stage (`gap_valid`, `gap_share`) and
+`next_share`.
 
 You run every proof with `make formal`, which prints one `PASS` or `FAIL`
 line for each `slot_share_<name>`. You can run one by hand with
@@ -44,6 +46,8 @@ an eighth of a slot.
 | `a_limit_closed` | `limit` | After a limiting cycle the limit is never all ones |
 | `a_limit_open` | `limit` | The limit is all ones from the second cycle after limiting stops, and in the two cycles after reset |
 | `a_visit_*` | `visits`, `visits_aligned` | The harness follows the rotation exactly, and counts the new shares whose read saw the whole sum: at least one in every 4 cycles from cycle `VISIT_FIRST` (9) after a change of work or weight, none before cycle 6 |
+| `a_step_max` | `step` | A share read at most `RB_SLOTS` with a sum of at least its own weight is written back at most `RB_SLOTS` |
+| `a_step_exact` | `step` | A share read exact is written back unchanged |
 | `a_share_max` | `share`, `share_aligned` | No share exceeds `RB_SLOTS` |
 | `a_share_halved` | `share`, `share_aligned` | After v counted visits a share is less than 2^(9 - v) eighths of a slot from exact |
 | `a_share_settled` | `share`, `share_aligned` | A share is exact from cycle `SETTLE` (41) after the last change of work or weight, and stays exact while they hold |
@@ -61,7 +65,8 @@ proofs prove them, for the same weight sum lag, without reading any share.
 ## Results
 
 The limit proof uses `abc pdr`, the others k-induction with `smtbmc` and
-bitwuzla (depth 12 for the visit count and 10 for the shares). Every result
+bitwuzla (depth 12 for the visit count, 10 for the shares and 3 for one
+step). Every result
 holds for unbounded time. The times are from one run on a machine busy with
 other jobs.
 
@@ -72,6 +77,7 @@ other jobs.
 | `visits_aligned.sby` | Same cycle | Pass | 9 s |
 | `share.sby` | Two cycles late | Fail, `a_share_max` at step 8 | 11 s |
 | `share_aligned.sby` | Same cycle | Pass | 40 s |
+| `step.sby` | Two cycles late | Pass | 4 s |
 
 The shares are exact and settle within `SETTLE` cycles when the weight sum is
 taken in the same cycle as the work and weights. With the sum two cycles
@@ -86,5 +92,7 @@ slots past the top bit to 0 for one rotation. The next read puts either
 share back.
 
 The share proofs take weights up to 3 only, because the solvers do not
-close the induction step with larger products within the time limit. The
-limit and visit proofs take every weight.
+close the induction step with larger products within the time limit (weights up
+to 7 took 285 s in one run). The limit, visit and step proofs take every
+weight, so for any weights a read whose sum counts its own weight keeps the
+share within `RB_SLOTS`, and only the late sum lets it pass.
