@@ -45,19 +45,20 @@ an eighth of a slot.
 | `a_limit_share` | `limit` | After a limiting cycle the limit is the share plus half the largest request, rounded down to a whole slot, or the largest request if that is more |
 | `a_limit_closed` | `limit` | After a limiting cycle the limit is never all ones |
 | `a_limit_open` | `limit` | The limit is all ones from the second cycle after limiting stops, and in the two cycles after reset |
-| `a_visit_*` | `visits`, `visits_aligned` | The harness follows the rotation exactly, and counts the new shares whose read saw the whole sum: at least one in every 4 cycles from cycle `VISIT_FIRST` (9) after a change of work or weight, none before cycle 6 |
+| `a_visit_*` | `visits`, `visits_aligned` | The harness follows the rotation exactly, and counts the new shares whose read saw the whole sum: at least one in every 4 cycles from cycle `VISIT_FIRST` (9, or 7) after a change of work or weight, none before cycle 6 (4 with the sum in the same cycle) |
 | `a_step_max` | `step` | A share read at most `RB_SLOTS` with a sum of at least its own weight is written back at most `RB_SLOTS` |
 | `a_step_exact` | `step` | A share read exact is written back unchanged |
 | `a_share_max` | `share`, `share_aligned` | No share exceeds `RB_SLOTS` |
 | `a_share_halved` | `share`, `share_aligned` | After v counted visits a share is less than 2^(9 - v) eighths of a slot from exact |
-| `a_share_settled` | `share`, `share_aligned` | A share is exact from cycle `SETTLE` (41) after the last change of work or weight, and stays exact while they hold |
+| `a_share_settled` | `share`, `share_aligned` | A share is exact from cycle `SETTLE` (41, or 39 with the sum in the same cycle) after the last change of work or weight, and stays exact while they hold |
 
-`SETTLE` is the first counted visit at cycle 9 and eight more, 4 cycles
-apart. A share starts at most `RB_SLOTS` (512 eighths) from exact, and each
-visit halves the distance, so nine visits are needed. With weights 1, 255,
-255 and 1 and only the first three queues at work, the share of queue 3 goes
-from 512 to 1 eighth and takes all nine, so the bound cannot be lowered.
-The largest request and the free slots may change while a share settles.
+`SETTLE` is the first counted visit, at cycle 9 (7 with the sum in the same
+cycle), and eight more, 4 cycles apart. A share starts at most `RB_SLOTS`
+(512 eighths) from exact, and each visit halves the distance, so nine visits
+are needed. With weights 1, 255, 255 and 1 and only the first three queues
+at work, the share of queue 3 goes from 512 to 1 eighth and takes all nine,
+so the bound cannot be lowered. The largest request and the free slots may
+change while a share settles.
 
 The share proofs take the `a_visit_*` assertions as assumptions. The visits
 proofs prove them, for the same weight sum lag, without reading any share.
@@ -66,18 +67,17 @@ proofs prove them, for the same weight sum lag, without reading any share.
 
 The limit proof uses `abc pdr`, the others k-induction with `smtbmc` and
 bitwuzla (depth 12 for the visit count, 10 for the shares and 3 for one
-step). Every result
-holds for unbounded time. The times are from one run on a machine busy with
-other jobs.
+step). A pass holds for unbounded time. The times are from one run on a
+machine busy with other jobs.
 
 | Proof | Weight sum | Result | Time |
 |-------|------------|--------|------|
-| `limit.sby` | Two cycles late | Pass | 22 s |
+| `limit.sby` | Two cycles late | Pass | 21 s |
 | `visits.sby` | Two cycles late | Pass | 16 s |
-| `visits_aligned.sby` | Same cycle | Pass | 9 s |
+| `visits_aligned.sby` | Same cycle | Pass | 7 s |
+| `step.sby` | Two cycles late | Pass | 14 s |
 | `share.sby` | Two cycles late | Fail, `a_share_max` at step 8 | 11 s |
-| `share_aligned.sby` | Same cycle | Pass | 40 s |
-| `step.sby` | Two cycles late | Pass | 4 s |
+| `share_aligned.sby` | Same cycle | Pass | 35 s |
 
 The shares are exact and settle within `SETTLE` cycles when the weight sum is
 taken in the same cycle as the work and weights. With the sum two cycles
@@ -89,10 +89,11 @@ size, queue 0 at `WEIGHT` 255 getting work while only queue 1 (`WEIGHT` 1)
 has work moves its share from 510 to 1,022 slots for one rotation. Queue 0
 alone with work at `WEIGHT` 1, written to 255, moves its share from 512
 slots past the top bit to 0 for one rotation. The next read puts either
-share back.
+share back. A share that starts above `RB_SLOTS` can need a tenth visit, so
+`share` does not establish the bound of 41 cycles either.
 
 The share proofs take weights up to 3 only, because the solvers do not
-close the induction step with larger products within the time limit (weights up
-to 7 took 285 s in one run). The limit, visit and step proofs take every
-weight, so for any weights a read whose sum counts its own weight keeps the
-share within `RB_SLOTS`, and only the late sum lets it pass.
+close the induction step with larger products within the time limit
+(weights up to 7 took 285 s in one run). The limit, visit and step proofs
+take every weight, so for any weights a read whose sum counts its own weight
+keeps the share within `RB_SLOTS`, and only the late sum lets it pass.
