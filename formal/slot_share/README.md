@@ -89,7 +89,7 @@ size, queue 0 at `WEIGHT` 255 getting work while only queue 1 (`WEIGHT` 1)
 has work moves its share from 510 to 1,022 slots for one rotation. Queue 0
 alone with work at `WEIGHT` 1, written to 255, moves its share from 512
 slots past the top bit to 0 for one rotation. The next read puts either
-share back. A share that starts above `RB_SLOTS` can need a tenth visit, so
+share back. The halving above starts from a share of at most `RB_SLOTS`, so
 `share` does not establish the bound of 41 cycles either.
 
 The share proofs take weights up to 3 only, because the solvers do not
