@@ -19,3 +19,4 @@ rtl/chk/hgm_desc_fetch_chk.sv
 rtl/chk/hgm_mem_port_chk.sv
 rtl/chk/hgm_fair_arb_chk.sv
 rtl/chk/hgm_fair_arb_take_chk.sv
+rtl/chk/hgm_fair_arb_slot_chk.sv

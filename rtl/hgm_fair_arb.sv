@@ -172,6 +172,7 @@ module hgm_fair_arb
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0] under;
   logic [NUM_QUEUES-1:0] share_gate;
+  logic [SLOT_COUNT_W:0] slot_limit[NUM_QUEUES];
 
   // Waiters and the claim
   logic [NUM_QUEUES-1:0] waiting;
@@ -253,13 +254,14 @@ module hgm_fair_arb
     return ROOM_W'(left);
   endfunction
 
-  // Effective cap, never below the floor. No count exceeds HELD_W bits, so a cap is held
-  // saturated at CAP_HELD_MAX, which still leaves the full room above any count.
-  function automatic logic [CAP_HELD_W-1:0] cap_of(input logic [CAP_W-1:0] cap_value,
-                                                   input logic [CAP_HELD_W-1:0] floor_value);
+  // Effective cap, at most the ceiling and never below the floor. No count exceeds HELD_W
+  // bits, so a cap is held saturated at CAP_HELD_MAX, which still leaves the full room above
+  // any count.
+  function automatic logic [CAP_HELD_W-1:0] cap_of(
+      input logic [CAP_W-1:0] cap_value, input logic [CAP_HELD_W-1:0] floor_value,
+      input logic [CAP_HELD_W-1:0] ceiling = CAP_HELD_W'(CAP_HELD_MAX));
     logic [CAP_HELD_W-1:0] held_cap;
-    held_cap = (cap_value > CAP_W'(CAP_HELD_MAX)) ? CAP_HELD_W'(CAP_HELD_MAX)
-        : CAP_HELD_W'(cap_value);
+    held_cap = (cap_value > CAP_W'(ceiling)) ? ceiling : CAP_HELD_W'(cap_value);
     return (held_cap > floor_value) ? held_cap : floor_value;
   endfunction
 
@@ -280,7 +282,8 @@ module hgm_fair_arb
         end
       end else begin
         cap[q][RES_BEATS] <= cap_of(cfg.qcfg[q].cap_beats, CAP_HELD_W'(beats_floor[q]));
-        cap[q][RES_SLOTS] <= cap_of(cfg.qcfg[q].cap_slots, CAP_HELD_W'(beats_floor[q]));
+        cap[q][RES_SLOTS] <= cap_of(cfg.qcfg[q].cap_slots, CAP_HELD_W'(beats_floor[q]),
+                                    CAP_HELD_W'(slot_limit[q]));
         cap[q][RES_ACC]   <= cap_of(cfg.qcfg[q].cap_acc, CAP_HELD_W'(1) << class_floor[q]);
       end
     end
@@ -799,7 +802,8 @@ module hgm_fair_arb
   // Shares of the shared space, waiters and the first waiter's claim
   hgm_arb_share #(
       .NUM_QUEUES (NUM_QUEUES),
-      .ACC_VECTORS(ACC_VECTORS)
+      .ACC_VECTORS(ACC_VECTORS),
+      .RB_SLOTS   (RB_SLOTS)
   ) u_share (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -827,6 +831,9 @@ module hgm_fair_arb
       .head_fits     (rooms_ok),
       .barred        (barred),
       .used          (shared_used),
+      .largest       (beats_floor),
+      .slots_free    (slots_free),
+      .slot_limit    (slot_limit),
       .shared_held   (shared_held),
       .weight_sum    (weight_sum),
       .under         (under),

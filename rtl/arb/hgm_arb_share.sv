@@ -5,11 +5,13 @@ module hgm_arb_share
 #(
     parameter int NUM_QUEUES = 16,
     parameter int ACC_VECTORS = 256,
+    parameter int RB_SLOTS = 512,
     localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
     localparam int ACC_BITS = $clog2(ACC_VECTORS),
     localparam int SHARED_VECTORS = ACC_VECTORS - NUM_QUEUES * ACC_RESERVED_PER_QUEUE,
     localparam int SHARED_W = $clog2(SHARED_VECTORS + 1),
-    localparam int WEIGHT_SUM_W = WEIGHT_W + QUEUE_BITS + 1
+    localparam int WEIGHT_SUM_W = WEIGHT_W + QUEUE_BITS + 1,
+    localparam int SLOT_COUNT_W = $clog2(RB_SLOTS) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,6 +48,11 @@ module hgm_arb_share
 
     // Shared vectors in use
     input logic [SHARED_VECTORS-1:0] used,
+
+    // Return-buffer slots
+    input logic [     BEATS_W-1:0] largest   [NUM_QUEUES],
+    input logic [SLOT_COUNT_W-1:0] slots_free,
+    output logic [SLOT_COUNT_W:0] slot_limit[NUM_QUEUES],
 
     output logic [    SHARED_W-1:0] shared_held[NUM_QUEUES],
     output logic [WEIGHT_SUM_W-1:0] weight_sum,
@@ -168,6 +175,26 @@ module hgm_arb_share
       under[q] = under_flag[q] && !(taken_valid && taken_queue == QUEUE_BITS'(q));
     end
   end
+
+  // Slot shares of the same weight sum
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The share itself is read only by the bound checker
+  hgm_arb_slot_share #(
+      .NUM_QUEUES(NUM_QUEUES),
+      .RB_SLOTS  (RB_SLOTS)
+  ) u_slot_share (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .weight    (weight),
+      .work      (work),
+      .weight_sum(weight_sum),
+      .largest   (largest),
+      .slots_free(slots_free),
+      .waiting   (waiting),
+      .share     (),
+      .slot_limit(slot_limit)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Waiters in order of age
   hgm_arb_waiters #(

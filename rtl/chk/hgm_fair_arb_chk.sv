@@ -80,6 +80,7 @@ module hgm_fair_arb_chk
     input logic [DEFICIT_W-1:0] deficit[NUM_QUEUES],
     input logic [CREDIT_W-1:0] credit[NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] work,
+    input logic [$clog2(RB_SLOTS)+1:0] slot_limit[NUM_QUEUES],
 
     // Shares, waiters and the claim
     input logic [    SHARED_W-1:0] shared_held   [NUM_QUEUES],
@@ -179,7 +180,8 @@ module hgm_fair_arb_chk
     return result;
   endfunction
 
-  // Highest or lowest cap the arbiter may still see, a write takes up to three cycles to act
+  // Highest or lowest cap the arbiter may still see, a write takes up to three cycles to act.
+  // The slot cap includes the slot share limit.
   function automatic int cap_of(input int seen[4], input int floor_value, input bit lowest = 1'b0);
     int result;
     result = seen[0];
@@ -322,13 +324,8 @@ module hgm_fair_arb_chk
 
   // Stamp each waiter with the cycle it joined
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cycle_count <= 0;
-      waiting_before <= '0;
-    end else begin
-      cycle_count <= cycle_count + 1;
-      waiting_before <= waiting;
-    end
+    cycle_count <= rst_n ? cycle_count + 1 : 0;
+    waiting_before <= rst_n ? waiting : '0;
     joined_at <= arrival;
   end
 
@@ -614,7 +611,8 @@ module hgm_fair_arb_chk
       product = int'(qcfg[q].weight) * int'(qcfg[q].quantum);
       credit_max[q] <= !rst_n ? 0 : (product > credit_max[q]) ? product : credit_max[q];
       cap_beats_seen[q][0] <= int'(qcfg[q].cap_beats);
-      cap_slots_seen[q][0] <= int'(qcfg[q].cap_slots);
+      cap_slots_seen[q][0] <= (CAP_W'(slot_limit[q]) < qcfg[q].cap_slots) ? int'(slot_limit[q])
+          : int'(qcfg[q].cap_slots);
       cap_acc_seen[q][0]   <= int'(qcfg[q].cap_acc);
       for (int i = 1; i < 4; i++) begin
         cap_beats_seen[q][i] <= cap_beats_seen[q][i-1];
@@ -933,6 +931,7 @@ bind hgm_fair_arb hgm_fair_arb_chk #(
     .deficit           (deficit),
     .credit            (credit),
     .work              (work),
+    .slot_limit        (slot_limit),
     .shared_held       (shared_held),
     .weight_sum        (weight_sum),
     .under             (under),
