@@ -1735,6 +1735,29 @@ its caps never act below that request. Once every request of the job has been
 granted or dropped, the job no longer holds the caps up, whatever the other
 jobs of the queue do (see `Arbitration and caps`_).
 
+Return-buffer slots
+~~~~~~~~~~~~~~~~~~~
+
+The return buffer's slots are shared by weight while they are scarce. Each
+queue has a slot share ``S[q] = RB_SLOTS * WEIGHT[q] / W``, kept with three
+fraction bits, where ``W`` is the sum of ``WEIGHT`` over the queues with work.
+A queue without work is counted in ``W`` as if it had work. While fewer than
+``RB_SLOTS / 4`` slots are free and some queue waits for an accumulator block
+(see `Accumulator space`_), the slot cap of queue q acts as
+
+.. code-block:: text
+
+   min(CAP_SLOTS, max(floor(S[q] + L[q] / 2), L[q]))
+
+where ``L[q]`` is the largest ``max_beats`` of the queue's running jobs, so
+the queue's average hold stays near its share and it can always take its
+largest request. Otherwise only ``CAP_SLOTS`` applies. Slots held above the
+limit are not taken back, and the queue takes no slot until it is back under
+it. After a change of ``W`` or a ``WEIGHT``, the share reaches its new value
+within ``(log2(RB_SLOTS) + 5) * NUM_QUEUES + 8`` cycles (232 in the full
+build, 52 in the reduced build), and the limit follows the free count and the
+waiters by two cycles.
+
 CSR staging
 ~~~~~~~~~~~
 
@@ -1904,7 +1927,8 @@ with the terms below. Every division is rounded up.
    * - ``P``
      - Sum over the queues p in the claim of ``(4 * np * Lp / (Gp - Lp + 1))
        * Trt``, where ``Gp`` is the smaller of ``CAP_BEATS`` and ``CAP_SLOTS``
-       of queue p, at least ``Lp``. A queue with ``Gp`` of ``RB_SLOTS`` or more
+       of queue p, with ``CAP_SLOTS`` taken as its slot limit while that acts
+       (see `Return-buffer slots`_), at least ``Lp``. A queue with ``Gp`` of ``RB_SLOTS`` or more
        adds 0. This is the time a queue's own caps can hold its row slices
 
 The bound assumes that the memory takes every AR, AW and W transfer in the

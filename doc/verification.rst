@@ -1153,7 +1153,10 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        queues), ``unit-fair_arb`` (unequal weights)
    * - Buffer slots and accumulator space shared by weight
      - Slots are taken by granted beats, so ``trace_weighted_shares`` also
-       shows the slot share. ``acc_weighted_shares`` measures each queue's
+       shows the slot share. ``target2_short_bags`` runs the ring full with
+       block waiters, where the slot limit sets the beat shares, and the
+       arbiter's slot checker asserts the share, the limit and the hold of
+       every queue granted under it. ``acc_weighted_shares`` measures each queue's
        shared accumulator vectors against its weight share with blocks of
        one, two and eight vectors. ``unit-fair_arb`` checks the waiter order
        and bounds the wait for a block. ``target2_short_bags`` and
