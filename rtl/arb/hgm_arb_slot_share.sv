@@ -126,8 +126,18 @@ module hgm_arb_slot_share
 
   // Limit only while slots are short and a queue waits for a block. At full port rate the
   // ring is nearly full as well, and a limit there would cost the low weights their beats.
+  // Every queue with work must also have a share of at least its largest request, because a
+  // queue held only by that floor would take the beats that the limit keeps from the others.
   always_ff @(posedge clk) begin
-    limit_active <= rst_n && slots_free < SLOT_COUNT_W'(RB_SLOTS / 4) && waiting != '0;
+    logic floors_within;
+    floors_within = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (work[q] && share[q] < SHARE_W'(largest[q]) << FRACTION_BITS) begin
+        floors_within = 1'b0;
+      end
+    end
+    limit_active <= rst_n && slots_free < SLOT_COUNT_W'(RB_SLOTS / 4) && waiting != '0
+        && floors_within;
   end
 
   // Limit a queue to its share plus half its largest request, and never below that request,

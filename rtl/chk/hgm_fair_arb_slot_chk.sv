@@ -48,6 +48,9 @@ module hgm_fair_arb_slot_chk
   logic [SHORT_DEPTH-1:0] open_seen;
   logic [SHORT_DEPTH-1:0] waiter_seen;
   logic [SHORT_DEPTH-1:0] idle_seen;
+  logic [SHORT_DEPTH-1:0] within_seen;
+  logic [SHORT_DEPTH-1:0] over_seen;
+  logic floors_within;
   logic [WEIGHT_W-1:0] weight_before[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] work_before;
   logic [BEATS_W-1:0] largest_before[NUM_QUEUES];
@@ -113,19 +116,29 @@ module hgm_fair_arb_slot_chk
     largest_before <= largest;
   end
 
+  // Shares of every queue with work cover its largest request
+  always_comb begin
+    floors_within = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      floors_within &= !work[q] || int'(share[q]) >= int'(largest[q]) << FRACTION_BITS;
+    end
+  end
+
   // Short in every one of the last cycles by the count here, which sees releases a cycle
   // before the arbiter does, or open by a margin of that release. The limit acts only while
-  // a queue also waits for an accumulator block.
+  // a queue also waits for an accumulator block and every share covers its floor.
   always_ff @(posedge clk) begin
     short_seen <= rst_n ? {short_seen[SHORT_DEPTH-2:0], in_use > RB_SLOTS - RB_SLOTS / 4} : '0;
     open_seen <= rst_n ? {open_seen[SHORT_DEPTH-2:0], in_use < RB_SLOTS - RB_SLOTS / 4 - 1} : '0;
     waiter_seen <= rst_n ? {waiter_seen[SHORT_DEPTH-2:0], waiting != '0} : '0;
     idle_seen <= rst_n ? {idle_seen[SHORT_DEPTH-2:0], waiting == '0} : '0;
+    within_seen <= rst_n ? {within_seen[SHORT_DEPTH-2:0], floors_within} : '0;
+    over_seen <= rst_n ? {over_seen[SHORT_DEPTH-2:0], !floors_within} : '0;
   end
 
   assign settled = steady_for > SETTLE && !changed;
-  assign short_sure = short_seen == '1 && waiter_seen == '1;
-  assign open_sure = open_seen == '1 || idle_seen == '1;
+  assign short_sure = short_seen == '1 && waiter_seen == '1 && within_seen == '1;
+  assign open_sure = open_seen == '1 || idle_seen == '1 || over_seen == '1;
 
   // Slot releases while a queue waits on its slot share for its largest request, ended by a
   // grant to it
