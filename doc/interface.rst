@@ -1741,17 +1741,20 @@ Return-buffer slots
 The return buffer's slots are shared by weight while they are scarce. Each
 queue has a slot share ``S[q] = RB_SLOTS * WEIGHT[q] / W``, kept with three
 fraction bits, where ``W`` is the sum of ``WEIGHT`` over the queues with work.
-A queue without work is counted in ``W`` as if it had work. While fewer than
-``RB_SLOTS / 4`` slots are free and some queue waits for an accumulator block
-(see `Accumulator space`_), the slot cap of queue q acts as
+A queue without work is counted in ``W`` as if it had work. ``L[q]`` is the
+largest ``max_beats`` of the queue's running jobs. The slot limit acts while
+fewer than ``RB_SLOTS / 4`` slots are free, some queue waits for an
+accumulator block (see `Accumulator space`_) and every queue with work has
+``S[q]`` of at least ``L[q]``. While it acts, the slot cap of queue q is
 
 .. code-block:: text
 
-   min(CAP_SLOTS, max(floor(S[q] + L[q] / 2), L[q]))
+   min(CAP_SLOTS, floor(S[q] + L[q] / 2))
 
-where ``L[q]`` is the largest ``max_beats`` of the queue's running jobs, so
-the queue's average hold stays near its share and it can always take its
-largest request. Otherwise only ``CAP_SLOTS`` applies. Slots held above the
+so the queue's average hold stays near its share, and the cap floor still lets
+it take its largest request. Otherwise only ``CAP_SLOTS`` applies. A queue whose share is
+below its largest request would be held only by that floor, above its share,
+which is why the limit then stays off for every queue. Slots held above the
 limit are not taken back, and the queue takes no slot until it is back under
 it. After a change of ``W`` or a ``WEIGHT``, the share reaches its new value
 within ``(log2(RB_SLOTS) + 5) * NUM_QUEUES + 8`` cycles (232 in the full
