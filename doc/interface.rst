@@ -1745,18 +1745,19 @@ A queue without work is counted in ``W`` as if it had work. ``L[q]`` is the
 largest ``max_beats`` of the queue's running jobs. The slot limit acts while
 fewer than ``RB_SLOTS / 4`` slots are free, some queue waits for an
 accumulator block (see `Accumulator space`_) and every queue with work has
-``S[q]`` of at least ``L[q]``. While it acts, the slot cap of queue q is
+``S[q]`` of at least ``2 * L[q]``. While it acts, the slot cap of queue q is
 
 .. code-block:: text
 
    min(CAP_SLOTS, floor(S[q] + L[q] / 2))
 
 so the queue's average hold stays near its share, and the cap floor still lets
-it take its largest request. Otherwise only ``CAP_SLOTS`` applies. A queue whose share is
-below its largest request would be held only by that floor, above its share,
-which is why the limit then stays off for every queue. Slots held above the
-limit are not taken back, and the queue takes no slot until it is back under
-it. After a change of ``W`` or a ``WEIGHT``, the share reaches its new value
+it take its largest request. Otherwise only ``CAP_SLOTS`` applies. With a
+smaller share the limit would round a queue's hold to whole requests by more
+than a quarter of the share, and a queue held only by its floor would take the
+beats that the limit keeps from the others, so the limit then stays off for
+every queue. Slots held above the limit are not taken back, and the queue takes
+no slot until it is back under it. After a change of ``W`` or a ``WEIGHT``, the share reaches its new value
 within ``(log2(RB_SLOTS) + 5) * NUM_QUEUES + 8`` cycles (232 in the full
 build, 52 in the reduced build), and the limit follows the free count and the
 waiters by two cycles.
