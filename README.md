@@ -107,7 +107,7 @@ Figures without a note come from the `.ci/run` named under Build and test.
 |---|---|---|---|
 | Target 1, gather utilisation, one queue BF16 dim 128 | 94.22% | at least 90% | `make top-target1_util` |
 | Target 2, worst relative share error | 0.12% | under 5% | `make top-target2_fair` |
-| Target 2 with two-nonzero bags on the dimension-32 queues, worst relative share error | 77.16% (queue 0 at 10.8% and 11.3%) | under 5% | `make top-target2_short_bags`, a known failure |
+| Target 2 with two-nonzero bags on the dimension-32 queues, worst relative share error | 1.28% (queue 0 at 6.25%), 1.49% and 1.82% with `+hgm_memory_seed=1` and `2`, port busy 30.7% | under 5% | `make top-target2_short_bags`, measured outside a `.ci/run` |
 | Target 3, share change and worst abort time with one queue faulting (25 aborts, outputs bit-identical) | 0.29%, 371 cycles | under 2%, 2,000 cycles | `make top-target3_isolation` |
 | Target 4, loaded over unloaded latency (2,534 over 1,940 cycles) | 1.31 | at most 4 | `make top-target4_latency` |
 | Abort with beats outstanding, last gather beat to fault record B | 1,112 cycles full, 1,062 reduced | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
@@ -369,27 +369,11 @@ No glue run has passed, so no path across a part port is signed off.
 - The `random_stall` tests check the abort bound loosely, because they subtract
   every cycle in which any request is held on `m_mem`, not only the faulting
   queue's own.
-- `make top-target2_short_bags` fails, a miss of target 2 with two-nonzero bags
-  on the dimension-32 queues: queue 0 gets 10.5% and 11.0% of the beats in the two halves of the window
-  (71.98% off) against 6.25%.
-  Release from the return buffer is limited downstream, by the reduction's
-  accumulate interlock (stalled in 60% of cycles, because the two nonzeros of a
-  short row are often granted back to back) and the output writer's 64 write
-  tags, so the ring stays full and every beat waits about 1,470 cycles in it.
-  Beat shares then equal shares of the occupied slots, and a short queue cannot
-  hold more slots than its accumulator blocks cover for that wait, while queue
-  0 fills the rest. Sharing the return buffer's slots by weight is the lever,
-  and three attempts in the arbiter were not kept. Holding a queue over its slot
-  share from grants while the ring is short passed at 2.84% and 4.54% in two
-  designs, but put the port at 27% busy (34.8% before), failed the reduced
-  `weight_cut` test of `make unit-fair_arb` or `make top-race_long_row_share`
-  (17.89%), and moved the beat shares of `make top-reduced_acc_weighted_shares`
-  to 14.01% and 10.34%. Holding it from new DRR credit instead passed at 1.39%
-  but stalled a weight-1 queue of `make top-acc_weighted_shares` until the
-  watchdog, and with the hold limited to times when a queue waits for
-  accumulator space it passed on one memory seed of three (2.38%, against 28.25%
-  and 20.48%). Two earlier attempts on the chunk pool moved the figure by less
-  than the noise.
+- The return-buffer slot limit lowers the port's use where it acts. In
+  `make top-target2_short_bags` the port is busy in 30.7% of cycles (29.9% and
+  30.9% on memory seeds 1 and 2) against 34.6% without the limit, because the
+  dimension-1,024 queue, whose long rows kept the port busy, now holds only its
+  share of the slots.
 - The streamer's fault collector holds one fault per job slot, 12,542 cells at
   full size against 6,785 for the per-queue collector it replaced.
 - `.ci/run` took 50 minutes on 8 cores with two layout runs beside it, and 27 minutes on an earlier revision that it ran alone
