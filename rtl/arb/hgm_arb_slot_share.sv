@@ -37,6 +37,7 @@ module hgm_arb_slot_share
   logic [QUEUE_BITS-1:0] read_queue;
   logic [SHARE_W-1:0] read_share;
   logic [WEIGHT_W-1:0] read_weight;
+  logic [WEIGHT_SUM_W-1:0] own_sum;
   logic [WEIGHT_SUM_W-1:0] read_sum;
   logic product_valid;
   logic [QUEUE_BITS-1:0] product_queue;
@@ -53,8 +54,15 @@ module hgm_arb_slot_share
   logic [SHARE_W-1:0] next_share;
   logic limit_active;
 
-  // Read one queue per cycle in rotation. A queue without work is counted in as if it joined,
-  // so its share is ready when it gets work.
+  // Count a queue without work in as if it joined, so its share is ready when it gets work.
+  // The weight sum trails work and WEIGHT by two cycles, so a queue that just joined or was
+  // raised can read a sum below its own weight. Hold the sum at that weight to keep the share
+  // within RB_SLOTS.
+  always_comb begin
+    own_sum = work[scan_queue] ? weight_sum : weight_sum + WEIGHT_SUM_W'(weight[scan_queue]);
+  end
+
+  // Read one queue per cycle in rotation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_queue <= '0;
@@ -66,7 +74,8 @@ module hgm_arb_slot_share
     read_queue  <= scan_queue;
     read_share  <= share[scan_queue];
     read_weight <= weight[scan_queue];
-    read_sum    <= work[scan_queue] ? weight_sum : weight_sum + WEIGHT_SUM_W'(weight[scan_queue]);
+    read_sum    <= (own_sum < WEIGHT_SUM_W'(weight[scan_queue])) ? WEIGHT_SUM_W'(weight[scan_queue])
+        : own_sum;
   end
 
   // Multiply the share so far by the weight sum. RB_SLOTS is a power of two, so the fair
