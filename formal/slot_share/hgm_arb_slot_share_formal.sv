@@ -120,10 +120,21 @@ module hgm_arb_slot_share_formal
   logic [SHARE_W-1:0] share_before[NUM_QUEUES];
   logic [SHARE_W+1:0] limit_eighths[NUM_QUEUES];
 
+  // Find a queue with work whose share is below two of its largest requests
+  logic floor_over;
+  always_comb begin
+    floor_over = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (work[q] && int'(share[q]) < int'(largest[q]) * 16) begin
+        floor_over = 1'b1;
+      end
+    end
+  end
+
   // Keep reset, limiting, request and share of the cycles before
   always_ff @(posedge clk) begin
     run_seen <= {run_seen[0], rst_n} & {2{started}};
-    limit_seen <= {limit_seen[0], int'(slots_free) < RB_SLOTS / 4 && waiting != '0};
+    limit_seen <= {limit_seen[0], int'(slots_free) < RB_SLOTS / 4 && waiting != '0 && !floor_over};
     largest_before <= largest;
     share_before <= share;
   end

@@ -31,10 +31,11 @@ The first cycle is in reset and `rst_n` is free after that.
 
 ## Properties
 
-The module limits in a cycle in which `slots_free` is below `RB_SLOTS / 4`
-and some queue waits for an accumulator block. It registers that flag and
-then the limit, so the limit of cycle t follows the free slots and waiters of
-cycle t - 2, and the share and largest request of cycle t - 1. The exact share of queue q is `RB_SLOTS * WEIGHT[q] / W` in
+The module limits in a cycle in which `slots_free` is below `RB_SLOTS / 4`,
+some queue waits for an accumulator block and every queue with work has a
+share of at least two of its largest requests. It registers that flag and
+then the limit, so the limit of cycle t follows the free slots, waiters and
+shares of cycle t - 2, and the share and largest request of cycle t - 1. The exact share of queue q is `RB_SLOTS * WEIGHT[q] / W` in
 slots, where `W` is the sum of the weights of the queues with work and
 counts q itself. A share is exact when it equals that value rounded down to
 an eighth of a slot.
@@ -72,11 +73,11 @@ machine busy with other jobs.
 
 | Proof | Weight sum | Result | Time |
 |-------|------------|--------|------|
-| `limit.sby` | Two cycles late | Pass | 21 s |
+| `limit.sby` | Two cycles late | Pass | 8 s |
 | `visits.sby` | Two cycles late | Pass | 16 s |
 | `visits_aligned.sby` | Same cycle | Pass | 7 s |
 | `step.sby` | Two cycles late | Pass | 14 s |
-| `share.sby` | Two cycles late | Fail, `a_share_max` at step 8 | 11 s |
+| `share.sby` | Two cycles late | Pass | 36 s |
 | `share_aligned.sby` | Same cycle | Pass | 35 s |
 
 The shares are exact and settle within `SETTLE` cycles when the weight sum is
