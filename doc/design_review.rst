@@ -687,6 +687,17 @@ The CSR streamer keeps the row and segment queues of its streams and the
 row-pointer beats in register-file RAMs. ``make unit-csr_stream`` and
 ``make unit-csr_stream_full`` cover them, with their own checkers on every store.
 
+The plan shared the return buffer's slots only through each queue's
+``CAP_SLOTS``. With the ring full, every queue's beat rate follows the slots it
+holds, so in target 2 with two-nonzero bags the queue of dimension-1,024 rows
+held about 57 slots against 31 for the others and took 10.9% of the beats
+against 6.25%. The arbiter now keeps a slot share of every queue by weight and
+limits a queue to it while slots are short and a queue waits for an
+accumulator block (see Hingham-SpMM Interface, Return-buffer slots).
+``target2_short_bags`` passes at 1.28%, the ``slot_share_*`` tests check the
+port's use and every queue's progress with the limit, and the
+``formal/slot_share`` proofs check the share and the limit.
+
 The row-context table of the plan is not built. Every burst table entry carries
 the request's metadata (queue, job, row, slice, weight, block, mode and formats),
 and the metadata travels with each beat and vector to the output writer. This

@@ -983,6 +983,10 @@ Invariants
    * - No queue exceeds its caps
      - Fair arbiter checker against the effective caps, and the harness, which
        counts each queue's outstanding beats at the gather port
+   * - Return-buffer slots are shared by weight while they are short
+     - Slot share checker (exact share, limit in force, hold within the limit,
+       wait of a queue held by it), the ``formal/slot_share`` proofs of
+       ``make formal``, ``target2_short_bags`` and the ``slot_share_*`` tests
    * - No write leaves its job's output window
      - Harness memory model, which checks every enabled W byte against the
        windows of the jobs that own it, and the output writer checker

@@ -6,7 +6,7 @@ it the resources it needs: a run of return-buffer slots, one gather ID per
 burst and, for the first request of a row slice, an accumulator block. The
 arbiter only counts the gather IDs. The gather issuer takes the IDs themselves
 from its own pool. The arbiter grants at most one request per cycle and can
-grant in every cycle. It is built from eight sub-modules:
+grant in every cycle. It is built from nine sub-modules:
 
 .. list-table::
    :header-rows: 1
@@ -24,6 +24,8 @@ grant in every cycle. It is built from eight sub-modules:
      - Two-stage search for one size class of the shared space
    * - ``hgm_arb_share``
      - Shared vectors held per queue, the weight sum and the under-share flags
+   * - ``hgm_arb_slot_share``
+     - Slot share and slot limit of every queue
    * - ``hgm_arb_waiters``
      - Waiters for shared accumulator space by age, their eligibility and the
        first waiter
@@ -364,6 +366,29 @@ queue granted a shared block in that cycle is dropped. A shared grant clears the
 flag one cycle after its commit, and the flag reads clear from that cycle on, so
 a queue takes at most one shared block per compare.
 
+Slot share
+^^^^^^^^^^
+
+``hgm_arb_slot_share``, inside ``hgm_arb_share``, keeps the slot share
+``S[q] = RB_SLOTS * WEIGHT[q] / W`` of every queue with three fraction bits
+and turns it into the slot limit of the Interface's Return-buffer slots rule.
+There is no divider. One queue per cycle is read in rotation with the weight
+sum of ``hgm_arb_share``, which counts a queue without work in as if it had
+work. The next stage forms ``S * W`` and ``WEIGHT << (log2(RB_SLOTS) + 3)``,
+the stage after registers their difference, and the last steps the share by
+the largest power of two that the difference allows, towards the exact value
+rounded down. Each visit at least halves the distance, so a share is exact
+within ten visits of a change, and a share is written four cycles after its
+read. The weight sum trails work and ``WEIGHT`` by two cycles, so a queue that
+has just joined or been raised can read a sum below its own weight. The sum
+read is held at that weight, which keeps the share within ``RB_SLOTS``.
+
+The limit flag is registered from the free slot count, the accumulator waiters
+of ``hgm_arb_waiters`` and a compare of every share with twice its queue's
+largest request. The limit ``max(floor(S + L / 2), L)`` is registered from it,
+and the caps take it as a ceiling on ``CAP_SLOTS`` in the cap register stage,
+so it reaches the grant through flops only.
+
 Waiters and the claim
 ^^^^^^^^^^^^^^^^^^^^^
 
@@ -464,6 +489,15 @@ arbiter's own grants and drops, and asserts:
   below it by class and age;
 * every deficit stays within the largest credit plus the largest request the
   queue has had since reset;
+* every settled slot share equals ``RB_SLOTS * WEIGHT / W`` rounded down to an
+  eighth of a slot (``hgm_fair_arb_slot_chk``);
+* the slot limit is in force while slots are surely short, a queue waits for a
+  block and every share covers two of its queue's largest requests, and lifted
+  while surely not;
+* a queue granted while the limit acts holds no more slots than its limit
+  after the grant, except by its floor;
+* a queue held back by its slot limit is granted again within ``RB_SLOTS``
+  slot releases;
 * every credit equals its queue's ``WEIGHT * QUANTUM`` within the first two
   bounds of the credit table in Deficit rule;
 * a later request of a row slice is taken only while that slice holds its
@@ -620,6 +654,16 @@ a ready head, every deficit stays within credit plus 2, and at most one stream
 is granted per cycle. Caps, the allocator and the offer registers are not part
 of the proof. Run it with ``make formal`` or ``sby -f drr_bound.sby`` in that
 folder.
+
+The proofs in ``formal/slot_share`` check ``hgm_arb_slot_share`` at the
+reduced size (4 queues, 64 slots) with its weight sum two cycles late, as the
+arbiter gives it, and with every input free. They prove without a depth bound
+that the limit is never below the largest request of the cycle before and
+equals the share plus half that request otherwise, that it is all ones from
+the second cycle after the limit stops, and that no share exceeds
+``RB_SLOTS``. For weights of 1 to 3, every share is exact from 41 cycles after
+the last change of work or weight. Larger weights do not finish within the
+proof's time-out, and one step of a share is proved for every weight.
 
 Timing and area
 ^^^^^^^^^^^^^^^

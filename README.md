@@ -321,7 +321,9 @@ No glue run has passed, so no path across a part port is signed off.
 - The beat shares of the same mix miss 5% in the full build: queue 0 (weight 1)
   gets 6.90% less than its share in phase 1 of `make top-acc_weighted_shares`,
   and `make top-acc_beat_shares`, which runs that phase alone, measures 11.64%
-  (the reduced build passes at 3.52%). The weight-1 queues' jobs are one or two
+  (the reduced build passes at 3.52%). `make top-gap_credit_shares` fails for
+  the same reason at 15.58% (a weight-2 queue with jobs of one or two rows beside
+  backlogged queues), and its reduced build passes at 1.58%. The weight-1 queues' jobs are one or two
   short rows, and both job slots of such a queue wait for completion records in
   up to 7.6% of the cycles, after which the next job still needs a descriptor,
   a row-pointer and a chunk read. Fetching a queue's next descriptor while its
@@ -329,8 +331,17 @@ No glue run has passed, so no path across a part port is signed off.
   dispatch rules (two job slots, a descriptor fetched only when one is free), so
   it was not built. The two attempts in the chunk pool (a share by weight, and
   room kept for jobs below two chunks) took the phase 1 miss from 5.77% to
-  8.31%, 6.78% and, with the pool's idle-queue count cut to two chunks, 6.90%, so this is a miss of the requirements' sharing by weight
-  on a workload they allow.
+  8.31%, 6.78% and, with the pool's idle-queue count cut to two chunks, 6.90%.
+  A third attempt kept a queue's deficit, up to eight rounds of credit, while
+  it had a job but no request or waited for shared space under its share. It
+  brought `acc_beat_shares` to 6.35%, 7.60% and 7.51% on three memory seeds,
+  the beat share of `acc_weighted_shares` to 3.03% and `gap_credit_shares` to
+  2.54%, but a queue then took runs of up to 86 grants in
+  `make top-gap_credit_bursts` and 82 to 106 right after a restart in
+  `make top-gap_credit_restart`, over the 68 that the Interface's deficit rule
+  allows, so it was not kept. A gap of a few rounds at a window's edge is
+  still a few percent of a weight-1 share. This is a miss of the requirements'
+  sharing by weight on a workload they allow.
 - A queue reset ends only when the queue holds no resource, so `RESET_DONE`
   also waits for the return buffer to drop the queue's dead slots when the ring
   head reaches them. That part of the reset depends on the beats of other queues
@@ -369,6 +380,14 @@ No glue run has passed, so no path across a part port is signed off.
 - The `random_stall` tests check the abort bound loosely, because they subtract
   every cycle in which any request is held on `m_mem`, not only the faulting
   queue's own.
+- `make top-target2_short_bags_weighted` fails in the full build: at weights 1
+  to 4 the dimension-1,024 queue (weight 1) gets 10.05% of the beats against
+  2.50%, and the reduced build passes at 0.12%. Its slot share of 12.8 slots is
+  below two of its 32-beat requests, so the slot limit stays off (see
+  Hingham-SpMM Interface, Return-buffer slots), and the beat rates follow the
+  slots each queue holds. A limit that acts on such a share rounds the queue's
+  hold up to whole requests: it cut this miss to 34.03%, but moved
+  `make top-reduced_acc_beat_shares` from 3.52% to 66.98%.
 - The return-buffer slot limit lowers the port's use where it acts. In
   `make top-target2_short_bags` the port is busy in 30.7% of cycles (29.9% and
   30.9% on memory seeds 1 and 2) against 34.6% without the limit, because the
