@@ -670,10 +670,11 @@ Timing and area
 
 ``syn/unit_timing.sh hgm_fair_arb rtl/arb.f`` synthesizes the full-size
 arbiter and times it at the slow corner before placement, with the port budgets
-of ``syn/constraint.sdc``. It gives 80,686 cells (13,711 um2) and a worst slack
-of +91.4 ps, before any driver is resized, on the path from
-``u_acc_alloc.taken_queue`` to the waiter list of ``u_share``. No output port
-fails, and no reset endpoint fails. The accumulator block of every head is
+of ``syn/constraint.sdc``. It gives 86,157 cells (14,370 um2) and a worst slack
+of +59.3 ps, before any driver is resized, on the path from
+``u_acc_alloc.taken_base`` to the free slot count. No output port fails, and
+no reset endpoint fails. Before the slot share it gave 80,686 cells and
++91.4 ps. ``u_share``, which holds the slot share, has +115.8 ps. The accumulator block of every head is
 picked before the round robin's choice, which only selects it. When the block
 was selected through the chosen queue's index and then its class, the path
 from ``u_acc_alloc.taken_base`` back to itself ended at -102.2 ps. The arbiter is budgeted at 60,000 ``make synth`` cells at full

@@ -180,7 +180,7 @@ whose run preceded the last change to the chunk pool's count of idle queues
 | `hgm_regs` | 111,166 | +490.1 ps | none | 0 |
 | `hgm_out_writer` (with 8 output multipliers) | 95,457 | +146.0 ps | none | 0 |
 | `hgm_return_buf` | 78,453 | +230.9 ps | none | 0 |
-| `hgm_fair_arb` | 80,686 | +91.4 ps | none | 0 |
+| `hgm_fair_arb` | 86,157 | +59.3 ps | none | 0 |
 | `hgm_gather_issue` | 42,531 | +167.3 ps | none | 0 |
 | `hgm_fault_mgr` | 35,598 | +497.3 ps | none | 0 |
 | `hgm_desc_fetch` | 25,544 | +204.4 ps | none | 0 |
