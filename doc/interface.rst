@@ -1739,10 +1739,11 @@ Return-buffer slots
 ~~~~~~~~~~~~~~~~~~~
 
 The return buffer's slots are shared by weight while they are scarce. Each
-queue has a slot share ``S[q] = RB_SLOTS * WEIGHT[q] / W``, kept with three
-fraction bits, where ``W`` is the sum of ``WEIGHT`` over the queues with work.
-A queue without work is counted in ``W`` as if it had work. ``L[q]`` is the
-largest ``max_beats`` of the queue's running jobs. The slot limit acts while
+queue has a slot share ``S[q] = RB_SLOTS * WEIGHT[q] / W[q]``, rounded down to
+an eighth of a slot, where ``W[q]`` is the sum of ``WEIGHT`` over the queues
+with work and counts queue q whether it has work or not. ``L[q]`` is the
+largest ``max_beats`` of the queue's jobs that still have requests to grant,
+the floor of its caps above. The slot limit acts while
 fewer than ``RB_SLOTS / 4`` slots are free, some queue waits for an
 accumulator block (see `Accumulator space`_) and every queue with work has
 ``S[q]`` of at least ``2 * L[q]``. While it acts, the slot cap of queue q is
@@ -1757,10 +1758,11 @@ smaller share the limit would round a queue's hold to whole requests by more
 than a quarter of the share, and a queue held only by its floor would take the
 beats that the limit keeps from the others, so the limit then stays off for
 every queue. Slots held above the limit are not taken back, and the queue takes
-no slot until it is back under it. After a change of ``W`` or a ``WEIGHT``, the share reaches its new value
-within ``(log2(RB_SLOTS) + 5) * NUM_QUEUES + 8`` cycles (232 in the full
-build, 52 in the reduced build), and the limit follows the free count and the
-waiters by two cycles.
+no slot until it is back under it. After a change of work or of a ``WEIGHT``,
+the share reaches its new value within ``(log2(RB_SLOTS) + 5) * NUM_QUEUES +
+8`` cycles (232 in the full build, 52 in the reduced build). The limit takes
+effect on grants within six cycles of its conditions starting to hold, and is
+lifted within six cycles of their end.
 
 CSR staging
 ~~~~~~~~~~~

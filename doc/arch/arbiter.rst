@@ -377,9 +377,9 @@ sum of ``hgm_arb_share``, which counts a queue without work in as if it had
 work. The next stage forms ``S * W`` and ``WEIGHT << (log2(RB_SLOTS) + 3)``,
 the stage after registers their difference, and the last steps the share by
 the largest power of two that the difference allows, towards the exact value
-rounded down. Each visit at least halves the distance, so a share is exact
-within ten visits of a change, and a share is written four cycles after its
-read. The weight sum trails work and ``WEIGHT`` by two cycles, so a queue that
+rounded down. Each visit clears the highest set bit of the distance, so a
+share is exact within 12 visits of a change in the full build and 9 in the
+reduced build, and a share is written four cycles after its read. The weight sum trails work and ``WEIGHT`` by two cycles, so a queue that
 has just joined or been raised can read a sum below its own weight. The sum
 read is held at that weight, which keeps the share within ``RB_SLOTS``.
 

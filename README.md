@@ -383,7 +383,7 @@ No glue run has passed, so no path across a part port is signed off.
 - `make top-target2_short_bags_weighted` fails in the full build: at weights 1
   to 4 the dimension-1,024 queue (weight 1) gets 10.05% of the beats against
   2.50%, and the reduced build passes at 0.12%. Its slot share of 12.8 slots is
-  below two of its 32-beat requests, so the slot limit stays off (see
+  below two of its 9-beat requests, so the slot limit stays off (see
   Hingham-SpMM Interface, Return-buffer slots), and the beat rates follow the
   slots each queue holds. A limit that acts on such a share rounds the queue's
   hold up to whole requests: it cut this miss to 34.03%, but moved
