@@ -367,6 +367,12 @@ bursts and larger quanta that the tests use.
      - Every queue's beat share over 40,000 cycles (full) or 60,000
        (reduced), after 8,000, is within 5% of ``WEIGHT`` over the sum of
        weights. Outputs match the model
+   * - ``target2_short_bags_fp32``
+     - full
+     - The mix of ``target2_short_bags`` with FP32 rows on queue 0, whose
+       17-beat requests are the largest that target 2 allows
+     - Every queue's beat share in one 100,000-cycle window after 8,000
+       cycles is within 5% of 6.25%. Outputs match the model
    * - ``target2_short_bags_weighted``
      - both
      - The mix of ``target2_short_bags`` at ``WEIGHT`` of q mod 4 + 1, so the

@@ -149,17 +149,18 @@ void test_weighted_shares_bags(Harness& h) {
 namespace {
 
 // Target 2's short bags at the given weights: queue 0 has rows of dimension 1,024 and the others one-beat rows
-void run_target2_short_bags(Harness& h, const std::vector<unsigned>& weights, const char* label) {
+void run_target2_short_bags(Harness& h, const std::vector<unsigned>& weights, const char* label,
+                            uint8_t wide_format = HGM_FMT_BF16) {
   const uint64_t warm = 8000;
   const uint64_t measure = 100000;
   const unsigned depth = 4;
   target_memory(h);
   h.log_records = false;
 
-  // Set up aligned BF16 rows, dimension 1,024 on queue 0 and 32 on the others, caps at reset
+  // Set up aligned rows, dimension 1,024 on queue 0 and BF16 dimension 32 on the others, caps at reset
   bool weighted = std::any_of(weights.begin(), weights.end(), [](unsigned weight) { return weight != 1; });
   for (unsigned q = 0; q < queues(); ++q) {
-    TableSpec spec = q == 0 ? table(512, 1024, HGM_FMT_BF16, Values::kNormal, 0)
+    TableSpec spec = q == 0 ? table(512, 1024, wide_format, Values::kNormal, 0)
                             : table(4096, 32, HGM_FMT_BF16, Values::kNormal, static_cast<int>(q));
     h.make_table(q, 0, spec);
     h.configure_queue(q, 3);
@@ -222,6 +223,12 @@ void run_target2_short_bags(Harness& h, const std::vector<unsigned>& weights, co
 // Target 2 with two-nonzero bags: one queue of dimension-1,024 rows beside fifteen of one-beat rows
 void test_target2_short_bags(Harness& h) {
   run_target2_short_bags(h, std::vector<unsigned>(queues(), 1), "target 2 with short bags");
+}
+
+// The same mix with FP32 rows on queue 0, whose 17-beat requests are the largest that target 2 allows
+void test_target2_short_bags_fp32(Harness& h) {
+  run_target2_short_bags(h, std::vector<unsigned>(queues(), 1), "target 2 with short bags and FP32 long rows",
+                         HGM_FMT_FP32);
 }
 
 // The same mix at weights 1 to 4, with the dimension-1,024 queue at weight 1. The requirements, target 2, and the

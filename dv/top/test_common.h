@@ -190,6 +190,7 @@ void test_acc_claim_bound(Harness& h);
 void test_acc_equal_shares(Harness& h);
 void test_weighted_shares_bags(Harness& h);
 void test_target2_short_bags(Harness& h);
+void test_target2_short_bags_fp32(Harness& h);
 void test_weighted_short_bags(Harness& h);
 void test_target2_short_bags_weighted(Harness& h);
 void test_slot_share_fast_queue(Harness& h);

@@ -1133,6 +1133,7 @@ const TestEntry kTests[] = {
     {"race_reset_enable", test_race_reset_enable, 600000},
     {"weighted_shares_bags", test_weighted_shares_bags, 2000000},
     {"target2_short_bags", test_target2_short_bags, 1000000},
+    {"target2_short_bags_fp32", test_target2_short_bags_fp32, 1000000},
     {"weighted_short_bags", test_weighted_short_bags, 800000},
     {"target2_short_bags_weighted", test_target2_short_bags_weighted, 1000000},
     {"slot_share_fast_queue", test_slot_share_fast_queue, 1000000},

@@ -71,7 +71,7 @@ TOP_FULL_TESTS += $(TOP_FAULT_TESTS)
 TOP_REDUCED_TESTS += $(TOP_FAULT_TESTS)
 # Beat shares of embedding bags
 TOP_SOURCES += dv/top/share_bags.cpp
-TOP_FULL_TESTS += weighted_shares_bags target2_short_bags weighted_short_bags
+TOP_FULL_TESTS += weighted_shares_bags target2_short_bags target2_short_bags_fp32 weighted_short_bags
 TOP_REDUCED_TESTS += weighted_shares_bags weighted_short_bags
 # Target 2's short bags at weights 1 to 4, and return-buffer slots shared by weight
 TOP_SLOT_SHARE_TESTS := target2_short_bags_weighted slot_share_fast_queue slot_share_fast_pair slot_share_progress \

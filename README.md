@@ -380,6 +380,14 @@ No glue run has passed, so no path across a part port is signed off.
 - The `random_stall` tests check the abort bound loosely, because they subtract
   every cycle in which any request is held on `m_mem`, not only the faulting
   queue's own.
+- `make top-target2_short_bags_fp32` fails, a miss of target 2 on a workload it
+  allows: with FP32 rows of dimension 1,024 on queue 0 in place of BF16, queue 0
+  gets 11.5% of the beats against 6.25% (83.65% off). Its slot share of 32 slots
+  is below two of its 17-beat requests, so the slot limit stays off for every
+  queue (see Hingham-SpMM Interface, Return-buffer slots), as in the weighted
+  case below. One such queue turns the limit off for all, so any mix in which a
+  queue's share is below two of its largest requests is shared by the slots
+  each queue holds, not by weight.
 - `make top-target2_short_bags_weighted` fails in the full build: at weights 1
   to 4 the dimension-1,024 queue (weight 1) gets 10.05% of the beats against
   2.50%, and the reduced build passes at 0.12%. Its slot share of 12.8 slots is
