@@ -11,13 +11,38 @@
 
 namespace {
 
+// Cycles out of reset and cycles with the slot limit acting, counted by the probe bound into the arbiter
+struct SlotLimitCount {
+  uint64_t sampled = 0;
+  uint64_t acting = 0;
+  uint64_t queue[HGM_NUM_QUEUES] = {};
+};
+
+SlotLimitCount slot_limit_count;
+
+}  // namespace
+
+// Called by the probe in every cycle out of reset, with one bit per queue whose slot limit is not all ones
+extern "C" void hgm_slot_limit_sample(int limited) {
+  ++slot_limit_count.sampled;
+  if (limited == 0) return;
+  ++slot_limit_count.acting;
+  for (unsigned q = 0; q < HGM_NUM_QUEUES; ++q) {
+    if ((limited >> q) & 1) ++slot_limit_count.queue[q];
+  }
+}
+
+namespace {
+
 const double kShareTolerance = 0.05;
 
-// Gather beats of each queue, the port's beats and the cycle at one point of a run
+// Gather beats of each queue, the port's beats, the cycle and the probe's counts at one point of a run
 struct BeatSnapshot {
   std::vector<uint64_t> queue;
   uint64_t total = 0;
   uint64_t cycle = 0;
+  uint64_t sampled = 0;
+  uint64_t acting = 0;
 };
 
 BeatSnapshot snapshot(Harness& h) {
@@ -25,7 +50,32 @@ BeatSnapshot snapshot(Harness& h) {
   for (unsigned q = 0; q < queues(); ++q) point.queue.push_back(h.queue(q).beats);
   point.total = h.gather_beats_total();
   point.cycle = h.cycle;
+  point.sampled = slot_limit_count.sampled;
+  point.acting = slot_limit_count.acting;
   return point;
+}
+
+// Fraction of the cycles between two points in which the slot limit acted. A probe that missed cycles fails the test
+double limit_fraction(Harness& h, const BeatSnapshot& from, const BeatSnapshot& to) {
+  uint64_t cycles = to.cycle - from.cycle;
+  uint64_t sampled = to.sampled - from.sampled;
+  if (cycles == 0 || sampled != cycles) {
+    h.fail(format("the slot limit probe sampled %" PRIu64 " of %" PRIu64 " cycles", sampled, cycles));
+  }
+  return static_cast<double>(to.acting - from.acting) / static_cast<double>(cycles);
+}
+
+// Report the slot limit over a measured stretch and fail if it acted in less than the given fraction of it
+double require_limit(Harness& h, const BeatSnapshot& from, const BeatSnapshot& to, double least, const char* label) {
+  double fraction = limit_fraction(h, from, to);
+  h.note(format("%s: slot limit acting in %.2f%% of %" PRIu64 " cycles, at least %.0f%% needed", label,
+                fraction * 100, to.cycle - from.cycle, least * 100));
+  if (fraction < least) {
+    h.fail(format("%s: the slot limit acted in %.2f%% of the measured cycles, below %.0f%%, so the test no longer "
+                  "exercises it",
+                  label, fraction * 100, least * 100));
+  }
+  return fraction;
 }
 
 // Compare each queue's share of the beats between two points with its weight share, and return the worst error
@@ -207,8 +257,10 @@ void run_target2_short_bags(Harness& h, const std::vector<unsigned>& weights, co
                   error * 100, worst_queue, busy_fraction(points[half], points[half + 1]) * 100));
   }
   double worst = share_error(h, points[0], points[2], weights, true, &worst_queue);
-  h.note(format("%" PRIu64 " beats in %" PRIu64 " cycles, gather port busy %.1f%% of cycles",
-                points[2].total - points[0].total, measure, busy_fraction(points[0], points[2]) * 100));
+  h.note(format("%" PRIu64 " beats in %" PRIu64 " cycles, gather port busy %.1f%% of cycles, slot limit acting in "
+                "%.1f%%",
+                points[2].total - points[0].total, measure, busy_fraction(points[0], points[2]) * 100,
+                limit_fraction(h, points[0], points[2]) * 100));
   h.note(format("%s: worst relative share error %.2f%% (queue %u), limit %.0f%%", label, worst * 100, worst_queue,
                 kShareTolerance * 100));
 
@@ -317,10 +369,31 @@ double queue_rate(const BeatSnapshot& from, const BeatSnapshot& to, unsigned q) 
   return static_cast<double>(to.queue[q] - from.queue[q]) / static_cast<double>(to.cycle - from.cycle);
 }
 
-// Target 1's rows on queue 0 beside slow queues whose CAP_BEATS sits at their largest request. The slow queues hold
-// few slots and count in the weight sum, while queue 0 keeps the return buffer short of free slots. Their CAP_ACC
-// fits their own reserved vectors, so the shared accumulator space stays with queue 0
-void run_slot_share_fast(Harness& h, const std::vector<unsigned>& slow, const char* label) {
+// Check that every queue's slot share is at least twice its largest request, with every queue counted in the weight
+// sum, so that the slot limit can act
+void check_slot_shares(Harness& h, const std::vector<unsigned>& weights, const std::vector<uint32_t>& largest) {
+  unsigned weight_sum = 0;
+  for (unsigned weight : weights) weight_sum += weight;
+  for (unsigned q = 0; q < queues(); ++q) {
+    double share = static_cast<double>(HGM_RB_SLOTS) * weights[q] / weight_sum;
+    if (largest[q] != 0 && share < 2.0 * largest[q]) {
+      h.fail(format("test error: queue %u slot share %.2f is below twice its %u-beat request", q, share, largest[q]));
+    }
+  }
+}
+
+// Slow queues beside the fast queue, the rows of each of their jobs and their CAP_BEATS in requests
+struct SlowQueues {
+  std::vector<unsigned> queues;
+  uint32_t rows;
+  uint32_t requests;
+};
+
+// Target 1's rows on queue 0 beside slow queues held by CAP_BEATS to a few requests. The slow queues run rows of one
+// or two nonzeros with eight-vector blocks, which fill the shared accumulator space so that first requests wait for
+// blocks, and they hold few slots while queue 0 keeps the return buffer short of free ones. The slot limit then holds
+// queue 0 near its share
+void run_slot_share_fast(Harness& h, const SlowQueues& slow, unsigned fast_weight, double least, const char* label) {
   const unsigned fast = 0;
   const uint64_t warm = 5000;
 #ifdef HGM_REDUCED_BUILD
@@ -336,30 +409,41 @@ void run_slot_share_fast(Harness& h, const std::vector<unsigned>& slow, const ch
   target_memory(h);
   h.log_records = false;
 
-  // Set up BF16 rows of dimension 128 at weights 1 to 4 in turn, the fast queue at weight 1
-  std::vector<unsigned> weights(queues(), 0);
-  std::vector<unsigned> active = slow;
+  // Set up target 1's rows on the fast queue and the slow queues' rows at weights 1 to 4 in turn
+  std::vector<unsigned> weights(queues(), 1);
+  std::vector<uint32_t> largest(queues(), 0);
+  std::vector<unsigned> active = slow.queues;
   active.insert(active.begin(), fast);
-  unsigned weight_sum = 0;
   for (unsigned q : active) {
-    weights[q] = q % 4 + 1;
-    weight_sum += weights[q];
-    h.make_table(q, 0, table(8192, 128, HGM_FMT_BF16, Values::kNormal, static_cast<int>(q)));
+    int owner = static_cast<int>(q);
+    weights[q] = q == fast ? fast_weight : q % 4 + 1;
+#ifdef HGM_REDUCED_BUILD
+    TableSpec spec = q == fast ? table(8192, 128, HGM_FMT_BF16, Values::kNormal, owner)
+                               : table(8192, 129, HGM_FMT_INT8, Values::kNormal, owner);
+#else
+    TableSpec spec = q == fast ? table(8192, 128, HGM_FMT_BF16, Values::kNormal, owner)
+                               : table(8192, 160, HGM_FMT_BF16, Values::kNormal, owner);
+#endif
+    h.make_table(q, 0, spec);
     h.configure_queue(q, q == fast ? 5 : 3);
     h.write_reg(HGM_Q(q, HGM_Q_WEIGHT), weights[q]);
+    largest[q] = hgm_model::max_request_beats(h.queue(q).windows[0]);
+    if (q != fast && hgm_model::max_acc_vectors(h.queue(q).windows[0]) != 8) {
+      h.fail("test error: the slow queues' blocks are not eight vectors");
+    }
   }
-  const hgm_model::Window& rows = h.queue(fast).windows[0];
-  const uint32_t beat_floor = hgm_model::max_request_beats(rows);
-  const uint32_t acc_floor = hgm_model::max_acc_vectors(rows);
-  if (hgm_model::request_beats(rows, 0) != 4 || beat_floor >= 8 || acc_floor > 8) {
-    h.fail("test error: rows are not four beats, two of them fit the beat cap, or a block passes the reservation");
+  if (hgm_model::request_beats(h.queue(fast).windows[0], 0) != 4) {
+    h.fail("test error: target 1's rows are not four beats");
   }
+  check_slot_shares(h, weights, largest);
+  unsigned weight_sum = 0;
+  for (unsigned q : active) weight_sum += weights[q];
 
-  // Cut the slow queues' beat and accumulator caps to their floors
-  for (unsigned q : slow) h.set_caps(q, hgm_model::Caps{beat_floor, 0xFFFF, acc_floor, 0xFFFF});
-  h.note(format("%s: queue %u on target 1's rows at weight %u beside %zu slow queues at CAP_BEATS %u and CAP_ACC %u, "
-                "weight sum %u",
-                label, fast, weights[fast], slow.size(), beat_floor, acc_floor, weight_sum));
+  // Cut the slow queues' beat caps
+  for (unsigned q : slow.queues) h.set_caps(q, hgm_model::Caps{slow.requests * largest[q], 0xFFFF, 0xFFFF, 0xFFFF});
+  h.note(format("%s: queue %u on target 1's rows at weight %u beside %zu slow queues at CAP_BEATS %u, weight sum %u",
+                label, fast, weights[fast], slow.queues.size(), slow.requests * largest[slow.queues.front()],
+                weight_sum));
 
   // Keep eight jobs of 16 rows in the fast ring, as target 1 does, and four short jobs in each slow ring
   bool fill_fast = true;
@@ -369,8 +453,8 @@ void run_slot_share_fast(Harness& h, const std::vector<unsigned>& slow, const ch
       top_up_queue(h, fast, 8, [&] { return csr(16, 1, 80, static_cast<uint16_t>(h.queue(fast).tail)); });
     }
     if (!fill_slow) return;
-    for (unsigned q : slow) {
-      top_up_queue(h, q, 4, [&] { return csr(2, 1, 8, static_cast<uint16_t>(h.queue(q).tail)); });
+    for (unsigned q : slow.queues) {
+      top_up_queue(h, q, 4, [&] { return csr(slow.rows, 1, 2, static_cast<uint16_t>(h.queue(q).tail)); });
     }
   };
   auto run_filled = [&](uint64_t cycles) {
@@ -392,20 +476,23 @@ void run_slot_share_fast(Harness& h, const std::vector<unsigned>& slow, const ch
   double mix_rate = busy_fraction(mix.first, mix.second);
   double fast_rate = queue_rate(mix.first, mix.second, fast);
   double slow_rate = 0;
-  for (unsigned q : slow) {
+  for (unsigned q : slow.queues) {
     double rate = queue_rate(mix.first, mix.second, q);
     slow_rate += rate;
     h.note(format("queue %2u weight %u: %.4f beats a cycle", q, weights[q], rate));
   }
   h.note(format("beside the slow queues: port %.4f beats a cycle, fast queue %.4f, slow queues %.4f", mix_rate,
                 fast_rate, slow_rate));
+  double acting = limit_fraction(h, mix.first, mix.second);
+  h.note(format("%s: slot limit acting in %.2f%% of the cycles together, at least %.0f%% needed", label, acting * 100,
+                least * 100));
 
   // Lift the slow queues' caps so that their last jobs finish, then measure the fast queue alone
   h.note("slow queues drain; then the fast queue alone");
   fill_slow = false;
-  for (unsigned q : slow) h.set_caps(q, hgm_model::Caps{0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF});
+  for (unsigned q : slow.queues) h.set_caps(q, hgm_model::Caps{0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF});
   uint64_t start = h.cycle;
-  for (unsigned q : slow) {
+  for (unsigned q : slow.queues) {
     while (!h.all_done(static_cast<int>(q))) {
       if (h.cycle - start > 100000) h.fail(format("slow queue %u did not finish its jobs", q));
       run_filled(200);
@@ -422,6 +509,10 @@ void run_slot_share_fast(Harness& h, const std::vector<unsigned>& slow, const ch
                 label, mix_rate * 100, alone_rate * 100, (mix_rate / alone_rate - 1.0) * 100, fast_share,
                 fast_weight_share));
   std::vector<std::string> problems;
+  if (acting < least) {
+    problems.push_back(format("slot limit acting in %.2f%% of the cycles together, below %.0f%%", acting * 100,
+                              least * 100));
+  }
   if (queues() == 16 && mix_rate < target1_limit) {
     problems.push_back(format("port busy %.2f%% of cycles beside the slow queues, target 1 needs %.0f%%",
                               mix_rate * 100, target1_limit * 100));
@@ -444,8 +535,9 @@ void run_slot_share_fast(Harness& h, const std::vector<unsigned>& slow, const ch
   if (!problems.empty()) h.fail(problems.front() + (problems.size() > 1 ? " (and more above)" : ""));
 }
 
-// Short and long rows on every queue at weights 1 to 4, which keep the return buffer short of free slots. Every queue
-// with a job outstanding must have a burst on the gather port within the harness's per-queue progress limit
+// Jobs of long bags and of short bags in turn on every queue at weights 1 to 4, which keep the return buffer short of
+// free slots and the shared accumulator space full. Every queue with a job outstanding must have a burst on the
+// gather port within the harness's per-queue progress limit
 class SlotShareProgress {
  public:
   explicit SlotShareProgress(Harness& h) : h_(h), last_grant_(queues(), 0), longest_(queues(), 0),
@@ -454,18 +546,29 @@ class SlotShareProgress {
     h_.log_records = false;
     bound_ = h_.queue_stall_limit;
 
-    // Set up one-beat rows in window 0 and rows of dimension 1,024 in window 1 of every queue
+    // Set up wide rows on queues 1 and 2 of each group of four, which keep weights 2 and 3 when the weights are
+    // swapped, and narrower rows on queues 0 and 3, whose weight-1 slot share must cover two requests
+    std::vector<uint32_t> largest(queues(), 0);
     for (unsigned q = 0; q < queues(); ++q) {
-      h_.make_table(q, 0, table(4096, 32, HGM_FMT_BF16, Values::kNormal, static_cast<int>(q)));
-      h_.make_table(q, 1, table(512, 1024, HGM_FMT_BF16, Values::kNormal, static_cast<int>(q)));
+      bool wide = q % 4 == 1 || q % 4 == 2;
+      int owner = static_cast<int>(q);
+#ifdef HGM_REDUCED_BUILD
+      TableSpec spec = wide ? table(512, 160, HGM_FMT_BF16, Values::kNormal, owner)
+                            : table(512, 124, HGM_FMT_INT8, Values::kNormal, owner);
+#else
+      TableSpec spec = wide ? table(512, 1024, HGM_FMT_BF16, Values::kNormal, owner)
+                            : table(512, 128, HGM_FMT_BF16, Values::kNormal, owner);
+#endif
+      h_.make_table(q, 0, spec);
       h_.configure_queue(q, 3);
       weights_.push_back(q % 4 + 1);
       h_.write_reg(HGM_Q(q, HGM_Q_WEIGHT), weights_[q]);
+      largest[q] = hgm_model::max_request_beats(h_.queue(q).windows[0]);
     }
-    if (hgm_model::request_beats(h_.queue(0).windows[0], 0) != 1 ||
-        hgm_model::request_beats(h_.queue(0).windows[1], 0) != 32) {
-      h_.fail("test error: short rows are not one beat or long rows not 32 beats");
-    }
+    check_slot_shares(h_, weights_, largest);
+    std::vector<unsigned> swapped(queues());
+    for (unsigned q = 0; q < queues(); ++q) swapped[q] = 4 - q % 4;
+    check_slot_shares(h_, swapped, largest);
 
     h_.on_gather_address = [this](uint32_t, uint64_t addr, uint64_t cycle) {
       int q = h_.table_owner(addr);
@@ -476,6 +579,7 @@ class SlotShareProgress {
     fill();
     std::fill(last_grant_.begin(), last_grant_.end(), h_.cycle);
     from_ = snapshot(h_);
+    for (unsigned q = 0; q < queues(); ++q) limited_from_[q] = slot_limit_count.queue[q];
   }
 
   ~SlotShareProgress() { h_.on_gather_address = nullptr; }
@@ -507,12 +611,14 @@ class SlotShareProgress {
     h_.note(format("queue %u reset and enabled again at cycle %" PRIu64, q, h_.cycle));
   }
 
-  void report(const char* label) {
+  void report(const char* label, double least) {
     BeatSnapshot to = snapshot(h_);
+    double cycles = static_cast<double>(to.cycle - from_.cycle);
     for (unsigned q = 0; q < queues(); ++q) {
       h_.note(format("queue %2u weight %u: %6" PRIu64 " bursts, %7" PRIu64 " beats, longest wait for a burst %" PRIu64
-                     " cycles",
-                     q, weights_[q], bursts_[q], to.queue[q] - from_.queue[q], longest_[q]));
+                     " cycles, slot limit below all ones in %.1f%% of cycles",
+                     q, weights_[q], bursts_[q], to.queue[q] - from_.queue[q], longest_[q],
+                     100.0 * static_cast<double>(slot_limit_count.queue[q] - limited_from_[q]) / cycles));
       if (bursts_[q] == 0) h_.fail(format("queue %u issued no burst", q));
     }
     uint64_t worst = *std::max_element(longest_.begin(), longest_.end());
@@ -521,18 +627,15 @@ class SlotShareProgress {
                    label, worst, bound_, busy_fraction(from_, to) * 100, HGM_RB_SLOTS * 3 / 4,
                    100.0 * short_samples_ / std::max<uint64_t>(samples_, 1)));
     h_.on_gather_address = nullptr;
+    require_limit(h_, from_, to, least, label);
     drain_dispatched(h_, 400000);
   }
 
  private:
-  // Give weight-1 queues long rows only, weight-4 queues short rows only and the others both in turn
+  // Give jobs of two long bags and of 16 short bags in turn
   CsrSpec next_job(unsigned q) {
     uint16_t tag = static_cast<uint16_t>(h_.queue(q).tail);
-    unsigned role = q % 4;
-    bool long_rows = role == 0 || (role != 3 && tag % 2 == 0);
-    CsrSpec spec = long_rows ? csr(2, 20, 80, tag) : csr(32, 1, 4, tag);
-    spec.window = long_rows ? 1 : 0;
-    return spec;
+    return tag % 2 == 0 ? csr(2, 20, 80, tag) : csr(16, 1, 4, tag);
   }
 
   void fill() {
@@ -563,34 +666,44 @@ class SlotShareProgress {
   std::vector<bool> resetting_;
   uint64_t bound_ = 0;
   uint64_t samples_ = 0, short_samples_ = 0;
+  uint64_t limited_from_[HGM_NUM_QUEUES] = {};
   BeatSnapshot from_;
 };
 
 }  // namespace
 
-// Target 1's rows on queue 0 beside every other queue held to one request by its beat cap
+// Target 1's rows on queue 0 beside every other queue held to one request by its beat cap. Queue 0 has weight 1, or
+// 2 in the reduced build, where a weight-1 share of 6.4 slots is below two of its 5-beat requests
 void test_slot_share_fast_queue(Harness& h) {
-  std::vector<unsigned> slow;
-  for (unsigned q = 1; q < queues(); ++q) slow.push_back(q);
-  run_slot_share_fast(h, slow, "slot share with slow queues");
+  SlowQueues slow{{}, 8, 1};
+  for (unsigned q = 1; q < queues(); ++q) slow.queues.push_back(q);
+  run_slot_share_fast(h, slow, queues() == 16 ? 1 : 2, 0.4, "slot share with slow queues");
 }
 
-// Target 1's rows on queue 0 at weight 1 beside one slow queue at weight 4
-void test_slot_share_fast_pair(Harness& h) { run_slot_share_fast(h, {3}, "slot share with one slow queue"); }
+// Target 1's rows on queue 0 beside one slow queue at weight 4, which may have more requests in flight, so that its
+// blocks alone can fill the shared accumulator space
+void test_slot_share_fast_pair(Harness& h) {
+#ifdef HGM_REDUCED_BUILD
+  SlowQueues slow{{3}, 8, 2};
+#else
+  SlowQueues slow{{3}, 64, 8};
+#endif
+  run_slot_share_fast(h, slow, queues() == 16 ? 1 : 2, 0.1, "slot share with one slow queue");
+}
 
 // The harness's per-queue progress limit (the Hingham-SpMM Verification Plan, Top-level tests) applied to gather
 // bursts alone
 void test_slot_share_progress(Harness& h) {
   SlotShareProgress mix(h);
-  h.note("short and long rows at weights 1 to 4 for 60000 cycles");
+  h.note("long and short bags at weights 1 to 4 for 60000 cycles");
   mix.run(60000);
-  mix.report("slot share progress");
+  mix.report("slot share progress", 0.2);
 }
 
-// The same mix with every weight changed and a queue of long rows reset in mid-run
+// The same mix with every weight changed and a queue reset in mid-run
 void test_slot_share_progress_changes(Harness& h) {
   SlotShareProgress mix(h);
-  h.note("short and long rows at weights 1 to 4 for 20000 cycles");
+  h.note("long and short bags at weights 1 to 4 for 20000 cycles");
   mix.run(20000);
 
   // Swap weights 1 and 4, and 2 and 3
@@ -598,9 +711,9 @@ void test_slot_share_progress_changes(Harness& h) {
   for (unsigned q = 0; q < queues(); ++q) mix.set_weight(q, 4 - q % 4);
   mix.run(20000);
 
-  // Reset queue 0, now at weight 4 with long rows, and run on after it
+  // Reset queue 0, now at weight 4, and run on after it
   h.note("queue 0 reset under traffic");
   mix.reset(0, 2000);
   mix.run(20000);
-  mix.report("slot share progress with changes");
+  mix.report("slot share progress with changes", 0.2);
 }

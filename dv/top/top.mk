@@ -69,8 +69,9 @@ TOP_FAULT_TESTS := race_second_fault_pairs race_second_fault_sweep race_disable_
   race_reset_doorbell race_reset_enable
 TOP_FULL_TESTS += $(TOP_FAULT_TESTS)
 TOP_REDUCED_TESTS += $(TOP_FAULT_TESTS)
-# Beat shares of embedding bags
+# Beat shares of embedding bags, and the slot limit read from the arbiter through a bound probe
 TOP_SOURCES += dv/top/share_bags.cpp
+TOP_PROBES += dv/top/hgm_slot_probe.sv
 TOP_FULL_TESTS += weighted_shares_bags target2_short_bags target2_short_bags_fp32 weighted_short_bags
 TOP_REDUCED_TESTS += weighted_shares_bags weighted_short_bags
 # Target 2's short bags at weights 1 to 4, and return-buffer slots shared by weight
