@@ -694,9 +694,17 @@ held about 57 slots against 31 for the others and took 10.9% of the beats
 against 6.25%. The arbiter now keeps a slot share of every queue by weight and
 limits a queue to it while slots are short and a queue waits for an
 accumulator block (see Hingham-SpMM Interface, Return-buffer slots).
-``target2_short_bags`` passes at 1.28%, the ``slot_share_*`` tests check the
-port's use and every queue's progress with the limit, and the
-``formal/slot_share`` proofs check the share and the limit.
+``target2_short_bags`` passes at 1.28%, and the ``formal/slot_share`` proofs
+check the share and the limit. The ``slot_share_*`` tests run with the limit
+acting in 17% to 82% of their measured cycles, as counted by a bound probe.
+``slot_share_progress`` and ``_changes`` (limit acting in 25% to 45%) show that
+every queue keeps progressing under it. ``slot_share_fast_queue`` and
+``_fast_pair`` (17% to 82%) measure the port's use while the limit holds a fast
+queue near its share and the other queues cannot use their slots.
+``fast_queue`` fails in both builds, with the port 88.71% busy against target
+1's 90% and, in the reduced build, 9.38% below the fast queue alone.
+``fast_pair`` fails in the full build at 85.56% and passes in the reduced
+build. These are known issues.
 
 The row-context table of the plan is not built. Every burst table entry carries
 the request's metadata (queue, job, row, slice, weight, block, mode and formats),

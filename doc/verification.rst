@@ -382,30 +382,52 @@ bursts and larger quanta that the tests use.
        match the model
    * - ``slot_share_fast_queue``, ``slot_share_fast_pair``
      - both
-     - Queue 0 at weight 1 runs the rows of target 1 (eight jobs of 16 rows
-       in its ring) beside every other queue (``fast_queue``) or queue 3
-       alone (``fast_pair``) at ``WEIGHT`` of q mod 4 + 1. The other queues
-       run jobs of two rows of 1 to 8 nonzeros with ``CAP_BEATS`` at their
-       4-beat request and ``CAP_ACC`` at its 4-vector block, so they hold
-       few slots while queue 0 keeps the return buffer short of free slots.
-       After 30,000 cycles (full) or 40,000 (reduced) together, the other
-       queues drain and queue 0 runs alone for the same time
-     - The gather port carries a beat in at least 90% of the cycles together
-       in the full build, and in the reduced build no more than 5% fewer
-       beats per cycle than with queue 0 alone. Queue 0's beat share is at
-       least its weight share less 5%. Outputs and counters match the model
+     - Queue 0 runs the rows of target 1 (eight jobs of 16 rows in its ring)
+       at ``WEIGHT`` 1 in the full build and 2 in the reduced build, beside
+       every other queue (``fast_queue``) or queue 3 alone (``fast_pair``) at
+       ``WEIGHT`` of q mod 4 + 1. The other queues run rows of one or two
+       nonzeros with eight-vector blocks (BF16 ``dim`` 160 in the full build,
+       INT8 ``dim`` 129 in the reduced build), so their blocks fill the shared
+       accumulator space and first requests wait for blocks. ``CAP_BEATS``
+       holds each of them to one request in ``fast_queue``. In ``fast_pair``,
+       queue 3 gets eight requests and jobs of 64 rows in the full build, and
+       two requests and jobs of 8 rows in the reduced build. Every queue's slot
+       share is at least twice its largest request, and queue 0 keeps the
+       return buffer short of free slots. After 30,000 cycles (full) or 40,000
+       (reduced) together, the other queues drain and queue 0 runs alone for
+       the same time
+     - The slot limit acts in at least 40% (``fast_queue``) or 10%
+       (``fast_pair``) of the cycles together, as read from the arbiter by a
+       bound probe. The gather port carries a beat in at least 90% of the
+       cycles together in the full build, and in the reduced build no more
+       than 5% fewer beats per cycle than with queue 0 alone. Queue 0's beat
+       share is at least its weight share less 5%. Outputs and counters match
+       the model. The limit acted in 82.39% (full) and 70.92% (reduced) of
+       the cycles together in ``fast_queue``, and in 16.80% and 23.95% in
+       ``fast_pair``. ``fast_queue`` fails in both builds, with the port
+       88.71% busy in the full build and 9.38% below queue 0 alone in the
+       reduced build, and ``fast_pair`` fails in the full build at 85.56%.
+       These are known issues
    * - ``slot_share_progress``, ``slot_share_progress_changes``
      - both
-     - Every queue at ``WEIGHT`` of q mod 4 + 1 with four jobs in its ring.
-       Weight-1 queues run BF16 ``dim`` 1,024 rows of 20 to 80 nonzeros,
-       weight-4 queues jobs of 32 one-beat rows of 1 to 4 nonzeros, and the
-       others both in turn, for 60,000 cycles. In ``_changes``, every weight
-       w becomes 5 - w after 20,000 cycles, and queue 0 is reset under
-       traffic after 40,000 cycles, enabled again and run for 20,000 more
-     - No queue with a job outstanding goes more than 20,000 cycles (the
-       harness's progress limit) without a burst on ``m_gather`` AR. Every
-       dispatched job finishes after quiesce, and outputs, records, head
-       registers and counters match the model
+     - Every queue at ``WEIGHT`` of q mod 4 + 1 with four jobs in its ring,
+       jobs of two long bags (20 to 80 nonzeros) and of 16 short bags (1 to 4
+       nonzeros) in turn, for 60,000 cycles. Queues 1 and 2 of each group of
+       four run BF16 ``dim`` 1,024 rows in the full build and BF16 ``dim`` 160
+       in the reduced build, and queues 0 and 3 BF16 ``dim`` 128 in the full
+       build and INT8 ``dim`` 124 in the reduced build, so every slot share is
+       at least twice the queue's largest request at either set of weights. In
+       ``_changes``, every weight w becomes 5 - w after 20,000 cycles, and
+       queue 0 is reset under traffic after 40,000 cycles, enabled again and
+       run for 20,000 more
+     - The slot limit acts in at least 20% of the cycles, as read from the
+       arbiter by a bound probe. No queue with a job outstanding goes more
+       than 20,000 cycles (the harness's progress limit) without a burst on
+       ``m_gather`` AR. Every dispatched job finishes after quiesce, and
+       outputs, records, head registers and counters match the model. The
+       limit acted in 34.09% (full) and 45.02% (reduced) of the cycles of
+       ``slot_share_progress`` and in 25.01% and 43.89% of those of
+       ``_changes``, and the longest wait for a burst was 2,400 cycles
    * - ``gap_credit_bursts``
      - both
      - Queue 0 at ``WEIGHT`` 4 runs jobs of two rows of 32 to 48 one-beat
@@ -531,6 +553,11 @@ computed from the register settings, the nonzeros left in the one-vector row
 when the wait starts, and a memory latency ``M`` that is the larger of the
 slowest gather read seen in the run and the write latency limit plus a
 32-beat output burst.
+
+The ``slot_share_`` tests read the slot limit of every queue from
+``u_fair_arb.slot_limit`` through a probe bound into ``hgm_top``. A cycle counts
+as one in which the limit acts when the limit of any queue is not all ones. The
+probe must have sampled every cycle of the measured stretch, or the test fails.
 
 A queue runs one long row at a time, because its chunk pool feeds the row
 that is running, so several long one-vector rows of one queue can never be
@@ -1171,10 +1198,13 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        one, two and eight vectors. ``unit-fair_arb`` checks the waiter order
        and bounds the wait for a block. ``target2_short_bags`` and
        ``target2_short_bags_weighted`` need the slots shared by weight,
-       ``slot_share_fast_queue`` and ``slot_share_fast_pair`` check that the
-       share does not cost port rate when other queues cannot use their
-       slots, and ``slot_share_progress`` and ``_changes`` that no queue
-       stops in a mix of long and short rows at weights 1 to 4
+       ``slot_share_fast_queue`` and ``slot_share_fast_pair`` measure the
+       port's use while the slot limit holds a fast queue near its share and
+       the other queues cannot use their slots, and ``slot_share_progress``
+       and ``_changes`` check that no queue stops while the limit acts, in a
+       mix of long and short bags at weights 1 to 4. A bound probe counts the
+       cycles in which the limit acts, and each of these four tests fails if
+       the limit acts in less than its stated fraction of the measured cycles
    * - Waits for shared accumulator space
      - ``acc_passed_over`` (waiters held by their own cap, by an abort and
        by a queue reset are passed over and leave), ``acc_claim_bound`` (the
