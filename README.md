@@ -395,7 +395,16 @@ No glue run has passed, so no path across a part port is signed off.
   `make top-target2_short_bags` the port is busy in 30.7% of cycles (29.9% and
   30.9% on memory seeds 1 and 2) against 34.6% without the limit, because the
   dimension-1,024 queue, whose long rows kept the port busy, now holds only its
-  share of the slots.
+  share of the slots. The limit is not work-conserving: it holds a queue to its
+  share while the queues that wait for accumulator blocks cannot use the slots
+  it leaves. `make top-slot_share_fast_queue` (both builds) and
+  `make top-slot_share_fast_pair` (full build) fail for this reason. Target 1's
+  rows on queue 0 beside slow queues whose rows wait for blocks move 88.71% of
+  port cycles in the full build (94.63% with queue 0 alone, 92.39% with the
+  limit kept off) against the 90% the test takes from target 1, and 9.38% fewer
+  beats than alone in the reduced build against 5%. `slot_share_fast_pair`
+  measures 85.56% (96.80% alone), but its slow queue costs port use with the
+  limit off as well (82.43%).
 - The streamer's fault collector holds one fault per job slot, 12,542 cells at
   full size against 6,785 for the per-queue collector it replaced.
 - `.ci/run` took 50 minutes on 8 cores with two layout runs beside it, and 27 minutes on an earlier revision that it ran alone
