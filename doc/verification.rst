@@ -873,8 +873,9 @@ Cover points
 Each cover point is a concurrent ``cover property`` in a cover module under
 ``dv/cover``, bound to ``hgm_top`` or to a unit. The top-level module watches
 only the ports and the unit interfaces, so it does not depend on a unit's
-internals. Hits are summed over every instance, unit test and top-level test,
-and ``make coverage`` fails on a point that is never hit.
+internals. A point on a unit's internals is declared in that unit's checker
+under ``rtl/chk`` instead. Hits are summed over every instance, unit test and
+top-level test, and ``make coverage`` fails on a point that is never hit.
 
 .. list-table::
    :header-rows: 1
@@ -961,6 +962,9 @@ and ``make coverage`` fails on a point that is never hit.
        it have completed
    * - ``ring_full``, ``tags_full``
      - Every return-buffer slot or every tag is held by granted requests
+   * - ``slot_limit_grant``
+     - A queue is granted while its slot limit acts (in the arbiter's slot
+       checker)
    * - ``interlock_stall``
      - The reduction holds a vector back on a read-after-write hazard
    * - ``backpressure_<channel>``
@@ -1193,9 +1197,11 @@ figures below. Top-level tests run with ``make top-<name>`` and unit tests with
        shows the slot share. ``target2_short_bags`` runs the ring full with
        block waiters, where the slot limit sets the beat shares, and the
        arbiter's slot checker asserts the share, the limit and the hold of
-       every queue granted under it. ``acc_weighted_shares`` measures each queue's
-       shared accumulator vectors against its weight share with blocks of
-       one, two and eight vectors. ``unit-fair_arb`` checks the waiter order
+       every queue granted under it, and that a queue refused by its slot
+       room is granted once its request fits by the checker's own counts.
+       ``acc_weighted_shares`` measures each queue's shared accumulator
+       vectors against its weight share with blocks of one, two and eight
+       vectors. ``unit-fair_arb`` checks the waiter order
        and bounds the wait for a block. ``target2_short_bags`` and
        ``target2_short_bags_weighted`` need the slots shared by weight,
        ``slot_share_fast_queue`` and ``slot_share_fast_pair`` measure the

@@ -9,6 +9,9 @@ from pathlib import Path
 
 LIMIT = 90.0
 
+# Checkers may declare cover points of unit internals beside their assertions
+CHECKER_DIR = Path(__file__).resolve().parents[2] / "rtl" / "chk"
+
 # Verilator records else-if chains and case items as line points only, so
 # those arms count as branches along with its branch points
 BRANCH_ARMS = ("elsif", "case")
@@ -134,7 +137,7 @@ def main():
 
     # Cover points, summed over every instance and test
     declared = []
-    for path in args.points:
+    for path in list(args.points) + sorted(CHECKER_DIR.glob("*.sv")):
         declared += re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", Path(path).read_text(), re.M)
     hits = collections.Counter()
     for keys, count in read_points(args.data):

@@ -8,11 +8,14 @@ module hgm_fair_arb_slot_chk
     localparam int QUEUE_BITS = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
     localparam int SLOT_COUNT_W = $clog2(RB_SLOTS) + 1,
     localparam int FRACTION_BITS = 3,
-    localparam int SHARE_W = SLOT_COUNT_W + FRACTION_BITS
+    localparam int SHARE_W = SLOT_COUNT_W + FRACTION_BITS,
+    localparam int ROOM_W = 6,
+    localparam int ROOMS = 2
 ) (
     input logic clk,
     input logic rst_n,
 
+    input queue_cfg_t qcfg[NUM_QUEUES],
     input logic [WEIGHT_W-1:0] weight[NUM_QUEUES],
     input logic [NUM_QUEUES-1:0] work,
     input logic [BEATS_W-1:0] largest[NUM_QUEUES],
@@ -21,8 +24,17 @@ module hgm_fair_arb_slot_chk
     input logic                  commit,
     input logic [QUEUE_BITS-1:0] commit_queue,
     input logic [   BEATS_W-1:0] commit_beats,
+    input logic                  free_beat_valid,
+    input logic [   QUEUE_W-1:0] free_beat_queue,
     input logic                  free_slot_valid,
     input logic [   QUEUE_W-1:0] free_slot_queue,
+
+    // Heads and the gather room of each queue, which holds the smaller of the beats and the
+    // slots room
+    input logic [STREAMS-1:0] head_valid[NUM_QUEUES],
+    input logic [STREAMS-1:0] head_dead[NUM_QUEUES],
+    input logic [BEATS_W-1:0] head_beats[NUM_QUEUES][STREAMS],
+    input logic [ROOM_W-1:0] room[NUM_QUEUES][ROOMS],
 
     input logic [     SHARE_W-1:0] share     [NUM_QUEUES],
     input logic [SLOT_COUNT_W:0] slot_limit[NUM_QUEUES]
@@ -36,6 +48,11 @@ module hgm_fair_arb_slot_chk
   // the room register
   localparam int SHORT_DEPTH = 6;
   localparam int AGE_MAX = 1 << 20;
+
+  // The gather room follows a release here by one cycle, a cap or floor change by the cap and
+  // room registers, and a floor change through the limit by one cycle more
+  localparam int ROOM_LAG = 3;
+  localparam int ROOM_GATHER = 0;
 
   int held[NUM_QUEUES];
   int in_use;
@@ -58,6 +75,12 @@ module hgm_fair_arb_slot_chk
   logic settled;
   logic short_sure;
   logic open_sure;
+  int beats_out[NUM_QUEUES];
+  int slot_cap[NUM_QUEUES];
+  int beat_cap[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] room_short;
+  logic [NUM_QUEUES-1:0] model_fits;
+  int refused_for[NUM_QUEUES];
   int releases[NUM_QUEUES];
 
   // Slots held per queue from grants and releases
@@ -67,6 +90,16 @@ module hgm_fair_arb_slot_chk
       delta = (commit && int'(commit_queue) == q) ? int'(commit_beats) : 0;
       delta -= (free_slot_valid && int'(free_slot_queue) == q) ? 1 : 0;
       held[q] <= rst_n ? held[q] + delta : 0;
+    end
+  end
+
+  // Beats in flight per queue, counted as the arbiter's beats cap counts them
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int delta;
+      delta = (commit && int'(commit_queue) == q) ? int'(commit_beats) : 0;
+      delta -= (free_beat_valid && int'(free_beat_queue) == q) ? 1 : 0;
+      beats_out[q] <= rst_n ? beats_out[q] + delta : 0;
     end
   end
 
@@ -140,12 +173,48 @@ module hgm_fair_arb_slot_chk
   assign short_sure = short_seen == '1 && waiter_seen == '1 && within_seen == '1;
   assign open_sure = open_seen == '1 || idle_seen == '1 || over_seen == '1;
 
-  // Slot releases while a queue waits on its slot share for its largest request, ended by a
-  // grant to it
+  // Lowest caps the arbiter may apply. The slot limit counts while it may act, with the exact
+  // share once that has settled. Before that the limit is only known to be at least the floor.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int ceiling;
+      ceiling = open_sure ? int'(qcfg[q].cap_slots)
+          : settled ? ((int'(qcfg[q].cap_slots) < limit[q]) ? int'(qcfg[q].cap_slots) : limit[q])
+          : 0;
+      slot_cap[q] = (ceiling > int'(largest[q])) ? ceiling : int'(largest[q]);
+      beat_cap[q] = (int'(qcfg[q].cap_beats) > int'(largest[q])) ? int'(qcfg[q].cap_beats)
+          : int'(largest[q]);
+    end
+  end
+
+  // Live heads refused by the gather room, and whether the checker's counts and caps take them
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      room_short[q] = 1'b0;
+      model_fits[q] = 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (head_valid[q][s] && !head_dead[q][s]
+            && int'(head_beats[q][s]) > int'(room[q][ROOM_GATHER])) begin
+          room_short[q] = 1'b1;
+          model_fits[q] |= held[q] + int'(head_beats[q][s]) <= slot_cap[q]
+              && beats_out[q] + int'(head_beats[q][s]) <= beat_cap[q];
+        end
+      end
+    end
+  end
+
+  // Count the cycles a head fits by the checker but not by the room, and the slot releases
+  // while a head is refused by the room, both ended by a grant to the queue
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (!rst_n || !(settled && short_sure && work[q] && held[q] + int'(largest[q]) > limit[q])
-          || (commit && int'(commit_queue) == q)) begin
+      logic granted;
+      granted = commit && int'(commit_queue) == q;
+      if (!rst_n || !room_short[q] || !model_fits[q] || granted) begin
+        refused_for[q] <= 0;
+      end else begin
+        refused_for[q] <= refused_for[q] + 1;
+      end
+      if (!rst_n || !room_short[q] || granted) begin
         releases[q] <= 0;
       end else begin
         releases[q] <= releases[q] + int'(free_slot_valid);
@@ -172,12 +241,21 @@ module hgm_fair_arb_slot_chk
             && largest_age[q] > SHORT_DEPTH
         |-> held[q] + int'(commit_beats) <= limit[q]);
 
-    // The limit is never below the largest request, and release is in ring order, so a queue
-    // held by its slot share holds no slot once every slot in use has been released, and then
-    // waits only for the deficit round robin's bounded wait
-    a_limit_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) releases[q] <= RB_SLOTS);
+    // A head that fits the caps by the checker's own counts, settings and share is refused by
+    // the room for no more than the ROOM_LAG cycles the room takes to follow
+    a_room_follows_caps :
+    assert property (@(posedge clk) disable iff (!rst_n) refused_for[q] <= ROOM_LAG);
+
+    // Slots are released in ring order and the floor covers the largest request, so a queue
+    // that is refused holds no slot and no beat once every slot in use has been released
+    a_refused_release_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) releases[q] <= RB_SLOTS + ROOM_LAG);
   end
+
+  // Grant to a queue under its slot limit
+  slot_limit_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit && slot_limit[commit_queue] != '1);
 
 endmodule
 
@@ -187,6 +265,7 @@ bind hgm_fair_arb hgm_fair_arb_slot_chk #(
 ) u_fair_arb_slot_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .qcfg           (cfg.qcfg[0:NUM_QUEUES-1]),
     .weight         (weight),
     .work           (work),
     .largest        (beats_floor),
@@ -194,8 +273,14 @@ bind hgm_fair_arb hgm_fair_arb_slot_chk #(
     .commit         (commit),
     .commit_queue   (commit_queue),
     .commit_beats   (commit_beats),
+    .free_beat_valid(free.beat_valid),
+    .free_beat_queue(free.beat_queue),
     .free_slot_valid(free.slot_valid),
     .free_slot_queue(free.slot_queue),
+    .head_valid     (head_valid),
+    .head_dead      (head_dead),
+    .head_beats     (gather_beats),
+    .room           (room_eff),
     .share          (u_share.u_slot_share.share),
     .slot_limit     (slot_limit)
 );
