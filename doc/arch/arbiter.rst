@@ -498,15 +498,16 @@ arbiter's own grants and drops, and asserts:
   after the grant, except by its floor;
 * a live head that its queue's gather beat room refuses, while it fits the
   caps by the checker's own model, is refused for at most three cycles, the
-  time a change takes through the limit, cap and room registers. The model counts
-  beats and slots per queue from the grants and frees, and applies
+  time a change takes through the limit, cap and room registers. The model
+  counts beats and slots per queue from the grants and frees, with each free a
+  cycle late because the arbiter registers it before its counts, and applies
   ``CAP_BEATS``, ``CAP_SLOTS``, the floor of the queue's largest request and,
   while the limit may act, the limit from the checker's own share. Before the
   share has settled only the floor is assumed (``hgm_fair_arb_slot_chk``);
-* a queue whose head the gather beat room refuses is granted, or the head stops
-  being refused, within ``RB_SLOTS + 3`` slot releases. Slots are released in
-  ring order, so by then the queue holds no slot and no beat, and the floor
-  covers its request;
+* a queue whose head the gather beat room refuses is granted, or the head
+  stops being refused, within ``RB_SLOTS + 3`` slot releases. Slots are
+  released in ring order, so by then the queue holds no slot and no beat, and
+  the floor covers its request;
 * every credit equals its queue's ``WEIGHT * QUANTUM`` within the first two
   bounds of the credit table in Deficit rule;
 * a later request of a row slice is taken only while that slice holds its

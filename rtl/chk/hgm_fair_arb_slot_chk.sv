@@ -49,8 +49,8 @@ module hgm_fair_arb_slot_chk
   localparam int SHORT_DEPTH = 6;
   localparam int AGE_MAX = 1 << 20;
 
-  // The gather room follows a release here by one cycle, a cap or floor change by the cap and
-  // room registers, and a floor change through the limit by one cycle more
+  // The gather room follows a cap or floor change through the cap and room registers, and a
+  // floor change through the limit one cycle later
   localparam int ROOM_LAG = 3;
   localparam int ROOM_GATHER = 0;
 
@@ -76,6 +76,8 @@ module hgm_fair_arb_slot_chk
   logic short_sure;
   logic open_sure;
   int beats_out[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] slot_back;
+  logic [NUM_QUEUES-1:0] beat_back;
   int slot_cap[NUM_QUEUES];
   int beat_cap[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] room_short;
@@ -100,6 +102,15 @@ module hgm_fair_arb_slot_chk
       delta = (commit && int'(commit_queue) == q) ? int'(commit_beats) : 0;
       delta -= (free_beat_valid && int'(free_beat_queue) == q) ? 1 : 0;
       beats_out[q] <= rst_n ? beats_out[q] + delta : 0;
+    end
+  end
+
+  // The arbiter registers every return before its counts, so its rooms see a return a cycle
+  // later than the counts here
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      slot_back[q] <= rst_n && free_slot_valid && int'(free_slot_queue) == q;
+      beat_back[q] <= rst_n && free_beat_valid && int'(free_beat_queue) == q;
     end
   end
 
@@ -196,8 +207,8 @@ module hgm_fair_arb_slot_chk
         if (head_valid[q][s] && !head_dead[q][s]
             && int'(head_beats[q][s]) > int'(room[q][ROOM_GATHER])) begin
           room_short[q] = 1'b1;
-          model_fits[q] |= held[q] + int'(head_beats[q][s]) <= slot_cap[q]
-              && beats_out[q] + int'(head_beats[q][s]) <= beat_cap[q];
+          model_fits[q] |= held[q] + int'(slot_back[q]) + int'(head_beats[q][s]) <= slot_cap[q]
+              && beats_out[q] + int'(beat_back[q]) + int'(head_beats[q][s]) <= beat_cap[q];
         end
       end
     end
