@@ -253,8 +253,12 @@ No glue run has passed, so no path across a part port is signed off.
   across the group. Keeping the top and bottom pins to the middle channel
   raised the overflow to 1,444, and wider channels (40 um, margins 20 um, rows
   30 um apart) stopped in hold repair at the buffer limit after 4,909 buffers.
-  The plan keeps the first floorplan. It has not been run with the early macro
-  clock below.
+  With those channels and the early macro clock below, hold repair finished
+  with 229 buffers and global routing had no overflow, but setup repair after
+  the clock tree left -278.5 ps on 209 endpoints at the lane groups' ports
+  (`in_main_load`, `out_spare_load`), and the reroute after the repair of
+  global routing stopped with GRT-0232 (congestion too high), after 78 minutes
+  at 2.7 GB.
 - `hgm_out_writer_glue` stopped in hold repair after clock tree synthesis,
   because the tree balanced only the mean arrival of its 52 macro clock pins
   (21 register files, 8 lanes and 2 parts), so the job table part was clocked
@@ -272,8 +276,13 @@ No glue run has passed, so no path across a part port is signed off.
   core grew to 18.4 GB with 3 threads and 14.1 GB with 1 thread early in its
   first pass, and both runs were stopped. The glue needs a smaller die, for
   example groups of lanes laid out as parts.
-- `hgm_csr_stream_glue` was in global routing when this revision was
-  recorded, on the pool part's abstract from before its last change.
+- `hgm_csr_stream_glue` (20,578 cells after synthesis, 43 macros) placed and
+  passed its clock tree with 6,563 hold buffers, but setup repair left
+  -1,152.5 ps on 1,169 endpoints through the segment store parts' ports
+  (`g_queue[3].u_segments/push`) and hold -51.7 ps, and global routing still
+  had overflow after 21 of its 30 extra iterations, when the run was stopped.
+  Its parts' budgets, taken from the unit's timing before layout, do not hold
+  across the glue's wires.
 
 `make pnr` does not pass.
 
@@ -302,7 +311,8 @@ No glue run has passed, so no path across a part port is signed off.
   across its lane groups, and the output writer's and the aligner's glue runs
   pass global routing but their detailed routing needs more memory than the
   23 GB build machine leaves (20.0 GB and 18.4 GB early in the first pass).
-  The streamer's glue has not finished. No path across a part port is signed
+  The reduction's and the streamer's glue runs miss setup across their part
+  ports by 278.5 ps and 1,152.5 ps after the clock tree. No path across a part port is signed
   off.
 - The units are not assembled into one layout. A path between two units is
   checked in the two unit runs against port budgets that add up to one period
