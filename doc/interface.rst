@@ -1746,7 +1746,7 @@ largest ``max_beats`` of the queue's jobs that still have requests to grant,
 the floor of its caps above. The slot limit acts while
 fewer than ``RB_SLOTS / 4`` slots are free, some queue waits for an
 accumulator block (see `Accumulator space`_) and every queue with work has
-``S[q]`` of at least ``1.75 * L[q]``. While it acts, the slot cap of queue q is
+``S[q]`` of at least ``2 * L[q]``. While it acts, the slot cap of queue q is
 
 .. code-block:: text
 

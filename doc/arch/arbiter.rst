@@ -384,7 +384,7 @@ has just joined or been raised can read a sum below its own weight. The sum
 read is held at that weight, which keeps the share within ``RB_SLOTS``.
 
 The limit flag is registered from the free slot count, the accumulator waiters
-of ``hgm_arb_waiters`` and a compare of every share with 1.75 times its queue's
+of ``hgm_arb_waiters`` and a compare of every share with twice its queue's
 largest request. The limit ``max(floor(S + L / 2), L)`` is registered from it,
 and the caps take it as a ceiling on ``CAP_SLOTS`` in the cap register stage,
 so it reaches the grant through flops only.
@@ -492,7 +492,7 @@ arbiter's own grants and drops, and asserts:
 * every settled slot share equals ``RB_SLOTS * WEIGHT / W`` rounded down to an
   eighth of a slot (``hgm_fair_arb_slot_chk``);
 * the slot limit is in force while slots are surely short, a queue waits for a
-  block and every share covers 1.75 of its queue's largest requests, and lifted
+  block and every share covers two of its queue's largest requests, and lifted
   while surely not;
 * a queue granted while the limit acts holds no more slots than its limit
   after the grant, except by its floor;

@@ -120,12 +120,12 @@ module hgm_arb_slot_share_formal
   logic [SHARE_W-1:0] share_before[NUM_QUEUES];
   logic [SHARE_W+1:0] limit_eighths[NUM_QUEUES];
 
-  // Find a queue with work whose share is below 1.75 of its largest requests
+  // Find a queue with work whose share is below two of its largest requests
   logic floor_over;
   always_comb begin
     floor_over = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (work[q] && int'(share[q]) < int'(largest[q]) * 14) begin
+      if (work[q] && int'(share[q]) < int'(largest[q]) * 16) begin
         floor_over = 1'b1;
       end
     end

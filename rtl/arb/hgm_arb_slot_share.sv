@@ -135,15 +135,14 @@ module hgm_arb_slot_share
 
   // Limit only while slots are short and a queue waits for a block. At full port rate the
   // ring is nearly full as well, and a limit there would cost the low weights their beats.
-  // Every queue with work must also have a share of at least 1.75 of its largest requests
-  // (14 in eighths of a slot). Below that the limit rounds a hold to whole requests by more
-  // than a quarter of the share, and a queue held only by its floor would take the beats the
-  // limit keeps from the others.
+  // Every queue with work must also have a share of at least two of its largest requests.
+  // Below that the limit rounds a hold to whole requests by more than a quarter of the share,
+  // and a queue held only by its floor would take the beats the limit keeps from the others.
   always_ff @(posedge clk) begin
     logic floors_within;
     floors_within = 1'b1;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (work[q] && share[q] < SHARE_W'(largest[q]) * SHARE_W'(14)) begin
+      if (work[q] && share[q] < SHARE_W'(largest[q]) << (FRACTION_BITS + 1)) begin
         floors_within = 1'b0;
       end
     end

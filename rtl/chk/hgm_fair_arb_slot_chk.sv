@@ -160,11 +160,11 @@ module hgm_fair_arb_slot_chk
     largest_before <= largest;
   end
 
-  // Shares of every queue with work cover 1.75 of its largest requests
+  // Shares of every queue with work cover two of its largest requests
   always_comb begin
     floors_within = 1'b1;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      floors_within &= !work[q] || int'(share[q]) >= int'(largest[q]) * 14;
+      floors_within &= !work[q] || int'(share[q]) >= int'(largest[q]) << (FRACTION_BITS + 1);
     end
   end
 

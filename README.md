@@ -108,7 +108,6 @@ Figures without a note come from the `.ci/run` named under Build and test.
 | Target 1, gather utilisation, one queue BF16 dim 128 | 94.22% | at least 90% | `make top-target1_util` |
 | Target 2, worst relative share error | 0.12% | under 5% | `make top-target2_fair` |
 | Target 2 with two-nonzero bags on the dimension-32 queues, worst relative share error | 1.28% (queue 0 at 6.25%), 1.49% and 1.82% with `+hgm_memory_seed=1` and `2`, port busy 30.7% | under 5% | `make top-target2_short_bags`, measured outside a `.ci/run` |
-| Target 2 with two-nonzero bags and FP32 dimension-1,024 rows on queue 0, worst relative share error | 0.94%, 1.24% and 1.15% with `+hgm_memory_seed=1` and `2` | under 5% | `make top-target2_short_bags_fp32`, measured outside a `.ci/run` |
 | Target 3, share change and worst abort time with one queue faulting (25 aborts, outputs bit-identical) | 0.29%, 371 cycles | under 2%, 2,000 cycles | `make top-target3_isolation` |
 | Target 4, loaded over unloaded latency (2,534 over 1,940 cycles) | 1.31 | at most 4 | `make top-target4_latency` |
 | Abort with beats outstanding, last gather beat to fault record B | 1,112 cycles full, 1,062 reduced | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
@@ -391,14 +390,20 @@ No glue run has passed, so no path across a part port is signed off.
 - The `random_stall` tests check the abort bound loosely, because they subtract
   every cycle in which any request is held on `m_mem`, not only the faulting
   queue's own.
+- `make top-target2_short_bags_fp32` fails, a miss of target 2 on a workload it
+  allows: with FP32 rows of dimension 1,024 on queue 0 in place of BF16, queue 0
+  gets 11.5% of the beats against 6.25% (83.65% off). Its slot share of 32 slots
+  is below two of its 17-beat requests, so the slot limit stays off for every
+  queue (see Hingham-SpMM Interface, Return-buffer slots), as in the weighted
+  case below. One such queue turns the limit off for all, so any mix in which a
+  queue's share is below two of its largest requests is shared by the slots
+  each queue holds, not by weight.
 - `make top-target2_short_bags_weighted` fails in the full build: at weights 1
   to 4 the dimension-1,024 queue (weight 1) gets 10.05% of the beats against
   2.50%, and the reduced build passes at 0.12%. Its slot share of 12.8 slots is
-  below 1.75 of its 9-beat requests, so the slot limit stays off for every queue
-  (see Hingham-SpMM Interface, Return-buffer slots), and the beat rates follow
-  the slots each queue holds. One such queue turns the limit off for all, so any
-  mix in which a queue's share is below 1.75 of its largest requests is shared
-  by the slots each queue holds, not by weight. A limit that acts on such a share rounds the queue's
+  below two of its 9-beat requests, so the slot limit stays off (see
+  Hingham-SpMM Interface, Return-buffer slots), and the beat rates follow the
+  slots each queue holds. A limit that acts on such a share rounds the queue's
   hold up to whole requests: it cut this miss to 34.03%, but moved
   `make top-reduced_acc_beat_shares` from 3.52% to 66.98%.
 - The return-buffer slot limit lowers the port's use where it acts. In

@@ -33,7 +33,7 @@ The first cycle is in reset and `rst_n` is free after that.
 
 The module limits in a cycle in which `slots_free` is below `RB_SLOTS / 4`,
 some queue waits for an accumulator block and every queue with work has a
-share of at least 1.75 of its largest requests. It registers that flag and
+share of at least two of its largest requests. It registers that flag and
 then the limit, so the limit of cycle t follows the free slots, waiters and
 shares of cycle t - 2, and the share and largest request of cycle t - 1. The exact share of queue q is `RB_SLOTS * WEIGHT[q] / W` in
 slots, where `W` is the sum of the weights of the queues with work and
