@@ -406,6 +406,18 @@ No glue run has passed, so no path across a part port is signed off.
   slots each queue holds. A limit that acts on such a share rounds the queue's
   hold up to whole requests: it cut this miss to 34.03%, but moved
   `make top-reduced_acc_beat_shares` from 3.52% to 66.98%.
+- The arbiter checker's test of a passed-over accumulator waiter
+  (`a_passed_not_eligible`) takes `CAP_SLOTS` as the waiter's slot cap, not its
+  slot limit, so it can call a waiter that the limit holds back surely
+  eligible. With the limit allowed at shares of 1.75 requests (to pass target 2
+  with FP32 dimension-1,024 rows), `make top-reduced_random_s3` tripped it, and
+  a job of `make top-reduced_random_s2` took 4,338 cycles against its bound of
+  3,885. Neither cause was traced further, and the limit stays at two requests.
+- The slot share writes a queue's new share four cycles after it reads the
+  old one, so it relies on `NUM_QUEUES` of at least 4 (both builds have 4 or
+  16), and no elaboration check guards a smaller build. Its test for a zero
+  weight sum can no longer be true, because the sum read is held at the
+  queue's own weight, and was left in the laid-out RTL.
 - The return-buffer slot limit lowers the port's use where it acts. In
   `make top-target2_short_bags` the port is busy in 30.7% of cycles (29.9% and
   30.9% on memory seeds 1 and 2) against 34.6% without the limit, because the
