@@ -57,8 +57,9 @@ and CI, and the Design review the cases found in the plan and their tests.
 The test command is `make lint test elab coverage formal mutants`. CI runs it as
 `.ci/run`, which installs ccache and the Python reference packages, runs the six
 targets and fails at the end if any failed. On an 8-core machine, `.ci/run` from
-a fresh copy with an empty HOME took 2,988 s, with `make test` at 2,747 s (199
-passed, 0 failed, five known failures still failing), `make elab` 584 s,
+a fresh copy with an empty HOME took 2,988 s on the revision before the
+return-buffer slot share, with `make test` at 2,747 s (199 passed, 0 failed,
+five known failures still failing), `make elab` 584 s,
 `make formal` 83 s and `make mutants` 153 s. Two layout runs shared the machine
 for all of that time, so on an idle machine it takes less. The slowest single
 run is `make top-reduced_index_wrap`, at 776 s in that run and 585 s alone on a
@@ -101,7 +102,11 @@ CSR_CHUNKS=64`, and the reduced build `4 64 16 64 16` from the same RTL, SDC and
 
 Target runs use the target memory latency (uniform 400 to 800 ns). Top-level runs
 use `+verilator+rand+reset+2 +verilator+seed+7` and unit runs the same with seed 1.
-Figures without a note come from the `.ci/run` named under Build and test.
+Figures without a note come from the `.ci/run` named under Build and test, on
+the revision before the return-buffer slot share. On this revision, the
+top-level target tests and the tests of the slot share were run one at a time
+with the same arguments, and gave the figures in the table (targets 1 to 3 as
+before, target 4 at 1.29 against 1.31).
 
 | Item | Result | Limit | Measured by |
 |---|---|---|---|
@@ -109,7 +114,7 @@ Figures without a note come from the `.ci/run` named under Build and test.
 | Target 2, worst relative share error | 0.12% | under 5% | `make top-target2_fair` |
 | Target 2 with two-nonzero bags on the dimension-32 queues, worst relative share error | 1.28% (queue 0 at 6.25%), 1.49% and 1.82% with `+hgm_memory_seed=1` and `2`, port busy 30.7% | under 5% | `make top-target2_short_bags`, measured outside a `.ci/run` |
 | Target 3, share change and worst abort time with one queue faulting (25 aborts, outputs bit-identical) | 0.29%, 371 cycles | under 2%, 2,000 cycles | `make top-target3_isolation` |
-| Target 4, loaded over unloaded latency (2,534 over 1,940 cycles) | 1.31 | at most 4 | `make top-target4_latency` |
+| Target 4, loaded over unloaded latency (2,506 over 1,940 cycles) | 1.29 | at most 4 | `make top-target4_latency` |
 | Abort with beats outstanding, last gather beat to fault record B | 1,112 cycles full, 1,062 reduced | 2,000 cycles | `make top-abort_outstanding`, `make top-reduced_abort_outstanding` |
 | Second fault of one queue, worst fault to record B (1,000 fault records) | 305 cycles | 2,000 cycles | `make top-race_second_fault_pairs` |
 | Weighted shares at weights 1 to 4, worst relative share error | 0.21% full, 0.18% reduced | under 5% | `make top-trace_weighted_shares`, `make top-reduced_trace_weighted_shares` |
@@ -132,6 +137,7 @@ Figures without a note come from the `.ci/run` named under Build and test.
 | Model against references (26,826 chains, 380,371 primitive queries) | 0 disagreements | | `make cross-check` |
 | Coverage of lines, branches and cover points | 99.6%, 99.3%, 109 of 109 | 90%, 90%, every point | `make coverage` |
 | Formal proofs (bounded grant, and nine return-buffer proofs bounded at 10 to 18 cycles) | 10 of 10 passed | | `make formal` |
+| Slot share proofs (limit, visits, one step and shares, unbounded) | 6 of 6 passed, one at a time by `make formal`'s rule on this revision's RTL | | `make formal` |
 | Largest module (`hgm_fair_arb_chk`) | 600 lines of logic | 600 | `make lint-size` |
 | Test command | 199 passed, 0 failed, with `util_sweep_short`, `acc_weighted_shares` (both builds), `acc_beat_shares` and `target2_short_bags` the known failures | | `.ci/run` |
 | Mutants (11 rows retired, because their lines are gone or, for two new draws, because they are equivalent by reading, each replaced) | 36 killed, 2 waived as equivalent, 0 survived | 0 survived, at most 2 waived | `make mutants` |
