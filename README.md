@@ -139,7 +139,7 @@ before, target 4 at 1.29 against 1.31).
 | Formal proofs (bounded grant, and nine return-buffer proofs bounded at 10 to 18 cycles) | 10 of 10 passed | | `make formal` |
 | Slot share proofs (limit, visits, one step and shares, unbounded) | 6 of 6 passed, one at a time by `make formal`'s rule on this revision's RTL | | `make formal` |
 | Largest module (`hgm_fair_arb_chk`) | 600 lines of logic | 600 | `make lint-size` |
-| Test command | 199 passed, 0 failed, with `util_sweep_short`, `acc_weighted_shares` (both builds), `acc_beat_shares` and `target2_short_bags` the known failures | | `.ci/run` |
+| Test command | 199 passed, 0 failed, with `util_sweep_short`, `acc_weighted_shares` (both builds), `acc_beat_shares` and `target2_short_bags` the known failures, on the revision before the slot share. On this revision a `.ci/run` had finished 224 of the tests of `make test`, and only the tests of the known-failure list failed, when this revision was recorded. Its coverage, formal and mutant steps had not run | | `.ci/run` |
 | Mutants (11 rows retired, because their lines are gone or, for two new draws, because they are equivalent by reading, each replaced) | 36 killed, 2 waived as equivalent, 0 survived | 0 survived, at most 2 waived | `make mutants` |
 | Gate-level reset from X, reduced netlist of 807,210 cells | Handshakes and `irq` 0 in reset, every control output known for the 288 cycles after it, ID read correct in the first cycle | | `make gls`, on an earlier revision |
 | Gate-level top-level test `formats`, reduced netlist | Passed, 42 records in 63,942 cycles | | `make gls`, on an earlier revision |
@@ -232,7 +232,8 @@ sharing the machine, so their times are long.
 | hgm_out_writer_out_prep | 18,919 | 3,377.5 | +294.5 | +11.5 | +560.3 | +11.1 | 0 | 36 min, 6.6 GB | clean, with part budgets |
 | hgm_out_writer_out_jobs | 10,883 | 1,567.1 | +291.7 | +34.2 | +528.3 | +19.3 | 0 | 21 min, 4.2 GB | clean, with part budgets (-132.7 ps from `abort_jobs` to `cpl_want` with unit budgets) |
 | hgm_fair_arb_arb_drr (the former cut) | 4,672 | 482.5 | -920.9 | +74.5 | -418.0 | +41.7 | 0 | 30 min, 3.4 GB | fails, `fits` to `grant` |
-| hgm_fair_arb | 25,356 | 4,766.5 | +38.8 | +46.0 | +314.5 | +29.4 | 0 | 51 min, 8.7 GB | clean, with a 30 ps hold margin |
+| hgm_fair_arb | 25,356 | 4,766.5 | +38.8 | +46.0 | +314.5 | +29.4 | 0 | 51 min, 8.7 GB | clean, with a 30 ps hold margin, on the revision before the slot share |
+| hgm_fair_arb with the slot share | 26,309 after synthesis | | | | | | | | not finished: detailed routing was still running when this revision was recorded, after placement, clock tree and global routing |
 | hgm_reduce_reduce_group | 10,629 | 33,346.6 | +65.7 | +53.9 | +286.5 | +11.5 | 0 | 26 min, 9.6 GB | clean, with part budgets |
 | hgm_reduce_glue | 8,269 after synthesis | | | | | | | | fails, see below |
 | hgm_out_writer_glue | 32,558 after synthesis | | | | | | | | not routed: placed, clock tree and global routing pass (after global routing WC setup +120.2 ps, hold +10.5 ps), detailed routing stopped at 20.0 GB, 70% into its first pass |
@@ -244,7 +245,8 @@ sharing the machine, so their times are long.
 | hgm_csr_stream_csr_refill | 8,497 | 2,020.8 | +144.0 | +46.9 | +253.7 | +5.4 | 0 | 27 min, 6.5 GB | clean, with part budgets |
 | hgm_csr_stream_csr_pool | 10,229 | 3,973.4 | +45.9 | +28.2 | +326.8 | +9.7 | 0 | 41 min, 6.0 GB | clean, with part budgets |
 
-The unit runs of the table pass, and every part run passes with part budgets.
+The unit runs of the table pass, except the arbiter's run with the slot share,
+which had not finished, and every part run passes with part budgets.
 The streamer's parts were laid out on the revision that shares its chunk pool
 by weight, the pool part after its last change.
 
@@ -424,6 +426,11 @@ No glue run has passed, so no path across a part port is signed off.
   16), and no elaboration check guards a smaller build. Its test for a zero
   weight sum can no longer be true, because the sum read is held at the
   queue's own weight, and was left in the laid-out RTL.
+- `make top-reduced_acc_passed_over` fails because it no longer reaches its
+  case: in six attempts queue 2 was never the first accumulator waiter when it
+  was reset, since the return-buffer slot limit changed the timing of the
+  waiters. The claim of a reset waiter is therefore not checked in that test
+  until its setup is made to reach the case again.
 - The return-buffer slot limit lowers the port's use where it acts. In
   `make top-target2_short_bags` the port is busy in 30.7% of cycles (29.9% and
   30.9% on memory seeds 1 and 2) against 34.6% without the limit, because the
