@@ -139,7 +139,7 @@ before, target 4 at 1.29 against 1.31).
 | Formal proofs (bounded grant, and nine return-buffer proofs bounded at 10 to 18 cycles) | 10 of 10 passed | | `make formal` |
 | Slot share proofs (limit, visits, one step and shares, unbounded) | 6 of 6 passed, one at a time by `make formal`'s rule on this revision's RTL | | `make formal` |
 | Largest module (`hgm_fair_arb_chk`) | 600 lines of logic | 600 | `make lint-size` |
-| Test command | 199 passed, 0 failed, with `util_sweep_short`, `acc_weighted_shares` (both builds), `acc_beat_shares` and `target2_short_bags` the known failures, on the revision before the slot share. On this revision `.ci/run` gave 214 passed and 1 failed in 3,826 s with a layout run beside it, the failure `reduced_acc_passed_over`, which is now on the known-failure list, with ten known failures still failing. Lint, elab and coverage (99.6% of lines, 99.2% of branches, 110 of 110 cover points) passed, and formal and mutants were still running when this revision was recorded | | `.ci/run` |
+| Test command | 199 passed, 0 failed, with `util_sweep_short`, `acc_weighted_shares` (both builds), `acc_beat_shares` and `target2_short_bags` the known failures, on the revision before the slot share. On this revision `.ci/run` gave 214 passed and 1 failed in 3,826 s with a layout run beside it, the failure `reduced_acc_passed_over`, which is now on the known-failure list, with ten known failures still failing. Lint, elab, coverage (99.6% of lines, 99.2% of branches, 110 of 110 cover points), formal (16 of 16 in 180 s) and mutants (36 killed, 2 waived, 0 survived) passed, in 4,318 s in all | | `.ci/run` |
 | Mutants (11 rows retired, because their lines are gone or, for two new draws, because they are equivalent by reading, each replaced) | 36 killed, 2 waived as equivalent, 0 survived | 0 survived, at most 2 waived | `make mutants` |
 | Gate-level reset from X, reduced netlist of 807,210 cells | Handshakes and `irq` 0 in reset, every control output known for the 288 cycles after it, ID read correct in the first cycle | | `make gls`, on an earlier revision |
 | Gate-level top-level test `formats`, reduced netlist | Passed, 42 records in 63,942 cycles | | `make gls`, on an earlier revision |
